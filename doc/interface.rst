@@ -1,0 +1,531 @@
+Keady-VPU interface specification
+=================================
+
+Keady-VPU is a RISC-V "V" 1.0 vector unit with VLEN 256, ELEN 64 and a
+128-bit datapath, placed beside an RV64GC core. The core sends it vector
+instructions in program order, and the unit answers each with one response,
+also in program order. Memory is reached through one 128-bit AXI4 master,
+and addresses are translated with the core's Sv39 page-table walker.
+
+This document is what you verify against. It gives every port, the vector
+CSRs, the response of every instruction, the illegal-instruction rules, the
+ordering rules and reset. Where it is silent, the ratified RISC-V "V"
+Standard Extension for Vector Operations, version 1.0, decides.
+
+Ports
+-----
+
+All ports are synchronous to the rising edge of ``clk_i``. Valid and ready
+pairs follow the AXI rule: a transfer happens in a cycle where both are
+high, and a valid that is raised stays high with a stable payload until the
+transfer.
+
+.. list-table:: Clock, reset, dispatch and kill
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``dsp_valid_i``
+     - in
+     - 1
+     - an instruction is offered
+   * - ``dsp_ready_o``
+     - out
+     - 1
+     - the dispatch queue has room
+   * - ``dsp_insn_i``
+     - in
+     - 32
+     - the instruction
+   * - ``dsp_rs1_i``
+     - in
+     - 64
+     - x[rs1], or f[rs1] (NaN-boxed) for .vf forms and vfmv.s.f
+   * - ``dsp_rs2_i``
+     - in
+     - 64
+     - x[rs2]
+   * - ``dsp_priv_i``
+     - in
+     - 2
+     - effective privilege of data accesses (0 U, 1 S, 3 M)
+   * - ``dsp_xlate_i``
+     - in
+     - 1
+     - Sv39 translation applies to this instruction's accesses
+   * - ``dsp_asid_i``
+     - in
+     - 16
+     - satp.ASID
+   * - ``dsp_sum_i``, ``dsp_mxr_i``
+     - in
+     - 1 each
+     - mstatus.SUM and mstatus.MXR
+   * - ``dsp_frm_i``
+     - in
+     - 3
+     - fcsr.frm
+   * - ``kill_i``
+     - in
+     - 1
+     - one-cycle pulse: flush every queued instruction
+
+.. list-table:: Response
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rsp_valid_o``, ``rsp_ready_i``
+     - out, in
+     - 1 each
+     - one response per accepted instruction that is not flushed by kill
+   * - ``rsp_kind_o``
+     - out
+     - 2
+     - 0 done, 1 scalar result, 2 trap
+   * - ``rsp_scalar_o``
+     - out
+     - 64
+     - the scalar result (kind 1)
+   * - ``rsp_fflags_o``
+     - out
+     - 5
+     - FP exception flags to accumulate into fflags
+   * - ``rsp_vxsat_o``
+     - out
+     - 1
+     - the instruction saturated (the unit's vxsat is set as well)
+   * - ``rsp_cause_o``
+     - out
+     - 5
+     - exception cause (kind 2)
+   * - ``rsp_tval_o``
+     - out
+     - 64
+     - trap value (kind 2)
+   * - ``rsp_vstart_o``
+     - out
+     - 8
+     - vstart after the trap (kind 2)
+
+.. list-table:: Walker
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ptw_req_valid_o``, ``ptw_req_ready_i``
+     - out, in
+     - 1 each
+     - a walk request; at most one is outstanding
+   * - ``ptw_req_vpn_o``
+     - out
+     - 27
+     - virtual page number (VA bits 38 to 12)
+   * - ``ptw_rsp_valid_i``
+     - in
+     - 1
+     - one-cycle walk result, at any cycle after the request was accepted
+   * - ``ptw_rsp_ppn_i``
+     - in
+     - 28
+     - physical page number of the leaf (PA bits 39 to 12); for 2 MB and 1 GB
+       pages the low 9 or 18 bits are ignored
+   * - ``ptw_rsp_size_i``
+     - in
+     - 2
+     - 0 4 KB, 1 2 MB, 2 1 GB
+   * - ``ptw_rsp_r_i``, ``_w_i``, ``_x_i``, ``_u_i``, ``_a_i``, ``_d_i``
+     - in
+     - 1 each
+     - leaf PTE bits
+   * - ``ptw_rsp_pf_i``
+     - in
+     - 1
+     - the walk found no valid leaf (page fault)
+   * - ``ptw_rsp_af_i``
+     - in
+     - 1
+     - the walk took an access fault
+
+The walker answers under the satp that the core holds. The core keeps satp
+unchanged while a vector memory instruction that was dispatched before the
+satp write has not had its response.
+
+.. list-table:: Memory query, idle and bus error
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``qry_valid_i``
+     - in
+     - 1
+     - a scalar access asks whether it may go
+   * - ``qry_addr_i``
+     - in
+     - 40
+     - its physical address
+   * - ``qry_size_i``
+     - in
+     - 2
+     - log2 of its size in bytes
+   * - ``qry_store_i``
+     - in
+     - 1
+     - it is a store
+   * - ``qry_hit_o``
+     - out
+     - 1
+     - the answer, in the cycle after ``qry_valid_i``
+   * - ``idle_o``
+     - out
+     - 1
+     - nothing queued or in flight, no memory access outstanding
+   * - ``berr_valid_o``
+     - out
+     - 1
+     - one-cycle report of an SLVERR or DECERR response
+   * - ``berr_addr_o``
+     - out
+     - 40
+     - the address of the burst that got it
+   * - ``berr_write_o``
+     - out
+     - 1
+     - the response was a B (else an R beat)
+
+.. list-table:: AXI4 master
+   :header-rows: 1
+
+   * - Ports
+     - Meaning
+   * - ``m_axi_awid_o`` (4), ``awaddr_o`` (40), ``awlen_o`` (8),
+       ``awsize_o`` (3), ``awburst_o`` (2), ``awcache_o`` (4),
+       ``awprot_o`` (3), ``awvalid_o``, ``awready_i``
+     - write address; ID always 0, INCR bursts, size 16 bytes
+   * - ``m_axi_wdata_o`` (128), ``wstrb_o`` (16), ``wlast_o``,
+       ``wvalid_o``, ``wready_i``
+     - write data
+   * - ``m_axi_bid_i`` (4), ``bresp_i`` (2), ``bvalid_i``, ``bready_o``
+     - write response
+   * - ``m_axi_arid_o`` (4), ``araddr_o`` (40), ``arlen_o`` (8),
+       ``arsize_o`` (3), ``arburst_o`` (2), ``arcache_o`` (4),
+       ``arprot_o`` (3), ``arvalid_o``, ``arready_i``
+     - read address; IDs 0 to 15, INCR bursts
+   * - ``m_axi_rid_i`` (4), ``rdata_i`` (128), ``rresp_i`` (2),
+       ``rlast_i``, ``rvalid_i``, ``rready_o``
+     - read data
+
+Every AXI port name starts with ``m_axi_``. AxCACHE is 0011 (normal,
+non-cacheable, bufferable) and AxPROT is ``{1'b0, 1'b1, priv != U}``
+(data, non-secure, privileged).
+
+Vector CSRs
+-----------
+
+The core sends every CSR instruction that names a vector CSR, and the unit
+returns the old value as a scalar result. CSRRW, CSRRS and CSRRC take the
+new value from ``dsp_rs1_i``, and the immediate forms take uimm5 from the
+instruction's rs1 field. CSRRS and CSRRC with rs1 = x0, and CSRRSI and
+CSRRCI with uimm5 = 0, do not write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Number
+     - Access
+     - Content
+   * - vstart
+     - 0x008
+     - read/write
+     - bits 7 to 0; higher bits are ignored on write and read as zero
+   * - vxsat
+     - 0x009
+     - read/write
+     - bit 0
+   * - vxrm
+     - 0x00A
+     - read/write
+     - bits 1 to 0
+   * - vcsr
+     - 0x00F
+     - read/write
+     - vxrm in bits 2 to 1, vxsat in bit 0
+   * - vl
+     - 0xC20
+     - read only
+     - 0 to 256
+   * - vtype
+     - 0xC21
+     - read only
+     - vill in bit 63, vma bit 7, vta bit 6, vsew bits 5 to 3, vlmul bits
+       2 to 0
+   * - vlenb
+     - 0xC22
+     - read only
+     - 32
+
+A CSR access, and sfence.vma, waits at the head of the queue until every
+older instruction has finished, so a CSR read sees the effect of every older
+instruction. sfence.vma also waits until every older vector store has its B
+response, and then empties the micro-TLB. vstart is set to 0 by every vector
+instruction that issues without a trap, vset included, and is not changed by
+CSR accesses to other CSRs.
+
+vset instructions
+-----------------
+
+vsetvli, vsetivli and vsetvl return the new vl as a scalar result. VLMAX is
+LMUL x 256 / SEW. The new vl is:
+
+* min(AVL, VLMAX), where AVL is x[rs1] (rs1 not x0) or uimm5 (vsetivli),
+* VLMAX when rs1 = x0 and rd is not x0,
+* min(old vl, VLMAX) when rs1 = x0 and rd = x0.
+
+The new vtype is illegal, so vill = 1, vl = 0 and every other vtype bit 0,
+when vsew is 4 to 7, vlmul is 100, LMUL is fractional and SEW > LMUL x 64
+(mf8 allows e8, mf4 up to e16, mf2 up to e32), or any vtype bit from 8 to
+62 is set (vsetvl takes vtype from x[rs2], vsetvli from zimm11). Any of these
+still returns a scalar result (vl = 0).
+
+Instructions
+------------
+
+The unit implements these instructions now. Every other vector encoding
+decodes and raises an illegal-instruction trap until its pipe is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Instructions
+   * - configuration
+     - vsetvli, vsetivli, vsetvl
+   * - CSR and system
+     - CSRRW, CSRRS, CSRRC and their immediate forms on the vector CSRs,
+       sfence.vma
+   * - integer, .vv .vx .vi as RVV 1.0 defines
+     - vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra, vminu, vmin,
+       vmaxu, vmax, vmerge, vmv.v.v, vmv.v.x, vmv.v.i, vadc, vsbc, vmadc,
+       vmsbc, vzext.vf2/vf4/vf8, vsext.vf2/vf4/vf8, vmseq, vmsne, vmsltu,
+       vmslt, vmsleu, vmsle, vmsgtu, vmsgt
+   * - loads
+     - vle8/16/32/64.v, vle8/16/32/64ff.v, vl1re*.v to vl8re*.v, vlm.v
+   * - stores
+     - vse8/16/32/64.v, vs1r.v to vs8r.v, vsm.v
+
+Responses
+---------
+
+Every instruction that the unit accepts gets exactly one response, unless it
+is flushed by kill before it issues. Responses are sent in program order. A
+response is sent as soon as the outcome of its instruction is final, which
+can be long before the instruction has finished executing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Response
+     - Sent when
+   * - vset
+     - scalar: new vl
+     - at issue
+   * - CSR access
+     - scalar: old value
+     - at issue, after every older instruction has finished
+   * - sfence.vma
+     - done
+     - at issue, after every older instruction has finished and every
+       store has its B
+   * - integer arithmetic
+     - done
+     - at issue
+   * - load or store
+     - done, or trap
+     - when every active element has passed translation and the checks, or
+       at the first faulting element
+   * - fault-only-first load with a fault after element 0
+     - done; vl is trimmed to the faulting element
+     - when the elements before it have passed
+   * - illegal instruction
+     - trap, cause 2, tval = the instruction, vstart unchanged
+     - at issue
+
+After a trap response the unit issues nothing until ``kill_i``. Kill flushes
+every instruction still in the dispatch queue; they get no response. The
+core pulses kill only after it has taken the trap. An instruction
+dispatched in the same cycle as kill is flushed too. Instructions older than
+the trapping one are not affected and finish normally.
+
+Illegal instructions
+--------------------
+
+The following raise cause 2 with tval = the instruction before any state
+changes (vstart, vl, vtype, registers and memory keep their values):
+
+* an encoding that is reserved in RVV 1.0, or an instruction the unit does
+  not implement yet (see the README's known issues),
+* any instruction that depends on vtype while vill = 1 (everything except
+  vset, CSR accesses and whole-register loads and stores),
+* a register group that is not aligned to its EMUL, or an EMUL outside 1/8
+  to 8 (memory EEW/SEW x LMUL, vzext and vsext SEW/f),
+* a destination group that overlaps a source group other than as RVV 1.0
+  section 5.2 allows (a mask destination may overlap only the lowest
+  register of a source group; vzext and vsext only the highest part of the
+  destination group when the source EMUL is at least 1),
+* a masked instruction (vm = 0) with vd = v0 whose destination is not a
+  mask, and vadc or vsbc with vd = v0,
+* whole-register loads and stores with nf not 1, 2, 4 or 8, or vd not a
+  multiple of nf,
+* memory instructions with mew = 1,
+* a write to vl, vtype or vlenb,
+* floating-point instructions whose FP operand EEW is not 32 or 64, or
+  whose rounding mode (dynamic frm 5 to 7, or rm) is reserved.
+
+vstart may be non-zero for every instruction the unit implements now, and
+execution starts at that element.
+
+Execution
+---------
+
+An element is active when its index is in ``[vstart, vl)`` and, for a masked
+instruction, its v0 bit is set. Only active elements are written. Tail
+elements (index at least vl) and masked-off elements keep their old values,
+in destinations of every kind, mask destinations included. With vl = 0 or
+vstart at least vl an instruction writes no register and touches no memory,
+and vstart becomes 0. Whole-register loads and stores use
+evl = nf x 256 / EEW in place of vl and are never masked. vlm.v and vsm.v
+use EEW 8 and evl = ceil(vl / 8).
+
+Each instruction writes each body EG of its destination exactly once (an EG
+is 128 bits, EG ``g`` being bits ``128(g mod 2)`` up of register ``g / 2``;
+a body EG holds at least one element of ``[vstart, evl)``). The write may
+have every byte enable low when all its elements are masked off. For
+testbench monitors, every register-file write appears once on the per-bank
+signals ``bank_wr_en[3:0]``, ``bank_wr_row[15:0]`` (four bits per bank),
+``bank_wr_data[511:0]`` and ``bank_wr_be[63:0]`` of module ``kdy_vrf``,
+where bank ``b`` row ``r`` is EG ``4r + b``. Register-file contents are not
+reset.
+
+Memory accesses
+---------------
+
+Loads and stores touch exactly the bytes of their active elements, each
+once. A read transfer of size ``s`` at address ``a`` reads bytes
+``[a, a + s)``; a write reads nothing and writes exactly the bytes whose
+strobe is set. Every burst is INCR, stays within one 64-byte line, and is
+at most four transfers long. Reads of fully active 16-byte beats use size
+16; partly active beats are read with element-sized transfers.
+
+Traps of loads and stores are checked element by element in element order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Cause (load, store)
+     - tval
+   * - element address not a multiple of its size
+     - 4, 6
+     - element virtual address
+   * - with translation: VA bits 63 to 39 not all equal
+     - 13, 15
+     - element virtual address
+   * - without translation: address at or above 2^40
+     - 5, 7
+     - element virtual address
+   * - walker page fault; U page from S mode without SUM; S page from U
+       mode; load without R (or X with MXR); store without W; A clear; store
+       with D clear
+     - 13, 15
+     - element virtual address
+   * - walker access fault
+     - 5, 7
+     - element virtual address
+
+The trap reports vstart = the faulting element index. Every active element
+below it has been performed (stores reach memory, loads are written), and
+no younger instruction has issued. A fault-only-first load whose first
+faulting active element has index above vstart takes no trap: vl becomes
+that index, elements from it on are not accessed or written, and the
+response is done. Every younger instruction sees the trimmed vl. Kill does
+not undo performed elements.
+
+Bus errors do not trap. A read beat with SLVERR or DECERR still delivers
+its data to the register file.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - When these meet
+     - Outcome
+   * - a vector load after an older vector store to an overlapping byte
+     - the load returns the store's data
+   * - a vector store after an older vector load of the same byte
+     - the load returns the old data
+   * - two vector stores to one byte
+     - the younger store's data, and within one store the highest active
+       element, is left in memory
+   * - two vector loads of one byte
+     - the younger load never returns an older value than the older load
+   * - a vector instruction and an older vset or fault-only-first trim
+     - the vector instruction uses the new vl and vtype
+   * - an R error and a B error in the same cycle
+     - both are reported, in consecutive cycles or later; while a report
+       waits, ``m_axi_rready_o`` or ``m_axi_bready_o`` of its channel is low
+   * - dispatch and kill in one cycle
+     - the dispatched instruction is flushed
+   * - a memory instruction and an ASID other than the micro-TLB's
+     - the micro-TLB is emptied before the lookup
+
+Query port. The core asks before every scalar load or store that is younger
+than a vector memory instruction it has dispatched, and holds the scalar
+access while the answer is a hit. ``qry_hit_o`` is high in the cycle after
+the query when any byte line (64 bytes) touched by the scalar access is the
+line of a vector store that has no B response yet, or of a vector load that
+has not returned its data, or when any vector load or store accepted by the
+dispatch port up to and including the query cycle has not yet had its
+translation response. Loads and stores query with the same rule.
+
+The core's own duties. The core dispatches a vector load or store only once
+every older scalar store is visible to other agents and every older scalar
+load has its data. This keeps an older scalar access from waiting on the
+query port for a younger vector access, which could deadlock.
+
+Idle
+----
+
+``idle_o`` is high when the dispatch queue is empty, no instruction is in
+flight and no AXI access is outstanding. The core uses it for fence and
+context switch.
+
+Reset
+-----
+
+While ``rst_ni`` is low every valid and ready output is low. Reset sets
+vtype.vill = 1 and every other vtype bit to 0, vl = 0, vstart = 0, vxrm = 0,
+vxsat = 0, and empties the queues, the in-flight table and the micro-TLB.
+The unit has one clock domain and one reset. The core, the walker and the
+AXI slave are reset with it, so nothing is outstanding on any port after
+reset. ``dsp_ready_o`` is high in the first cycle after ``rst_ni`` rises,
+and an instruction offered then is accepted.

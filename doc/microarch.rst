@@ -1,0 +1,392 @@
+Keady-VPU microarchitecture
+===========================
+
+This document describes how the units of ``kdy_vpu`` are built and what
+passes between them. What is visible at the top-level ports is specified in
+the interface specification (``interface.rst``); where the two differ, the
+interface specification decides.
+
+Every unit runs on ``clk_i`` and resets asynchronously on ``rst_ni`` low.
+Widths and encodings come from three include files in ``rtl/include``:
+``kdy_cfg.vh`` (sizes), ``kdy_isa.vh`` (RVV 1.0 encodings and CSR numbers) and
+``kdy_uop.vh`` (pipes, operations, the issue bus layout and port indices).
+They hold localparams only and are included inside each module body.
+
+Element groups
+--------------
+
+An element group (EG) is 128 bits. Register ``r`` holds EG ``2r`` and
+``2r+1``, so the EG address ``g`` is six bits. The register file places EG
+``g`` in bank ``g mod 4``, row ``g / 4``. A register group of ``n`` EGs
+starting at register ``r`` covers EG addresses ``2r`` to ``2r+n-1``.
+Fractional LMUL and mask operands cover one EG when the operand fits in
+128 bits and two otherwise.
+
+Body EGs. The body of an instruction is the element range
+``[vstart, evl)``, where ``evl`` is ``vl`` except for whole-register and mask
+memory instructions. An EG of the destination is a body EG when it holds at
+least one body element. A mask destination has one body EG per 128 body bits.
+
+Write rule. A pipe writes each body EG of its destination exactly once, with
+its final value, through the register file's write port. The write carries
+byte enables on exactly the bytes that change (active body elements, and for
+mask destinations the body bits merged with the old value). A body EG whose
+elements are all masked off is still written, with every byte enable low.
+Destination progress advances on that write. EGs outside the body are never
+written.
+
+Instruction flow
+----------------
+
+Dispatch (``kdy_dsp``) holds the 8-entry queue. The head is decoded and
+checked, and the result is registered in the issue stage. The issue stage
+fires (``dsp_iss_valid``) when the gate is open:
+
+* the response queue, the in-flight table and the target pipe have room,
+* no memory instruction is in translation,
+* no trap is pending,
+* for a vector CSR access, the in-flight table is empty, and for sfence.vma
+  the store table is empty as well.
+
+The issue stage has no ready input, because the gate already holds every
+resource. An instruction that fires is consumed in the same cycle by the
+sequencer and by its pipe. Instructions that need no pipe (vset, CSR access,
+sfence.vma, illegal instructions and instructions with an empty body) carry
+their final response on ``dsp_iss_rsp_*``.
+
+The sequencer (``kdy_seq``) allocates a response-queue slot for every
+issued instruction and an in-flight entry (ID with wrap bit, ``seq_iss_id``)
+for every instruction with a pipe. It routes the fire to the pipe as
+``seq_alu_valid``, ``seq_ldu_valid``, ``seq_stu_valid`` and ``seq_adr_valid``
+(memory instructions go to the address check and to their load or store
+unit). Every pipe takes the issue bus ``dsp_iss_bus`` and ``seq_iss_id`` in
+that cycle.
+
+Responses leave the response queue in program order, each once it is final.
+Arithmetic is final at issue (``KDY_ISS_RSP_LATE`` low), memory instructions
+when the address check reports the translation outcome, and late responses
+(fixed point and FP, later) when their pipe reports done.
+
+Issue bus
+---------
+
+``dsp_iss_bus`` is ``KDY_ISS_W`` bits wide. Fields are named ``KDY_ISS_*`` in
+``kdy_uop.vh`` and are read as ``bus[KDY_ISS_X +: width]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - PIPE
+     - 3
+     - ``KDY_PIPE_*``
+   * - OP
+     - 6
+     - ``KDY_ALU_*`` for the integer pipe
+   * - OPSRC
+     - 2
+     - vv, vx or vi
+   * - VD, VS1, VS2
+     - 5 each
+     - register numbers from the instruction
+   * - VM
+     - 1
+     - instruction bit 25 (1 = unmasked). For vadc, vsbc, vmerge and the
+       carry forms of vmadc and vmsbc, VM low means v0 supplies carry or
+       select, and every body element is active.
+   * - SEW, LMUL
+     - 2, 3
+     - vtype snapshot (SEW as 0 to 3 for 8 to 64 bits)
+   * - VL, VSTART
+     - 9, 8
+     - snapshot at issue
+   * - VXRM, FRM
+     - 2, 3
+     - snapshot at issue
+   * - SCALAR
+     - 64
+     - x[rs1] or f[rs1] for vx and vf forms, the immediate already extended
+       for vi forms (sign-extended simm5, or zero-extended uimm5 for shifts),
+       the base address for memory instructions
+   * - RS2
+     - 64
+     - x[rs2] (stride)
+   * - DST_V, DST_BASE, DST_CNT, DST_MASK
+     - 1, 6, 5, 1
+     - destination group: first EG, EG count (1 to 16), mask layout
+   * - S1_*, S2_*, S3_*
+     - 1, 6, 5 each
+     - vector sources vs1, vs2 and vd-as-source (store data, old mask
+       destination), each with first EG and EG count
+   * - V0_V
+     - 1
+     - v0 is read as mask, carry or select
+   * - MEM_EEW, MEM_MODE, MEM_NF, MEM_ST, MEM_EVL
+     - 2, 3, 3, 1, 9
+     - memory element width, ``KDY_MEM_*``, fields minus one, store, and
+       the effective vl
+   * - PRIV, SUM, MXR, XLATE, ASID
+     - 2, 1, 1, 1, 16
+     - access context from the dispatch port
+   * - RSP_LATE
+     - 1
+     - the response waits for the pipe's done
+   * - INSN
+     - 32
+     - the instruction
+
+Scoreboard
+----------
+
+The in-flight table has eight entries, allocated and freed in program order.
+Each entry records the destination group, the three vector sources and the
+v0 source, each with a progress counter, and a done bit. Destination
+progress counts the EGs from the group start whose single final write is
+done. Source progress counts the EGs from the source group start that the
+instruction will never read again. A pipe reports new progress values on its
+update ports, and the table takes them at the clock edge of the update.
+Done sets every counter to its end. Entries free from the oldest once done.
+
+Check ports. A pipe asks whether it may read or write one EG on behalf of
+one in-flight ID. The answer is combinational and looks only at entries
+older than that ID:
+
+* read of EG ``g``: every older entry whose destination covers ``g`` has
+  destination progress past ``g``,
+* write of EG ``g``: the read condition, and every older entry that reads
+  ``g`` through any source has source progress past ``g``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - User
+   * - 0, 1, 2
+     - integer pipe sources A (vs2), B (vs1), C (old vd)
+   * - 3
+     - integer pipe v0 (mask EG)
+   * - 4
+     - integer pipe write
+   * - 5
+     - load unit write
+   * - 6
+     - store unit data read
+   * - 7, 8
+     - address check v0 low and high EG
+
+Each port is ``chk_valid``, ``chk_id`` (4 bits), ``chk_eg`` (6 bits) and
+``chk_write`` into ``kdy_seq``, and ``chk_ok`` back, packed as vectors with
+port ``p`` at ``[p*w +: w]``.
+
+Progress and completion ports into ``kdy_seq``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Meaning
+   * - ``alu_dst_upd_valid``, ``_id``, ``_prog`` (5)
+     - new destination progress of one entry, from the integer pipe
+   * - ``ldu_dst_upd_valid``, ``_id``, ``_prog``
+     - the same from the load unit
+   * - ``alu_src_upd_valid`` (4), ``_id``, ``_prog`` (4 x 5)
+     - new source progress, one valid per source slot (S1, S2, S3, V0)
+   * - ``stu_src_upd_valid``, ``_id``, ``_prog``
+     - store data source (S3)
+   * - ``adr_src_upd_valid`` (4), ``_id``, ``_prog`` (4 x 5)
+     - address check sources (V0 now, S2 for indexed accesses later)
+   * - ``alu_done_valid``, ``_id``, ``_vxsat``
+     - integer pipe finished an instruction
+   * - ``ldu_done_valid``, ``_id``
+     - load unit finished an instruction
+   * - ``stu_done_valid``, ``_id``
+     - store unit handed the last write data of an instruction to the AXI
+       master
+   * - ``adr_xlt_done``, ``_id``, ``_trap``, ``_cause`` (5), ``_tval`` (64),
+       ``_elem`` (8), ``_trim``
+     - translation outcome of the memory instruction; ``_trim`` means a
+       fault-only-first load trimmed vl to ``_elem``
+
+The sequencer exports ``seq_rq_room``, ``seq_ift_room``, ``seq_ift_empty``,
+``seq_idle`` and ``seq_vxsat_set``.
+
+Register file
+-------------
+
+``kdy_vrf`` has four banks of 16 rows by 128 bits in flops, each with one
+read and one write port and byte enables. Requesters present an EG address
+and get a combinational grant. Read data is registered and valid in the
+cycle after the grant. A write is performed at the edge that ends its grant
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Index
+   * - integer pipe source A, B, C
+     - read 0, 1, 2
+   * - store unit data
+     - read 3
+   * - integer pipe result
+     - write 0
+   * - load unit writeback
+     - write 1
+
+Reads are arbitrated round robin per bank. On writes, the integer pipe wins
+a bank over the load unit, unless the load unit has lost that bank for
+``KDY_VRF_WR_AGE`` cycles in a row. ``vrf_v0`` is the 256-bit content of v0,
+updated at the edge of any write to EG 0 or 1.
+
+The per-bank write signals ``bank_wr_en[b]``, ``bank_wr_row[4b +: 4]``,
+``bank_wr_data[128b +: 128]`` and ``bank_wr_be[16b +: 16]`` inside
+``kdy_vrf`` are the observation point for testbench monitors. Every write,
+including one with all byte enables low, appears there exactly once.
+
+Integer pipe
+------------
+
+``kdy_alu`` holds the two-entry pipe queue, the micro-op sequencer, one
+operand queue per source, both 64-bit lanes, the mask collector and the
+result register. It walks the body EGs of the head instruction in order. For
+each source it fetches the EG into its operand queue as soon as the check
+port allows it and the bank is granted, so two sources on the same bank
+sequence settle into a one-cycle skew. The lanes take a micro-op when its
+operands are present, and the result is written once the write check port
+allows it. From the cycle after a source's producer has written the EG, the
+dependent result is written within three cycles when there is no conflict.
+
+Mask destinations (compares, vmadc, vmsbc) collect result bits for one mask
+EG, fetch the old destination EG once through source C, merge, and write the
+EG once.
+
+Memory path
+-----------
+
+The address check (``kdy_adr``) takes one memory instruction at a time. It
+waits for v0 through check ports 7 and 8 when the access is masked, reads
+``vrf_v0``, and reports source progress for V0. It then checks one page per
+cycle (micro-TLB lookup, walker on a miss, alignment, canonical address,
+permissions) and emits the line requests of each page one per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``adr_req_valid``, ``adr_req_store``
+     - a line request for the load unit or the store unit
+   * - ``ldu_req_ready``, ``stu_req_ready``
+     - the target accepts it
+   * - ``adr_req_id`` (4)
+     - in-flight ID
+   * - ``adr_req_line`` (34)
+     - physical line address (bits 39 to 6)
+   * - ``adr_req_be`` (64)
+     - active bytes in the line
+   * - ``adr_req_dst_off`` (9)
+     - destination byte offset of line byte 0, modulo 512, so line byte
+       ``b`` goes to group byte ``(dst_off + b) mod 512``
+   * - ``adr_req_last``
+     - the last request of the instruction
+
+Every memory instruction that reaches the address check sends at least one
+request. An instruction with no active byte, or one that traps before its
+first line, sends one request with every byte enable low and ``last`` set.
+After a trap no further line of the instruction is sent. The translation
+outcome (``adr_xlt_*``) is reported in the cycle the last request is
+accepted, which is when the instruction has cleared translation.
+
+Load and store units record their hazards when they accept a request, so a
+request never waits for a younger one:
+
+* a load request records the youngest valid store-table entry of its line
+  and waits until that entry is freed (B received),
+* a load request also records the youngest older load request of its line
+  that has not returned its data, and waits for it,
+* a store-table entry records the youngest load request of its line that
+  has not returned its data, and its write waits for that request.
+
+Load unit. ``kdy_ldu`` holds the four-entry instruction queue and the
+16-entry load request queue (LRQ). An LRQ entry lives from acceptance until
+its data has been released by the AXI master. The unit turns each request
+into AR bursts of at most four transfers within its line: full 16-byte beats
+for runs of fully active beats, and element-sized INCR bursts for partly
+active beats, so no inactive byte is read. Each burst takes one
+reorder-buffer slot and returns through ``axi_rd_*`` in issue order. The
+unit rotates the returned bytes into place, assembles each destination EG
+and writes it once, through check port 5, with byte enables on the returned
+bytes.
+
+Store unit. ``kdy_stu`` holds the four-entry instruction queue and the
+16-entry store table, allocated in order at request acceptance and freed in
+order on B. It reads the data EGs of each entry through read port 3 and
+check port 6, builds the line's beats, and issues one AW burst over the
+beats that carry an active byte, with strobes on exactly the active bytes.
+It also holds the query port.
+
+AXI master. ``kdy_axi`` gives each AR burst the next free reorder-buffer
+slot (its AXI ID) and writes each R beat into row ``4 x slot + beat``. It
+releases slots in allocation order, one transfer per cycle. The buffer is a
+64 x 128-bit 1R1W RAM behind ``kdy_ram_1r1w``. Writes pass through with ID 0
+and at most eight outstanding; each B pulses ``axi_b_done`` to the store
+unit. Error responses go to the bus-error output through one holding
+register per channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Between load unit and AXI master
+     - Meaning
+   * - ``ldu_ar_valid``, ``axi_ar_ready``
+     - one burst, accepted when a slot is free and AR is taken
+   * - ``ldu_ar_addr`` (40), ``ldu_ar_size`` (3), ``ldu_ar_len`` (2),
+       ``ldu_ar_prot`` (3)
+     - address, AXI size, transfers minus one, protection
+   * - ``axi_rd_valid``, ``axi_rd_data`` (128), ``axi_rd_last``,
+       ``ldu_rd_ready``
+     - released transfers in issue order; ``last`` ends a burst
+
+.. list-table::
+   :header-rows: 1
+
+   * - Between store unit and AXI master
+     - Meaning
+   * - ``stu_aw_valid``, ``axi_aw_ready``, ``stu_aw_addr`` (40),
+       ``stu_aw_len`` (2), ``stu_aw_prot`` (3)
+     - one write burst of 16-byte beats
+   * - ``stu_w_valid``, ``axi_w_ready``, ``stu_w_data`` (128),
+       ``stu_w_strb`` (16), ``stu_w_last``
+     - write data in burst order
+   * - ``axi_b_done``
+     - the oldest outstanding write has its B
+
+Cross-unit views for hazards and the query port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``stu_stt_valid`` (16), ``stu_stt_gen`` (16), ``stu_stt_line``
+       (16 x 34), ``stu_stt_empty``
+     - store-table entries, each with a generation bit that flips on every
+       allocation
+   * - ``ldu_lrq_valid`` (16), ``ldu_lrq_gen`` (16), ``ldu_lrq_line``
+       (16 x 34)
+     - load requests that have not returned their data
+   * - ``dsp_pend_ld``, ``dsp_pend_st``
+     - a vector load or store has been accepted by the dispatch port (this
+       cycle included) and has not cleared translation
+   * - ``dsp_sfence``
+     - sfence.vma executes; the micro-TLB is emptied
+
+Idle
+----
+
+``idle_o`` is the AND of the idle outputs of dispatch (queue and issue stage
+empty), the sequencer (no response queued, no in-flight entry), the address
+check, the load unit (no instruction, no LRQ entry), the store unit (no
+instruction, empty store table) and the AXI master (nothing outstanding).

@@ -1,0 +1,131 @@
+// Keady-VPU transaction-level reference model
+#ifndef KDY_MODEL_H
+#define KDY_MODEL_H
+
+#include <cstdint>
+#include <map>
+#include <vector>
+
+namespace kdy {
+
+// Physical memory, byte addressed, sparse; unwritten bytes read as fill(pa)
+class Memory {
+ public:
+  uint8_t read(uint64_t pa) const;
+  void write(uint64_t pa, uint8_t value);
+  void set_fill_seed(uint64_t seed);
+  bool equal(const Memory& other, uint64_t* first_diff) const;
+
+ private:
+  std::map<uint64_t, uint8_t> bytes_;
+  uint64_t seed_ = 0;
+};
+
+enum PageSize { PAGE_4K = 0, PAGE_2M = 1, PAGE_1G = 2 };
+
+struct WalkResult {
+  bool page_fault = false;
+  bool access_fault = false;
+  uint64_t ppn = 0;  // PA bits 39..12 of the page base
+  PageSize size = PAGE_4K;
+  bool r = false, w = false, x = false, u = false, a = false, d = false;
+};
+
+// Sv39 translations as the core's walker returns them
+class PageTable {
+ public:
+  void map(uint64_t va, uint64_t pa, PageSize size, bool r, bool w, bool x,
+           bool u, bool a, bool d);
+  void map_fault(uint64_t va, PageSize size, bool access_fault);
+  void unmap(uint64_t va);
+  void clear();
+  WalkResult walk(uint64_t vpn) const;
+
+ private:
+  struct Leaf {
+    PageSize size;
+    WalkResult result;
+  };
+  std::map<uint64_t, Leaf> leaves_;  // keyed by VA of the page base
+};
+
+struct Dispatch {
+  uint32_t insn = 0;
+  uint64_t rs1 = 0, rs2 = 0;
+  uint8_t priv = 3;  // 0 U, 1 S, 3 M
+  bool xlate = false;
+  uint16_t asid = 0;
+  bool sum = false, mxr = false;
+  uint8_t frm = 0;
+};
+
+enum RspKind { RSP_DONE = 0, RSP_SCALAR = 1, RSP_TRAP = 2 };
+
+struct Response {
+  RspKind kind = RSP_DONE;
+  uint64_t scalar = 0;
+  uint8_t fflags = 0;
+  bool vxsat = false;
+  uint8_t cause = 0;
+  uint64_t tval = 0;
+  uint8_t vstart = 0;
+};
+
+// One expected register-file write of one EG (128 bits)
+struct EgWrite {
+  unsigned eg = 0;          // 0..63, EG g is register g/2, half g%2
+  uint8_t data[16] = {};    // value of each byte after the write
+  uint16_t be = 0;          // bytes that change
+  uint8_t known[16] = {};   // per byte, bits whose value the model knows
+};
+
+// One byte of memory touched by an active element, in element order
+struct MemAccess {
+  uint64_t pa = 0;
+  bool write = false;
+  uint8_t value = 0;  // value written, or value the load returns
+};
+
+struct Outcome {
+  bool flushed = false;  // dropped by a pending trap: no response, no effect
+  Response rsp;
+  std::vector<EgWrite> writes;     // every body EG of the destination, in order
+  std::vector<MemAccess> accesses; // every active byte, each once
+};
+
+class Model {
+ public:
+  Model(Memory& mem, const PageTable& pt);
+
+  // Reset values of the interface specification
+  void reset();
+
+  // Executes one accepted instruction in dispatch order
+  Outcome dispatch(const Dispatch& d);
+
+  // Kill: clears the pending trap
+  void kill();
+
+  bool trap_pending() const { return trap_pending_; }
+  uint64_t vl() const { return vl_; }
+  uint64_t vtype() const { return vtype_; }
+  uint64_t vstart() const { return vstart_; }
+  uint64_t vxrm() const { return vxrm_; }
+  uint64_t vxsat() const { return vxsat_; }
+
+  // Register file bytes and known-bit masks (unknown after reset)
+  const uint8_t* vreg(unsigned r) const { return &vrf_[r * 32]; }
+  const uint8_t* vreg_known(unsigned r) const { return &vrf_known_[r * 32]; }
+
+ private:
+  Memory& mem_;
+  const PageTable& pt_;
+  bool trap_pending_ = false;
+  uint64_t vl_ = 0, vtype_ = 0, vstart_ = 0, vxrm_ = 0, vxsat_ = 0;
+  uint8_t vrf_[32 * 32] = {};
+  uint8_t vrf_known_[32 * 32] = {};
+};
+
+}  // namespace kdy
+
+#endif

@@ -1,0 +1,142 @@
+// Keady-VPU internal encodings
+// Included inside module bodies after kdy_cfg.vh; no include guard.
+
+// Pipes
+localparam [2:0] KDY_PIPE_NONE = 3'd0;
+localparam [2:0] KDY_PIPE_ALU  = 3'd1;
+localparam [2:0] KDY_PIPE_LDU  = 3'd2;
+localparam [2:0] KDY_PIPE_STU  = 3'd3;
+localparam [2:0] KDY_PIPE_FPU  = 3'd4;
+localparam [2:0] KDY_PIPE_PRM  = 3'd5;
+
+// Response kinds
+localparam [1:0] KDY_RSP_DONE   = 2'd0;
+localparam [1:0] KDY_RSP_SCALAR = 2'd1;
+localparam [1:0] KDY_RSP_TRAP   = 2'd2;
+
+// Operand forms
+localparam [1:0] KDY_OPSRC_VV = 2'd0;
+localparam [1:0] KDY_OPSRC_VX = 2'd1;
+localparam [1:0] KDY_OPSRC_VI = 2'd2;
+
+// Integer pipe operations
+localparam [5:0] KDY_ALU_ADD   = 6'd0;
+localparam [5:0] KDY_ALU_SUB   = 6'd1;
+localparam [5:0] KDY_ALU_RSUB  = 6'd2;
+localparam [5:0] KDY_ALU_AND   = 6'd3;
+localparam [5:0] KDY_ALU_OR    = 6'd4;
+localparam [5:0] KDY_ALU_XOR   = 6'd5;
+localparam [5:0] KDY_ALU_SLL   = 6'd6;
+localparam [5:0] KDY_ALU_SRL   = 6'd7;
+localparam [5:0] KDY_ALU_SRA   = 6'd8;
+localparam [5:0] KDY_ALU_MINU  = 6'd9;
+localparam [5:0] KDY_ALU_MIN   = 6'd10;
+localparam [5:0] KDY_ALU_MAXU  = 6'd11;
+localparam [5:0] KDY_ALU_MAX   = 6'd12;
+localparam [5:0] KDY_ALU_MERGE = 6'd13;
+localparam [5:0] KDY_ALU_MV    = 6'd14;
+localparam [5:0] KDY_ALU_ADC   = 6'd15;
+localparam [5:0] KDY_ALU_SBC   = 6'd16;
+localparam [5:0] KDY_ALU_MADC  = 6'd17;
+localparam [5:0] KDY_ALU_MSBC  = 6'd18;
+localparam [5:0] KDY_ALU_ZEXT2 = 6'd19;
+localparam [5:0] KDY_ALU_ZEXT4 = 6'd20;
+localparam [5:0] KDY_ALU_ZEXT8 = 6'd21;
+localparam [5:0] KDY_ALU_SEXT2 = 6'd22;
+localparam [5:0] KDY_ALU_SEXT4 = 6'd23;
+localparam [5:0] KDY_ALU_SEXT8 = 6'd24;
+localparam [5:0] KDY_ALU_MSEQ  = 6'd25;
+localparam [5:0] KDY_ALU_MSNE  = 6'd26;
+localparam [5:0] KDY_ALU_MSLTU = 6'd27;
+localparam [5:0] KDY_ALU_MSLT  = 6'd28;
+localparam [5:0] KDY_ALU_MSLEU = 6'd29;
+localparam [5:0] KDY_ALU_MSLE  = 6'd30;
+localparam [5:0] KDY_ALU_MSGTU = 6'd31;
+localparam [5:0] KDY_ALU_MSGT  = 6'd32;
+
+// Memory access modes
+localparam [2:0] KDY_MEM_UNIT    = 3'd0;
+localparam [2:0] KDY_MEM_FF      = 3'd1;
+localparam [2:0] KDY_MEM_WHOLE   = 3'd2;
+localparam [2:0] KDY_MEM_MASK    = 3'd3;
+localparam [2:0] KDY_MEM_STRIDE  = 3'd4;
+localparam [2:0] KDY_MEM_IDX_UNO = 3'd5;
+localparam [2:0] KDY_MEM_IDX_ORD = 3'd6;
+
+// Page sizes from the walker
+localparam [1:0] KDY_PAGE_4K = 2'd0;
+localparam [1:0] KDY_PAGE_2M = 2'd1;
+localparam [1:0] KDY_PAGE_1G = 2'd2;
+
+// Scoreboard check ports
+localparam KDY_SB_ALU_A  = 0;
+localparam KDY_SB_ALU_B  = 1;
+localparam KDY_SB_ALU_C  = 2;
+localparam KDY_SB_ALU_V0 = 3;
+localparam KDY_SB_ALU_W  = 4;
+localparam KDY_SB_LDU_W  = 5;
+localparam KDY_SB_STU_R  = 6;
+localparam KDY_SB_ADR_V0L = 7;
+localparam KDY_SB_ADR_V0H = 8;
+
+// Source slots of an in-flight entry
+localparam KDY_SRC_S1 = 0;
+localparam KDY_SRC_S2 = 1;
+localparam KDY_SRC_S3 = 2;
+localparam KDY_SRC_V0 = 3;
+localparam KDY_SRCS   = 4;
+
+// Register file requesters
+localparam KDY_VRF_RD_ALU_A = 0;
+localparam KDY_VRF_RD_ALU_B = 1;
+localparam KDY_VRF_RD_ALU_C = 2;
+localparam KDY_VRF_RD_STU   = 3;
+localparam KDY_VRF_WR_ALU   = 0;
+localparam KDY_VRF_WR_LDU   = 1;
+
+// Issue bus fields (offset and width)
+localparam KDY_ISS_PIPE      = 0;
+localparam KDY_ISS_PIPE_W    = 3;
+localparam KDY_ISS_OP        = KDY_ISS_PIPE + KDY_ISS_PIPE_W;
+localparam KDY_ISS_OP_W      = 6;
+localparam KDY_ISS_OPSRC     = KDY_ISS_OP + KDY_ISS_OP_W;
+localparam KDY_ISS_OPSRC_W   = 2;
+localparam KDY_ISS_VD        = KDY_ISS_OPSRC + KDY_ISS_OPSRC_W;
+localparam KDY_ISS_VS1       = KDY_ISS_VD + 5;
+localparam KDY_ISS_VS2       = KDY_ISS_VS1 + 5;
+localparam KDY_ISS_VM        = KDY_ISS_VS2 + 5;
+localparam KDY_ISS_SEW       = KDY_ISS_VM + 1;
+localparam KDY_ISS_LMUL      = KDY_ISS_SEW + 2;
+localparam KDY_ISS_VL        = KDY_ISS_LMUL + 3;
+localparam KDY_ISS_VSTART    = KDY_ISS_VL + 9;
+localparam KDY_ISS_VXRM      = KDY_ISS_VSTART + 8;
+localparam KDY_ISS_FRM       = KDY_ISS_VXRM + 2;
+localparam KDY_ISS_SCALAR    = KDY_ISS_FRM + 3;
+localparam KDY_ISS_RS2       = KDY_ISS_SCALAR + 64;
+localparam KDY_ISS_DST_V     = KDY_ISS_RS2 + 64;
+localparam KDY_ISS_DST_BASE  = KDY_ISS_DST_V + 1;
+localparam KDY_ISS_DST_CNT   = KDY_ISS_DST_BASE + 6;
+localparam KDY_ISS_DST_MASK  = KDY_ISS_DST_CNT + 5;
+localparam KDY_ISS_S1_V      = KDY_ISS_DST_MASK + 1;
+localparam KDY_ISS_S1_BASE   = KDY_ISS_S1_V + 1;
+localparam KDY_ISS_S1_CNT    = KDY_ISS_S1_BASE + 6;
+localparam KDY_ISS_S2_V      = KDY_ISS_S1_CNT + 5;
+localparam KDY_ISS_S2_BASE   = KDY_ISS_S2_V + 1;
+localparam KDY_ISS_S2_CNT    = KDY_ISS_S2_BASE + 6;
+localparam KDY_ISS_S3_V      = KDY_ISS_S2_CNT + 5;
+localparam KDY_ISS_S3_BASE   = KDY_ISS_S3_V + 1;
+localparam KDY_ISS_S3_CNT    = KDY_ISS_S3_BASE + 6;
+localparam KDY_ISS_V0_V      = KDY_ISS_S3_CNT + 5;
+localparam KDY_ISS_MEM_EEW   = KDY_ISS_V0_V + 1;
+localparam KDY_ISS_MEM_MODE  = KDY_ISS_MEM_EEW + 2;
+localparam KDY_ISS_MEM_NF    = KDY_ISS_MEM_MODE + 3;
+localparam KDY_ISS_MEM_ST    = KDY_ISS_MEM_NF + 3;
+localparam KDY_ISS_MEM_EVL   = KDY_ISS_MEM_ST + 1;
+localparam KDY_ISS_PRIV      = KDY_ISS_MEM_EVL + 9;
+localparam KDY_ISS_SUM       = KDY_ISS_PRIV + 2;
+localparam KDY_ISS_MXR       = KDY_ISS_SUM + 1;
+localparam KDY_ISS_XLATE     = KDY_ISS_MXR + 1;
+localparam KDY_ISS_ASID      = KDY_ISS_XLATE + 1;
+localparam KDY_ISS_RSP_LATE  = KDY_ISS_ASID + 16;
+localparam KDY_ISS_INSN      = KDY_ISS_RSP_LATE + 1;
+localparam KDY_ISS_W         = KDY_ISS_INSN + 32;
