@@ -242,7 +242,8 @@ The core sends every CSR instruction that names a vector CSR, and the unit
 returns the old value as a scalar result. CSRRW, CSRRS and CSRRC take the
 new value from ``dsp_rs1_i``, and the immediate forms take uimm5 from the
 instruction's rs1 field. CSRRS and CSRRC with rs1 = x0, and CSRRSI and
-CSRRCI with uimm5 = 0, do not write.
+CSRRCI with uimm5 = 0, do not write. CSRRW and CSRRWI always write, so they
+are illegal on a read-only CSR even with rs1 = x0.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +302,7 @@ LMUL x 256 / SEW. The new vl is:
 The new vtype is illegal, so vill = 1, vl = 0 and every other vtype bit 0,
 when vsew is 4 to 7, vlmul is 100, LMUL is fractional and SEW > LMUL x 64
 (mf8 allows e8, mf4 up to e16, mf2 up to e32), or any vtype bit from 8 to
-62 is set (vsetvl takes vtype from x[rs2], vsetvli from zimm11). Any of these
+63 is set (vsetvl takes vtype from x[rs2], vsetvli from zimm11). Any of these
 still returns a scalar result (vl = 0).
 
 Instructions
@@ -393,7 +394,8 @@ changes (vstart, vl, vtype, registers and memory keep their values):
 * a masked instruction (vm = 0) with vd = v0 whose destination is not a
   mask, and vadc or vsbc with vd = v0,
 * whole-register loads and stores with nf not 1, 2, 4 or 8, or vd not a
-  multiple of nf,
+  multiple of nf, and whole-register stores with a width field other
+  than 000,
 * memory instructions with mew = 1,
 * a write to vl, vtype or vlenb,
 * floating-point instructions whose FP operand EEW is not 32 or 64, or
@@ -413,6 +415,10 @@ vstart at least vl an instruction writes no register and touches no memory,
 and vstart becomes 0. Whole-register loads and stores use
 evl = nf x 256 / EEW in place of vl and are never masked. vlm.v and vsm.v
 use EEW 8 and evl = ceil(vl / 8).
+
+For a mask destination the byte enables cover every byte that holds a
+body bit, and the bits of masked-off elements are written with their old
+value.
 
 Each instruction writes each body EG of its destination exactly once (an EG
 is 128 bits, EG ``g`` being bits ``128(g mod 2)`` up of register ``g / 2``;
@@ -445,14 +451,14 @@ Traps of loads and stores are checked element by element in element order:
    * - element address not a multiple of its size
      - 4, 6
      - element virtual address
-   * - with translation: VA bits 63 to 39 not all equal
+   * - with translation: VA bits 63 to 38 not all equal
      - 13, 15
      - element virtual address
    * - without translation: address at or above 2^40
      - 5, 7
      - element virtual address
-   * - walker page fault; U page from S mode without SUM; S page from U
-       mode; load without R (or X with MXR); store without W; A clear; store
+   * - walker page fault; U page from S or M mode without SUM; S page
+       from U mode; load without R (or X with MXR); store without W; A clear; store
        with D clear
      - 13, 15
      - element virtual address
@@ -462,11 +468,12 @@ Traps of loads and stores are checked element by element in element order:
 
 The trap reports vstart = the faulting element index. Every active element
 below it has been performed (stores reach memory, loads are written), and
-no younger instruction has issued. A fault-only-first load whose first
-faulting active element has index above vstart takes no trap: vl becomes
-that index, elements from it on are not accessed or written, and the
-response is done. Every younger instruction sees the trimmed vl. Kill does
-not undo performed elements.
+no younger instruction has issued. A fault-only-first load traps only when
+the faulting element is element 0. A fault at any later element takes no
+trap: vl becomes that element's index, elements from it on are not accessed
+or written, and the response is done. Every younger instruction sees the trimmed vl. Kill does
+not undo performed elements. A load that traps or is trimmed writes only
+the body EGs that hold an element below the faulting one.
 
 Bus errors do not trap. A read beat with SLVERR or DECERR still delivers
 its data to the register file.

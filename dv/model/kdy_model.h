@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <map>
+#include <string>
 #include <vector>
 
 namespace kdy {
@@ -117,13 +118,35 @@ class Model {
   const uint8_t* vreg(unsigned r) const { return &vrf_[r * 32]; }
   const uint8_t* vreg_known(unsigned r) const { return &vrf_known_[r * 32]; }
 
+  // Loads a whole register with known contents, for test setup
+  void set_vreg(unsigned r, const uint8_t* data);
+
+  // Why the last illegal-instruction trap was raised
+  const std::string& illegal_reason() const { return illegal_reason_; }
+
  private:
+  Outcome execute(const Dispatch& d);
+  Outcome execute_vset(const Dispatch& d);
+  Outcome execute_system(const Dispatch& d);
+  Outcome execute_integer(const Dispatch& d);
+  Outcome execute_extend(const Dispatch& d);
+  Outcome execute_load(const Dispatch& d);
+  Outcome execute_store(const Dispatch& d);
+  Outcome illegal(uint32_t insn, const char* reason);
+  Outcome finish_empty();
+  bool translate(const Dispatch& d, uint64_t va, unsigned size, bool store,
+                 uint64_t* pa, uint8_t* cause) const;
+  void collect_writes(Outcome& out, unsigned vd, unsigned elem_bits,
+                      uint64_t first, uint64_t end,
+                      const bool* enabled) const;
+
   Memory& mem_;
   const PageTable& pt_;
   bool trap_pending_ = false;
   uint64_t vl_ = 0, vtype_ = 0, vstart_ = 0, vxrm_ = 0, vxsat_ = 0;
   uint8_t vrf_[32 * 32] = {};
   uint8_t vrf_known_[32 * 32] = {};
+  std::string illegal_reason_;
 };
 
 }  // namespace kdy

@@ -2,6 +2,10 @@
 // Included inside module bodies; no include guard, because a guard would
 // hide these localparams from every module after the first.
 
+// Every module includes the whole set, so most names go unused in any one
+// module; the waiver covers this file only.
+/* verilator lint_off UNUSEDPARAM */
+
 // Vector geometry
 localparam KDY_VLEN          = 256;
 localparam KDY_ELEN          = 64;
@@ -60,3 +64,5 @@ localparam KDY_WR_OUTSTANDING = 8;
 localparam KDY_AXI_ID_W      = 4;
 localparam KDY_AXI_DATA_W    = 128;
 localparam KDY_AXI_STRB_W    = 16;
+
+/* verilator lint_on UNUSEDPARAM */

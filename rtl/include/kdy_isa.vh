@@ -1,6 +1,10 @@
 // RVV 1.0 encoding constants
 // Included inside module bodies; see kdy_cfg.vh for why there is no guard.
 
+// Every module includes the whole set, so most names go unused in any one
+// module; the waiver covers this file only.
+/* verilator lint_off UNUSEDPARAM */
+
 // Major opcodes
 localparam [6:0] KDY_OPC_LOAD_FP  = 7'b0000111;
 localparam [6:0] KDY_OPC_STORE_FP = 7'b0100111;
@@ -130,3 +134,5 @@ localparam [4:0] KDY_CAUSE_ST_MISALIGN = 5'd6;
 localparam [4:0] KDY_CAUSE_ST_ACCESS   = 5'd7;
 localparam [4:0] KDY_CAUSE_LD_PAGE     = 5'd13;
 localparam [4:0] KDY_CAUSE_ST_PAGE     = 5'd15;
+
+/* verilator lint_on UNUSEDPARAM */

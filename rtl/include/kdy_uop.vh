@@ -1,6 +1,10 @@
 // Keady-VPU internal encodings
 // Included inside module bodies after kdy_cfg.vh; no include guard.
 
+// Every module includes the whole set, so most names go unused in any one
+// module; the waiver covers this file only.
+/* verilator lint_off UNUSEDPARAM */
+
 // Pipes
 localparam [2:0] KDY_PIPE_NONE = 3'd0;
 localparam [2:0] KDY_PIPE_ALU  = 3'd1;
@@ -140,3 +144,5 @@ localparam KDY_ISS_ASID      = KDY_ISS_XLATE + 1;
 localparam KDY_ISS_RSP_LATE  = KDY_ISS_ASID + 16;
 localparam KDY_ISS_INSN      = KDY_ISS_RSP_LATE + 1;
 localparam KDY_ISS_W         = KDY_ISS_INSN + 32;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,1339 @@
+// Reference model self-test
+#include <cstdio>
+#include <cstring>
+#include <initializer_list>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "kdy_model.h"
+
+using namespace kdy;
+
+namespace {
+
+int checks = 0;
+int failures = 0;
+
+void check(bool ok, const std::string& what) {
+  ++checks;
+  if (!ok) {
+    ++failures;
+    std::printf("  FAIL %s\n", what.c_str());
+  }
+}
+
+void check_eq(uint64_t got, uint64_t want, const std::string& what) {
+  ++checks;
+  if (got != want) {
+    ++failures;
+    std::printf("  FAIL %s: got 0x%llx, want 0x%llx\n", what.c_str(),
+                (unsigned long long)got, (unsigned long long)want);
+  }
+}
+
+int section_checks = 0;
+int section_failures = 0;
+bool section_open = false;
+
+// Closes the running section with its tally and opens the next one
+void section(const char* name) {
+  if (section_open)
+    std::printf("  %d checks, %d failures\n", checks - section_checks,
+                failures - section_failures);
+  section_checks = checks;
+  section_failures = failures;
+  section_open = name != nullptr;
+  if (name) std::printf("%s\n", name);
+}
+
+// Encoders
+constexpr uint32_t kOpi = 0, kOpm = 2, kOpiImm = 3, kOpiX = 4;
+
+uint32_t vtype_code(unsigned sew, int lmul_log2, bool ta = false, bool ma = false) {
+  unsigned vsew = sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
+  unsigned vlmul = unsigned(lmul_log2) & 7;
+  return (ma << 7) | (ta << 6) | (vsew << 3) | vlmul;
+}
+
+uint32_t vsetvli(unsigned rd, unsigned rs1, uint32_t zimm) {
+  return (zimm << 20) | (rs1 << 15) | (7u << 12) | (rd << 7) | 0x57;
+}
+
+uint32_t vsetivli(unsigned rd, unsigned uimm, uint32_t zimm) {
+  return (3u << 30) | (zimm << 20) | (uimm << 15) | (7u << 12) | (rd << 7) | 0x57;
+}
+
+uint32_t vsetvl(unsigned rd, unsigned rs1, unsigned rs2) {
+  return (0x40u << 25) | (rs2 << 20) | (rs1 << 15) | (7u << 12) | (rd << 7) | 0x57;
+}
+
+uint32_t opv(unsigned funct6, unsigned vm, unsigned vs2, unsigned src, unsigned funct3,
+             unsigned vd) {
+  return (funct6 << 26) | (vm << 25) | (vs2 << 20) | ((src & 31) << 15) |
+         (funct3 << 12) | (vd << 7) | 0x57;
+}
+
+uint32_t vmem(bool store, unsigned nf, unsigned mew, unsigned mop, unsigned vm,
+              unsigned mode, unsigned rs1, unsigned width, unsigned vd) {
+  return (nf << 29) | (mew << 28) | (mop << 26) | (vm << 25) | (mode << 20) |
+         (rs1 << 15) | (width << 12) | (vd << 7) | (store ? 0x27u : 0x07u);
+}
+
+unsigned width_code(unsigned eew) {
+  return eew == 8 ? 0 : eew == 16 ? 5 : eew == 32 ? 6 : 7;
+}
+
+uint32_t vle(unsigned eew, unsigned vd, unsigned vm = 1) {
+  return vmem(false, 0, 0, 0, vm, 0x00, 10, width_code(eew), vd);
+}
+uint32_t vleff(unsigned eew, unsigned vd, unsigned vm = 1) {
+  return vmem(false, 0, 0, 0, vm, 0x10, 10, width_code(eew), vd);
+}
+uint32_t vse(unsigned eew, unsigned vs3, unsigned vm = 1) {
+  return vmem(true, 0, 0, 0, vm, 0x00, 10, width_code(eew), vs3);
+}
+uint32_t vlre(unsigned regs, unsigned eew, unsigned vd) {
+  return vmem(false, regs - 1, 0, 0, 1, 0x08, 10, width_code(eew), vd);
+}
+uint32_t vsr(unsigned regs, unsigned vs3) {
+  return vmem(true, regs - 1, 0, 0, 1, 0x08, 10, 0, vs3);
+}
+uint32_t vlm(unsigned vd) { return vmem(false, 0, 0, 0, 1, 0x0b, 10, 0, vd); }
+uint32_t vsm(unsigned vs3) { return vmem(true, 0, 0, 0, 1, 0x0b, 10, 0, vs3); }
+
+uint32_t csr_insn(unsigned funct3, unsigned csr, unsigned rs1, unsigned rd) {
+  return (csr << 20) | (rs1 << 15) | (funct3 << 12) | (rd << 7) | 0x73;
+}
+
+constexpr unsigned kCsrrw = 1, kCsrrs = 2, kCsrrc = 3, kCsrrwi = 5,
+                   kCsrrsi = 6, kCsrrci = 7;
+constexpr unsigned kVstart = 0x008, kVxsat = 0x009, kVxrm = 0x00a,
+                   kVcsr = 0x00f, kVl = 0xc20, kVtype = 0xc21, kVlenb = 0xc22;
+
+// Operation codes
+constexpr unsigned kAdd = 0x00, kSub = 0x02, kRsub = 0x03, kMinu = 0x04,
+                   kMin = 0x05, kMaxu = 0x06, kMax = 0x07, kAnd = 0x09,
+                   kOr = 0x0a, kXor = 0x0b, kAdc = 0x10, kMadc = 0x11,
+                   kSbc = 0x12, kMsbc = 0x13, kMerge = 0x17, kSeq = 0x18,
+                   kSne = 0x19, kSltu = 0x1a, kSlt = 0x1b, kSleu = 0x1c,
+                   kSle = 0x1d, kSgtu = 0x1e, kSgt = 0x1f, kSll = 0x25,
+                   kSrl = 0x28, kSra = 0x29;
+
+struct Bench {
+  Memory mem;
+  PageTable pt;
+  Model model{mem, pt};
+  Dispatch ctx;
+
+  Outcome run(uint32_t insn, uint64_t rs1 = 0, uint64_t rs2 = 0) {
+    Dispatch d = ctx;
+    d.insn = insn;
+    d.rs1 = rs1;
+    d.rs2 = rs2;
+    return model.dispatch(d);
+  }
+
+  void set_vtype(unsigned sew, int lmul_log2, uint64_t vl) {
+    run(vsetvli(1, 2, vtype_code(sew, lmul_log2)), vl);
+  }
+
+  void set_vstart(uint64_t value) { run(csr_insn(kCsrrw, kVstart, 3, 0), value); }
+
+  void fill_reg(unsigned reg, uint8_t value) {
+    uint8_t data[32];
+    std::memset(data, value, sizeof(data));
+    model.set_vreg(reg, data);
+  }
+
+  void set_elems(unsigned reg, unsigned sew, std::initializer_list<uint64_t> values,
+                 uint8_t background = 0) {
+    uint8_t data[32];
+    std::memset(data, background, sizeof(data));
+    unsigned bytes = sew / 8, i = 0;
+    for (uint64_t v : values) {
+      for (unsigned k = 0; k < bytes; ++k) data[i * bytes + k] = uint8_t(v >> (8 * k));
+      ++i;
+    }
+    model.set_vreg(reg, data);
+  }
+
+  uint64_t elem(unsigned reg, unsigned sew, unsigned index) const {
+    unsigned bytes = sew / 8;
+    const uint8_t* p = model.vreg(0) + reg * 32 + index * bytes;
+    uint64_t v = 0;
+    for (unsigned k = 0; k < bytes; ++k) v |= uint64_t(p[k]) << (8 * k);
+    return v;
+  }
+
+  uint8_t byte(unsigned reg, unsigned index) const { return model.vreg(reg)[index]; }
+  uint8_t known(unsigned reg, unsigned index) const {
+    return model.vreg_known(reg)[index];
+  }
+};
+
+bool is_illegal(const Outcome& out, uint32_t insn) {
+  return out.rsp.kind == RSP_TRAP && out.rsp.cause == 2 && out.rsp.tval == insn &&
+         out.writes.empty() && out.accesses.empty();
+}
+
+// Configuration
+void test_vset() {
+  section("vset");
+  Bench b;
+
+  check_eq(b.model.vtype(), 1ull << 63, "reset vtype is vill");
+  check_eq(b.model.vl(), 0, "reset vl");
+
+  Outcome out = b.run(vsetvli(1, 2, vtype_code(8, 0)), 100);
+  check(out.rsp.kind == RSP_SCALAR, "vsetvli answers a scalar");
+  check_eq(out.rsp.scalar, 32, "e8 m1 AVL 100 gives VLMAX 32");
+  check_eq(b.model.vtype(), 0, "e8 m1 vtype");
+
+  out = b.run(vsetvli(1, 2, vtype_code(32, 3)), 50);
+  check_eq(out.rsp.scalar, 50, "e32 m8 AVL 50 below VLMAX 64");
+  out = b.run(vsetvli(1, 2, vtype_code(32, 3)), 65);
+  check_eq(out.rsp.scalar, 64, "e32 m8 AVL 65 clipped to 64");
+  out = b.run(vsetvli(1, 2, vtype_code(32, -1)), 10);
+  check_eq(out.rsp.scalar, 4, "e32 mf2 VLMAX 4");
+  out = b.run(vsetvli(1, 2, vtype_code(8, -3)), 10);
+  check_eq(out.rsp.scalar, 4, "e8 mf8 VLMAX 4");
+  out = b.run(vsetvli(1, 2, vtype_code(16, -2)), 10);
+  check_eq(out.rsp.scalar, 4, "e16 mf4 VLMAX 4");
+  out = b.run(vsetvli(1, 2, vtype_code(64, 0, true, true)), 3);
+  check_eq(out.rsp.scalar, 3, "e64 m1 AVL 3");
+  check_eq(b.model.vtype(), 0xd8, "vta and vma kept in vtype");
+
+  // Check every vill case
+  struct VillCase {
+    const char* name;
+    uint32_t insn;
+    uint64_t rs2;
+  };
+  const VillCase vill_cases[] = {
+      {"vsew 4", vsetvli(1, 2, 4u << 3), 0},
+      {"vsew 7", vsetvli(1, 2, 7u << 3), 0},
+      {"vlmul 100", vsetvli(1, 2, 4), 0},
+      {"e16 mf8", vsetvli(1, 2, vtype_code(16, -3)), 0},
+      {"e32 mf4", vsetvli(1, 2, vtype_code(32, -2)), 0},
+      {"e64 mf2", vsetvli(1, 2, vtype_code(64, -1)), 0},
+      {"zimm11 bit 8", vsetvli(1, 2, 0x100), 0},
+      {"zimm11 bit 10", vsetvli(1, 2, 0x400), 0},
+      {"zimm10 bit 9", vsetivli(1, 5, 0x200), 0},
+      {"vsetvl bit 8", vsetvl(1, 2, 3), 0x100},
+      {"vsetvl bit 62", vsetvl(1, 2, 3), 1ull << 62},
+      {"vsetvl bit 63", vsetvl(1, 2, 3), 1ull << 63},
+      {"vsetvl e16 mf8", vsetvl(1, 2, 3), 0x0d},
+  };
+  for (const VillCase& c : vill_cases) {
+    b.run(vsetvli(1, 2, vtype_code(8, 0)), 7);
+    out = b.run(c.insn, 20, c.rs2);
+    check(out.rsp.kind == RSP_SCALAR, std::string("vill answers a scalar: ") + c.name);
+    check_eq(out.rsp.scalar, 0, std::string("vill gives vl 0: ") + c.name);
+    check_eq(b.model.vtype(), 1ull << 63, std::string("vill alone in vtype: ") + c.name);
+    check_eq(b.model.vl(), 0, std::string("vill vl: ") + c.name);
+  }
+
+  // Use the rs1 = x0 forms
+  out = b.run(vsetvli(1, 0, vtype_code(16, 1)), 3);
+  check_eq(out.rsp.scalar, 32, "rs1 x0 rd x1 gives VLMAX");
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 20);
+  out = b.run(vsetvli(0, 0, vtype_code(16, 0)), 99);
+  check_eq(out.rsp.scalar, 16, "rs1 x0 rd x0 clips old vl 20 to 16");
+  out = b.run(vsetvli(0, 0, vtype_code(16, 1)), 99);
+  check_eq(out.rsp.scalar, 16, "rs1 x0 rd x0 keeps vl 16");
+  out = b.run(vsetvl(0, 0, 3), 99, vtype_code(64, 0));
+  check_eq(out.rsp.scalar, 4, "vsetvl rs1 x0 rd x0 clips to 4");
+  out = b.run(vsetvl(5, 2, 3), 9, vtype_code(32, 1));
+  check_eq(out.rsp.scalar, 9, "vsetvl AVL 9");
+  check_eq(b.model.vtype(), vtype_code(32, 1), "vsetvl vtype from rs2");
+
+  // Take AVL from the immediate
+  out = b.run(vsetivli(1, 31, vtype_code(8, 0)), 0);
+  check_eq(out.rsp.scalar, 31, "vsetivli AVL 31");
+  out = b.run(vsetivli(0, 0, vtype_code(8, 0)), 12);
+  check_eq(out.rsp.scalar, 0, "vsetivli uimm 0 gives vl 0");
+  out = b.run(vsetivli(1, 17, vtype_code(64, 0)), 0);
+  check_eq(out.rsp.scalar, 4, "vsetivli AVL 17 at e64 m1");
+
+  b.set_vstart(5);
+  check_eq(b.model.vstart(), 5, "vstart written");
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 4);
+  check_eq(b.model.vstart(), 0, "vset clears vstart");
+
+  uint32_t reserved = vsetvl(1, 2, 3) | (1u << 27);
+  out = b.run(reserved, 4, 0);
+  check(is_illegal(out, reserved), "vset with bits 31:30 = 10 is reserved");
+}
+
+// Vector CSRs
+void test_csr() {
+  section("CSR");
+  Bench b;
+
+  Outcome out = b.run(csr_insn(kCsrrs, kVlenb, 0, 1));
+  check(out.rsp.kind == RSP_SCALAR, "vlenb read answers a scalar");
+  check_eq(out.rsp.scalar, 32, "vlenb");
+  out = b.run(csr_insn(kCsrrs, kVtype, 0, 1));
+  check_eq(out.rsp.scalar, 1ull << 63, "vtype after reset");
+
+  out = b.run(csr_insn(kCsrrw, kVstart, 3, 1), 0x1234);
+  check_eq(out.rsp.scalar, 0, "vstart old value");
+  check_eq(b.model.vstart(), 0x34, "vstart keeps bits 7:0");
+  out = b.run(csr_insn(kCsrrc, kVstart, 0, 1), ~0ull);
+  check_eq(out.rsp.scalar, 0x34, "csrrc x0 reads vstart");
+  check_eq(b.model.vstart(), 0x34, "csrrc x0 does not write");
+  out = b.run(csr_insn(kCsrrci, kVstart, 0, 1));
+  check_eq(b.model.vstart(), 0x34, "csrrci 0 does not write");
+  out = b.run(csr_insn(kCsrrs, kVstart, 4, 1), 0x103);
+  check_eq(out.rsp.scalar, 0x34, "csrrs old vstart");
+  check_eq(b.model.vstart(), 0x37, "csrrs sets bits");
+  out = b.run(csr_insn(kCsrrci, kVstart, 0x5, 1));
+  check_eq(b.model.vstart(), 0x32, "csrrci clears bits");
+
+  out = b.run(csr_insn(kCsrrwi, kVxrm, 0x7, 1));
+  check_eq(out.rsp.scalar, 0, "vxrm old value");
+  check_eq(b.model.vxrm(), 3, "vxrm keeps bits 1:0");
+  out = b.run(csr_insn(kCsrrsi, kVxsat, 1, 1));
+  check_eq(out.rsp.scalar, 0, "vxsat old value");
+  check_eq(b.model.vxsat(), 1, "vxsat set");
+  out = b.run(csr_insn(kCsrrs, kVcsr, 0, 1));
+  check_eq(out.rsp.scalar, 7, "vcsr holds vxrm and vxsat");
+  out = b.run(csr_insn(kCsrrci, kVcsr, 2, 1));
+  check_eq(out.rsp.scalar, 7, "vcsr old value");
+  check_eq(b.model.vxrm(), 2, "vcsr write reaches vxrm");
+  check_eq(b.model.vxsat(), 1, "vcsr write keeps vxsat");
+  out = b.run(csr_insn(kCsrrw, kVcsr, 5, 0), 0xfc);
+  check_eq(b.model.vxrm(), 2, "vcsr ignores bits above 2");
+  check_eq(b.model.vxsat(), 0, "vcsr clears vxsat");
+  check_eq(b.model.vstart(), 0x32, "other CSRs leave vstart alone");
+
+  // Read the read-only CSRs and refuse writes
+  b.run(vsetvli(1, 2, vtype_code(16, 1)), 9);
+  out = b.run(csr_insn(kCsrrs, kVl, 0, 1));
+  check_eq(out.rsp.scalar, 9, "vl read");
+  out = b.run(csr_insn(kCsrrs, kVtype, 0, 1));
+  check_eq(out.rsp.scalar, vtype_code(16, 1), "vtype read");
+  out = b.run(csr_insn(kCsrrsi, kVlenb, 0, 1));
+  check_eq(out.rsp.scalar, 32, "csrrsi 0 reads vlenb");
+  const uint32_t writes[] = {
+      csr_insn(kCsrrw, kVl, 0, 1),    csr_insn(kCsrrs, kVtype, 5, 1),
+      csr_insn(kCsrrc, kVlenb, 5, 0), csr_insn(kCsrrwi, kVlenb, 0, 1),
+      csr_insn(kCsrrsi, kVl, 1, 1),
+  };
+  for (uint32_t insn : writes) {
+    b.model.kill();
+    out = b.run(insn, 1);
+    check(is_illegal(out, insn), "write to a read-only CSR is illegal");
+    check_eq(b.model.vl(), 9, "read-only write keeps vl");
+  }
+  b.model.kill();
+  uint32_t other = csr_insn(kCsrrs, 0x300, 0, 1);
+  out = b.run(other);
+  check(is_illegal(out, other), "a non-vector CSR is illegal");
+  b.model.kill();
+
+  b.set_vstart(6);
+  out = b.run(0x12000073);
+  check(out.rsp.kind == RSP_DONE && !out.flushed, "sfence.vma answers done");
+  check_eq(b.model.vstart(), 6, "sfence.vma leaves vstart alone");
+}
+
+// Illegal instructions
+void test_illegal() {
+  section("illegal");
+  Bench b;
+  b.fill_reg(2, 0x11);
+  b.fill_reg(4, 0x22);
+  b.fill_reg(8, 0x33);
+
+  auto expect_illegal = [&](uint32_t insn, const std::string& reason, const char* what,
+                            uint64_t rs1 = 0x1000) {
+    uint64_t vl = b.model.vl(), vtype = b.model.vtype(), vstart = b.model.vstart();
+    Outcome out = b.run(insn, rs1);
+    check(is_illegal(out, insn), std::string("illegal: ") + what);
+    check(b.model.illegal_reason() == reason,
+          std::string("reason of ") + what + " is " + b.model.illegal_reason());
+    check_eq(out.rsp.vstart, vstart, std::string("trap vstart unchanged: ") + what);
+    check(b.model.vl() == vl && b.model.vtype() == vtype && b.model.vstart() == vstart,
+          std::string("state kept: ") + what);
+    check(b.model.trap_pending(), std::string("trap pending: ") + what);
+    Outcome flushed = b.run(vsetvli(1, 2, vtype_code(8, 0)), 5);
+    check(flushed.flushed && b.model.vl() == vl, std::string("flushed while pending: ") + what);
+    b.model.kill();
+  };
+
+  // Depend on vtype while vill is set
+  expect_illegal(opv(kAdd, 1, 2, 4, kOpi, 8), "vill", "vadd after reset");
+  expect_illegal(vle(8, 8), "vill", "vle8 after reset");
+  expect_illegal(vlm(8), "vill", "vlm after reset");
+  expect_illegal(vsm(8), "vill", "vsm after reset");
+  expect_illegal(opv(0x12, 1, 2, 6, kOpm, 8), "vill", "vzext after reset");
+  check_eq(b.byte(8, 0), 0x33, "vill trap leaves registers");
+
+  b.set_vtype(8, 1, 40);
+  b.set_vstart(3);
+  expect_illegal(opv(0x01, 1, 2, 4, kOpi, 8), "reserved", "funct6 000001");
+  expect_illegal(opv(kSub, 1, 2, 4, kOpiImm, 8), "reserved", "vsub.vi");
+  expect_illegal(opv(kRsub, 1, 2, 4, kOpi, 8), "reserved", "vrsub.vv");
+  expect_illegal(opv(kAdc, 1, 2, 4, kOpi, 8), "reserved", "vadc with vm 1");
+  expect_illegal(opv(kMerge, 1, 2, 4, kOpi, 8), "reserved", "vmv.v.v with vs2 not v0");
+  expect_illegal(0x0000000b, "reserved", "custom opcode");
+  expect_illegal(vmem(false, 0, 0, 0, 1, 0x01, 10, 0, 8), "reserved", "lumop 00001");
+  expect_illegal(vmem(false, 0, 0, 0, 1, 0x00, 10, 2, 8), "reserved", "scalar width");
+  expect_illegal(vmem(true, 0, 0, 0, 1, 0x10, 10, 0, 8), "reserved", "store sumop 10000");
+  expect_illegal(vmem(false, 0, 0, 0, 0, 0x0b, 10, 0, 8), "reserved", "masked vlm");
+  expect_illegal(vmem(false, 0, 0, 0, 1, 0x0b, 10, 5, 8), "reserved", "vlm with EEW 16");
+  expect_illegal(vmem(true, 1, 0, 0, 1, 0x08, 10, 5, 8), "reserved", "vs2r with EEW 16");
+
+  // Name the classes that are not built yet
+  expect_illegal(opv(0x00, 1, 2, 4, 1, 8), "floating point", "vfadd.vv");
+  expect_illegal(opv(0x00, 1, 2, 4, 5, 8), "floating point", "vfadd.vf");
+  expect_illegal(opv(0x25, 1, 2, 4, kOpm, 8),
+                 "multiply, divide, mask, reduction and permute", "vmul.vv");
+  expect_illegal(opv(0x12, 1, 2, 1, kOpm, 8),
+                 "multiply, divide, mask, reduction and permute", "vxunary0 vs1 1");
+  expect_illegal(opv(0x0c, 1, 2, 4, kOpi, 8), "gather and slide", "vrgather.vv");
+  expect_illegal(opv(0x0e, 1, 2, 4, kOpiX, 8), "gather and slide", "vslideup.vx");
+  expect_illegal(opv(0x20, 1, 2, 4, kOpi, 8),
+                 "fixed point, narrowing and whole-register move", "vsaddu.vv");
+  expect_illegal(opv(0x27, 1, 2, 0, kOpiImm, 8),
+                 "fixed point, narrowing and whole-register move", "vmv1r.v");
+  expect_illegal(opv(0x30, 1, 2, 4, kOpi, 8), "widening integer reduction", "vwredsumu");
+  expect_illegal(vmem(false, 0, 0, 2, 1, 5, 10, 0, 8),
+                 "strided and indexed memory access", "vlse8");
+  expect_illegal(vmem(true, 0, 0, 1, 1, 4, 10, 0, 8),
+                 "strided and indexed memory access", "vsuxei8");
+  expect_illegal(vmem(false, 1, 0, 0, 1, 0, 10, 0, 8), "segment memory access", "vlseg2e8");
+  expect_illegal(vmem(true, 1, 0, 0, 1, 0, 10, 0, 8), "segment memory access", "vsseg2e8");
+
+  // Check register groups
+  expect_illegal(opv(kAdd, 1, 2, 4, kOpi, 9), "alignment", "vd v9 at m2");
+  expect_illegal(opv(kAdd, 1, 3, 4, kOpi, 8), "alignment", "vs2 v3 at m2");
+  expect_illegal(opv(kAdd, 1, 2, 5, kOpi, 8), "alignment", "vs1 v5 at m2");
+  expect_illegal(vle(8, 7), "alignment", "vle8 v7 at e8 m2");
+  expect_illegal(vle(64, 10), "EMUL out of range", "vle64 at e8 m2 is EMUL 16");
+  expect_illegal(vse(8, 9), "alignment", "vse8 v9 at e8 m2");
+  expect_illegal(vlre(2, 8, 5), "alignment", "vl2re8 v5");
+  expect_illegal(vmem(false, 2, 0, 0, 1, 0x08, 10, 0, 8), "reserved", "whole load of 3");
+  expect_illegal(vmem(true, 4, 0, 0, 1, 0x08, 10, 0, 8), "reserved", "whole store of 5");
+  expect_illegal(vmem(false, 0, 0, 0, 0, 0x08, 10, 0, 8), "reserved", "masked vl1re8");
+  expect_illegal(vmem(false, 0, 1, 0, 1, 0x00, 10, 0, 8), "reserved", "vle with mew");
+  expect_illegal(vmem(true, 0, 1, 0, 1, 0x00, 10, 0, 8), "reserved", "vse with mew");
+
+  // Check overlap and v0 rules
+  expect_illegal(opv(kSeq, 1, 2, 4, kOpi, 3), "overlap", "mask vd v3 inside vs2 v2-v3");
+  expect_illegal(opv(kSeq, 1, 2, 4, kOpi, 5), "overlap", "mask vd v5 inside vs1 v4-v5");
+  expect_illegal(opv(kAdd, 0, 2, 4, kOpi, 0), "v0 destination", "masked vadd to v0");
+  expect_illegal(opv(kAdc, 0, 2, 4, kOpi, 0), "v0 destination", "vadc to v0");
+  expect_illegal(opv(kSbc, 0, 2, 4, kOpiX, 0), "v0 destination", "vsbc to v0");
+  expect_illegal(opv(kMerge, 0, 2, 4, kOpiImm, 0), "v0 destination", "vmerge to v0");
+  expect_illegal(vle(8, 0, 0), "v0 destination", "masked vle8 to v0");
+  expect_illegal(vleff(8, 0, 0), "v0 destination", "masked vle8ff to v0");
+
+  // Check the extension widths
+  expect_illegal(opv(0x12, 1, 4, 6, kOpm, 8), "EMUL out of range", "vzext.vf2 at e8");
+  b.set_vtype(16, -2, 4);
+  expect_illegal(opv(0x12, 1, 4, 4, kOpm, 8), "EMUL out of range", "vzext.vf4 at e16");
+  b.set_vtype(32, 0, 4);
+  expect_illegal(opv(0x12, 1, 4, 2, kOpm, 8), "EMUL out of range", "vzext.vf8 at e32");
+  b.set_vtype(16, 1, 16);
+  expect_illegal(opv(0x12, 1, 2, 6, kOpm, 2), "overlap", "vzext.vf2 v2, v2 at m2");
+  expect_illegal(opv(0x12, 1, 4, 6, kOpm, 9), "alignment", "vzext.vf2 vd v9 at m2");
+  expect_illegal(opv(0x12, 1, 3, 4, kOpm, 8), "EMUL out of range", "vzext.vf4 at e16 m2");
+}
+
+// Runs one .vv/.vx/.vi operation on four elements and checks them
+void binary_case(const char* name, unsigned sew, unsigned funct6, unsigned funct3,
+                 std::initializer_list<uint64_t> a, std::initializer_list<uint64_t> b,
+                 uint64_t scalar, std::initializer_list<uint64_t> want) {
+  Bench bench;
+  bench.set_vtype(sew, 0, 4);
+  bench.set_elems(2, sew, a);
+  bench.set_elems(4, sew, b);
+  bench.fill_reg(8, 0x5a);
+  uint32_t insn = opv(funct6, 1, 2, funct3 == kOpi ? 4 : unsigned(scalar), funct3, 8);
+  Outcome out = bench.run(insn, scalar);
+  check(out.rsp.kind == RSP_DONE, std::string(name) + " answers done");
+  unsigned i = 0;
+  for (uint64_t w : want) {
+    check_eq(bench.elem(8, sew, i), w, std::string(name) + " element " + std::to_string(i));
+    ++i;
+  }
+  unsigned body_bytes = 4 * sew / 8;
+  if (body_bytes < 32)
+    check_eq(bench.byte(8, body_bytes), 0x5a, std::string(name) + " tail kept");
+  check_eq(out.writes.size(), (body_bytes + 15) / 16, std::string(name) + " EG count");
+  if (!out.writes.empty())
+    check_eq(out.writes.back().be, body_bytes >= 16 ? 0xffff : (1u << body_bytes) - 1,
+             std::string(name) + " be");
+}
+
+void test_arithmetic() {
+  section("integer arithmetic e8");
+  const std::initializer_list<uint64_t> a8 = {0x7f, 0x80, 0xff, 0x10};
+  const std::initializer_list<uint64_t> b8 = {0x01, 0x80, 0x01, 0x20};
+  binary_case("vadd.vv e8", 8, kAdd, kOpi, a8, b8, 0, {0x80, 0x00, 0x00, 0x30});
+  binary_case("vsub.vv e8", 8, kSub, kOpi, a8, b8, 0, {0x7e, 0x00, 0xfe, 0xf0});
+  binary_case("vrsub.vx e8", 8, kRsub, kOpiX, a8, b8, 5, {0x86, 0x85, 0x06, 0xf5});
+  binary_case("vminu.vv e8", 8, kMinu, kOpi, a8, b8, 0, {0x01, 0x80, 0x01, 0x10});
+  binary_case("vmin.vv e8", 8, kMin, kOpi, a8, b8, 0, {0x01, 0x80, 0xff, 0x10});
+  binary_case("vmaxu.vv e8", 8, kMaxu, kOpi, a8, b8, 0, {0x7f, 0x80, 0xff, 0x20});
+  binary_case("vmax.vv e8", 8, kMax, kOpi, a8, b8, 0, {0x7f, 0x80, 0x01, 0x20});
+  binary_case("vand.vi e8", 8, kAnd, kOpiImm, a8, b8, 0x10, {0x70, 0x80, 0xf0, 0x10});
+  binary_case("vor.vx e8", 8, kOr, kOpiX, a8, b8, 0x0f, {0x7f, 0x8f, 0xff, 0x1f});
+  binary_case("vxor.vv e8", 8, kXor, kOpi, a8, b8, 0, {0x7e, 0x00, 0xfe, 0x30});
+  binary_case("vsll.vi e8", 8, kSll, kOpiImm, a8, b8, 1, {0xfe, 0x00, 0xfe, 0x20});
+  binary_case("vsrl.vx e8", 8, kSrl, kOpiX, a8, b8, 9, {0x3f, 0x40, 0x7f, 0x08});
+  binary_case("vsra.vi e8", 8, kSra, kOpiImm, a8, b8, 1, {0x3f, 0xc0, 0xff, 0x08});
+  binary_case("vsra.vv e8", 8, kSra, kOpi, a8, {1, 0x80, 1, 0x20}, 0,
+              {0x3f, 0x80, 0xff, 0x10});
+  binary_case("vadd.vi e8", 8, kAdd, kOpiImm, a8, b8, 0x10, {0x6f, 0x70, 0xef, 0x00});
+  binary_case("vrsub.vi e8", 8, kRsub, kOpiImm, a8, b8, 0x0f, {0x90, 0x8f, 0x10, 0xff});
+
+  section("integer arithmetic e16");
+  const std::initializer_list<uint64_t> a16 = {0xffff, 0x8000, 0x1234, 0x7fff};
+  const std::initializer_list<uint64_t> b16 = {0x0001, 0x8000, 0x4321, 0x0001};
+  binary_case("vadd.vv e16", 16, kAdd, kOpi, a16, b16, 0, {0x0000, 0x0000, 0x5555, 0x8000});
+  binary_case("vsub.vv e16", 16, kSub, kOpi, a16, b16, 0, {0xfffe, 0x0000, 0xcf13, 0x7ffe});
+  binary_case("vmin.vv e16", 16, kMin, kOpi, a16, b16, 0, {0xffff, 0x8000, 0x1234, 0x0001});
+  binary_case("vmaxu.vv e16", 16, kMaxu, kOpi, a16, b16, 0, {0xffff, 0x8000, 0x4321, 0x7fff});
+  binary_case("vsll.vx e16", 16, kSll, kOpiX, a16, b16, 4, {0xfff0, 0x0000, 0x2340, 0xfff0});
+  binary_case("vsra.vx e16", 16, kSra, kOpiX, a16, b16, 20, {0xffff, 0xf800, 0x0123, 0x07ff});
+  binary_case("vadd.vi e16", 16, kAdd, kOpiImm, a16, b16, 0x1f, {0xfffe, 0x7fff, 0x1233, 0x7ffe});
+  binary_case("vand.vx e16", 16, kAnd, kOpiX, a16, b16, 0xffffffffffff0ff0ull,
+              {0x0ff0, 0x0000, 0x0230, 0x0ff0});
+  binary_case("vmaxu.vx e16", 16, kMaxu, kOpiX, a16, b16, 0x1000000007000ull,
+              {0xffff, 0x8000, 0x7000, 0x7fff});
+
+  section("integer arithmetic e32");
+  const std::initializer_list<uint64_t> a32 = {0xffffffff, 0x80000000, 0x12345678, 1};
+  const std::initializer_list<uint64_t> b32 = {1, 0xffffffff, 0x11111111, 2};
+  binary_case("vadd.vv e32", 32, kAdd, kOpi, a32, b32, 0, {0, 0x7fffffff, 0x23456789, 3});
+  binary_case("vrsub.vi e32", 32, kRsub, kOpiImm, a32, b32, 0,
+              {1, 0x80000000, 0xedcba988, 0xffffffff});
+  binary_case("vmax.vv e32", 32, kMax, kOpi, a32, b32, 0, {1, 0xffffffff, 0x12345678, 2});
+  binary_case("vminu.vv e32", 32, kMinu, kOpi, a32, b32, 0, {1, 0x80000000, 0x11111111, 1});
+  binary_case("vsrl.vi e32", 32, kSrl, kOpiImm, a32, b32, 31, {1, 1, 0, 0});
+  binary_case("vxor.vx e32", 32, kXor, kOpiX, a32, b32, 0xabcdef01ffff0000ull,
+              {0x0000ffff, 0x7fff0000, 0xedcb5678, 0xffff0001});
+  binary_case("vor.vi e32", 32, kOr, kOpiImm, a32, b32, 0x10,
+              {0xffffffff, 0xfffffff0, 0xfffffff8, 0xfffffff1});
+  binary_case("vmin.vx e32", 32, kMin, kOpiX, a32, b32, 0xfffffffe,
+              {0xfffffffe, 0x80000000, 0xfffffffe, 0xfffffffe});
+
+  section("integer arithmetic e64");
+  const std::initializer_list<uint64_t> a64 = {~0ull, 0x8000000000000000ull,
+                                               0x0123456789abcdefull, 5};
+  const std::initializer_list<uint64_t> b64 = {1, 1, 0x1111111111111111ull,
+                                               0xfffffffffffffffbull};
+  binary_case("vadd.vv e64", 64, kAdd, kOpi, a64, b64, 0,
+              {0, 0x8000000000000001ull, 0x123456789abcdf00ull, 0});
+  binary_case("vsub.vv e64", 64, kSub, kOpi, a64, b64, 0,
+              {0xfffffffffffffffeull, 0x7fffffffffffffffull, 0xf0123456789abcdeull, 10});
+  binary_case("vmin.vv e64", 64, kMin, kOpi, a64, b64, 0,
+              {~0ull, 0x8000000000000000ull, 0x0123456789abcdefull, 0xfffffffffffffffbull});
+  binary_case("vmaxu.vv e64", 64, kMaxu, kOpi, a64, b64, 0,
+              {~0ull, 0x8000000000000000ull, 0x1111111111111111ull, 0xfffffffffffffffbull});
+  binary_case("vsll.vx e64", 64, kSll, kOpiX, a64, b64, 68,
+              {0xfffffffffffffff0ull, 0, 0x123456789abcdef0ull, 0x50});
+  binary_case("vsra.vi e64", 64, kSra, kOpiImm, a64, b64, 31,
+              {~0ull, 0xffffffff00000000ull, 0x02468acfull, 0});
+  binary_case("vsrl.vv e64", 64, kSrl, kOpi, a64, {4, 63, 64, 1}, 0,
+              {0x0fffffffffffffffull, 1, 0x0123456789abcdefull, 2});
+  binary_case("vand.vi e64", 64, kAnd, kOpiImm, a64, b64, 0x13,
+              {0xfffffffffffffff3ull, 0x8000000000000000ull, 0x0123456789abcde3ull, 1});
+  binary_case("vadd.vx e64", 64, kAdd, kOpiX, a64, b64, 0x8000000000000000ull,
+              {0x7fffffffffffffffull, 0, 0x8123456789abcdefull, 0x8000000000000005ull});
+
+  // vmv.v.v and vmv.v.i take no vs2
+  section("moves");
+  Bench b;
+  b.set_vtype(64, 0, 4);
+  b.set_elems(4, 64, {1, 2, 3, 4});
+  b.run(opv(kMerge, 1, 0, 4, kOpi, 8));
+  check_eq(b.elem(8, 64, 3), 4, "vmv.v.v");
+  b.run(opv(kMerge, 1, 0, 0x1d, kOpiImm, 8));
+  check_eq(b.elem(8, 64, 0), 0xfffffffffffffffdull, "vmv.v.i sign-extends");
+  b.set_vtype(64, 1, 8);
+  b.run(opv(kMerge, 1, 0, 7, kOpiX, 8), 0x1122334455667788ull);
+  check_eq(b.elem(8, 64, 0), 0x1122334455667788ull, "vmv.v.x e64 m2 element 0");
+  check_eq(b.elem(9, 64, 3), 0x1122334455667788ull, "vmv.v.x e64 m2 element 7");
+}
+
+// Carry, borrow and select through v0
+void test_carry() {
+  section("carry and merge");
+  Bench b;
+  b.set_vtype(8, 0, 4);
+  b.set_elems(2, 8, {0xff, 0x80, 0x01, 0xfe});
+  b.set_elems(4, 8, {0x01, 0x7f, 0x01, 0x01});
+
+  b.fill_reg(8, 0xaa);
+  b.run(opv(kMadc, 1, 2, 4, kOpi, 8));
+  check_eq(b.byte(8, 0), 0xa1, "vmadc.vv carries out of element 0 only");
+  b.set_elems(0, 8, {0x08});
+  b.run(opv(kMadc, 0, 2, 4, kOpi, 8));
+  check_eq(b.byte(8, 0), 0xa9, "vmadc.vvm carry in at element 3");
+  b.run(opv(kMsbc, 1, 2, 4, kOpi, 8));
+  check_eq(b.byte(8, 0), 0xa0, "vmsbc.vv borrows nowhere");
+  b.set_elems(0, 8, {0x04});
+  b.run(opv(kMsbc, 0, 2, 4, kOpi, 8));
+  check_eq(b.byte(8, 0), 0xa4, "vmsbc.vvm borrow at element 2");
+  b.run(opv(kMadc, 1, 2, 0x1f, kOpiImm, 8));
+  check_eq(b.byte(8, 0), 0xaf, "vmadc.vi with -1 carries from every element");
+  b.run(opv(kMsbc, 1, 2, 0, kOpiX, 8), 0x80);
+  check_eq(b.byte(8, 0), 0xa4, "vmsbc.vx 0x80 borrows at element 2");
+
+  b.set_elems(0, 8, {0x0a});
+  b.run(opv(kAdc, 0, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0x00020000, "vadc.vvm");
+  b.set_elems(0, 8, {0x01});
+  b.run(opv(kSbc, 0, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0xfd0001fd, "vsbc.vvm");
+  b.run(opv(kAdc, 0, 2, 0, kOpiX, 8), 0x10);
+  check_eq(b.elem(8, 32, 0), 0x0e119010, "vadc.vxm");
+  b.set_elems(0, 8, {0x05});
+  b.run(opv(kMerge, 0, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0xfe018001, "vmerge.vvm");
+  Outcome out = b.run(opv(kMerge, 0, 2, 7, kOpiImm, 8));
+  check_eq(b.elem(8, 32, 0), 0xfe078007, "vmerge.vim");
+  check_eq(out.writes.size() == 1 ? out.writes[0].be : 0, 0x000f, "vmerge writes every body byte");
+}
+
+// Masks, tails, vstart and EG bookkeeping
+void test_masking() {
+  section("masked, tail and vstart");
+  Bench b;
+  b.set_vtype(8, 0, 4);
+  b.set_elems(2, 8, {1, 2, 3, 4});
+  b.set_elems(4, 8, {0x10, 0x20, 0x30, 0x40});
+
+  b.fill_reg(8, 0xee);
+  b.set_elems(0, 8, {0x06});
+  Outcome out = b.run(opv(kAdd, 0, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0xee3322ee, "masked vadd writes elements 1 and 2");
+  check_eq(out.writes.size(), 1, "masked vadd one EG");
+  check(!out.writes.empty() && out.writes[0].eg == 16 && out.writes[0].be == 0x0006,
+        "masked vadd EG 16 be 0x0006");
+
+  b.set_elems(0, 8, {0x00});
+  out = b.run(opv(kAdd, 0, 2, 4, kOpi, 9));
+  check(out.writes.size() == 1 && out.writes[0].eg == 18 && out.writes[0].be == 0,
+        "all masked off still writes its EG with be 0");
+
+  b.fill_reg(8, 0xee);
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 3);
+  out = b.run(opv(kAdd, 1, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0xee332211, "tail element 3 kept");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0007, "vl 3 be 0x0007");
+
+  b.fill_reg(8, 0xee);
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 4);
+  b.set_vstart(2);
+  out = b.run(opv(kAdd, 1, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0x4433eeee, "vstart 2 skips elements 0 and 1");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x000c, "vstart 2 be 0x000c");
+  check_eq(b.model.vstart(), 0, "vstart cleared");
+
+  // Leave everything alone when the body is empty
+  b.set_vstart(4);
+  out = b.run(opv(kAdd, 1, 2, 4, kOpi, 8));
+  check(out.writes.empty() && out.rsp.kind == RSP_DONE, "vstart = vl writes nothing");
+  check_eq(b.model.vstart(), 0, "vstart = vl clears vstart");
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 0);
+  b.set_vstart(3);
+  out = b.run(opv(kAdd, 1, 2, 4, kOpi, 8));
+  check(out.writes.empty() && out.rsp.kind == RSP_DONE, "vl 0 writes nothing");
+  check_eq(b.model.vstart(), 0, "vl 0 clears vstart");
+
+  // Split a group into EGs
+  b.run(vsetvli(1, 2, vtype_code(32, 1)), 10);
+  b.set_vstart(5);
+  out = b.run(opv(kAdd, 1, 2, 0, kOpiX, 8), 1);
+  check_eq(out.writes.size(), 2, "e32 m2 vstart 5 vl 10 writes two EGs");
+  if (out.writes.size() == 2) {
+    check_eq(out.writes[0].eg, 17, "first EG 17");
+    check_eq(out.writes[0].be, 0xfff0, "EG 17 be");
+    check_eq(out.writes[1].eg, 18, "second EG 18");
+    check_eq(out.writes[1].be, 0x00ff, "EG 18 be");
+    check_eq(out.writes[1].data[0], b.byte(9, 0), "EG data is the register after the write");
+  }
+  b.run(vsetvli(1, 2, vtype_code(32, 1)), 10);
+  out = b.run(opv(kAdd, 1, 2, 0, kOpiX, 8), 1);
+  check_eq(out.writes.size(), 3, "e32 m2 vl 10 writes three EGs");
+
+  b.run(vsetvli(1, 2, vtype_code(16, 3)), 128);
+  for (unsigned r = 16; r < 24; ++r) b.fill_reg(r, 0x01);
+  out = b.run(opv(kAdd, 1, 16, 1, kOpiImm, 24));
+  check_eq(out.writes.size(), 16, "e16 m8 vl 128 writes 16 EGs");
+  check_eq(b.elem(31, 16, 15), 0x0102, "e16 m8 last element");
+  check(out.writes.size() == 16 && out.writes[15].eg == 63, "e16 m8 last EG 63");
+
+  b.run(vsetvli(1, 2, vtype_code(8, 2)), 100);
+  out = b.run(opv(kSub, 1, 16, 0, kOpiX, 24), 2);
+  check_eq(out.writes.size(), 7, "e8 m4 vl 100 writes 7 EGs");
+  check(out.writes.size() == 7 && out.writes[6].eg == 54 && out.writes[6].be == 0x000f,
+        "e8 m4 vl 100 last EG be");
+  check_eq(b.byte(27, 3), 0xff, "e8 m4 element 99");
+  check_eq(b.byte(27, 4), 0x02, "e8 m4 element 100 is tail");
+
+  b.run(vsetvli(1, 0, vtype_code(8, -1)), 0);
+  check_eq(b.model.vl(), 16, "e8 mf2 VLMAX 16");
+  out = b.run(opv(kAdd, 1, 2, 0, kOpiX, 8), 1);
+  check(out.writes.size() == 1 && out.writes[0].be == 0xffff, "e8 mf2 writes EG 16 only");
+
+  // Merge mask results into the old destination
+  section("mask results");
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 8);
+  b.set_elems(2, 8, {1, 2, 3, 4, 0xff, 0x80, 0x7f, 0});
+  struct MaskCase {
+    const char* name;
+    unsigned funct6, funct3;
+    uint64_t scalar;
+    uint8_t want;
+  };
+  const MaskCase mask_cases[] = {
+      {"vmseq.vx", kSeq, kOpiX, 3, 0x04},   {"vmsne.vi", kSne, kOpiImm, 3, 0xfb},
+      {"vmsltu.vx", kSltu, kOpiX, 3, 0x83}, {"vmslt.vx", kSlt, kOpiX, 3, 0xb3},
+      {"vmsleu.vi", kSleu, kOpiImm, 3, 0x87}, {"vmsle.vi", kSle, kOpiImm, 3, 0xb7},
+      {"vmsgtu.vi", kSgtu, kOpiImm, 3, 0x78}, {"vmsgt.vx", kSgt, kOpiX, 3, 0x48},
+      {"vmsleu.vi -1", kSleu, kOpiImm, 0x1f, 0xff}, {"vmsgt.vi -1", kSgt, kOpiImm, 0x1f, 0xcf},
+  };
+  for (const MaskCase& c : mask_cases) {
+    b.fill_reg(8, 0xaa);
+    out = b.run(opv(c.funct6, 1, 2, unsigned(c.scalar), c.funct3, 8), c.scalar);
+    check_eq(b.byte(8, 0), c.want, c.name);
+    check_eq(b.byte(8, 1), 0xaa, std::string(c.name) + " keeps byte 1");
+    check(out.writes.size() == 1 && out.writes[0].be == 0x0001,
+          std::string(c.name) + " be covers byte 0");
+  }
+
+  b.fill_reg(8, 0xaa);
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 5);
+  b.run(opv(kSeq, 1, 2, 3, kOpiX, 8), 3);
+  check_eq(b.byte(8, 0), 0xa4, "vl 5 keeps tail bits 5 to 7");
+
+  b.fill_reg(8, 0xaa);
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 8);
+  b.set_elems(0, 8, {0x55});
+  out = b.run(opv(kSltu, 0, 2, 3, kOpiX, 8), 3);
+  check_eq(b.byte(8, 0), 0xab, "masked vmsltu keeps masked-off bits");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0001, "masked compare be");
+  b.fill_reg(8, 0xaa);
+  b.set_vstart(3);
+  out = b.run(opv(kSeq, 1, 2, 3, kOpiX, 8), 3);
+  check_eq(b.byte(8, 0), 0x02, "vstart 3 keeps bits 0 to 2");
+
+  b.set_elems(4, 16, {0xffff, 1});
+  b.set_elems(6, 16, {1, 0xffff});
+  b.run(vsetvli(1, 2, vtype_code(16, 0)), 2);
+  b.fill_reg(8, 0x00);
+  b.run(opv(kSlt, 1, 4, 6, kOpi, 8));
+  check_eq(b.byte(8, 0), 0x01, "vmslt.vv e16 signed");
+  b.run(opv(kSltu, 1, 4, 6, kOpi, 8));
+  check_eq(b.byte(8, 0), 0x02, "vmsltu.vv e16 unsigned");
+
+  // Cover two EGs of mask bits and a legal overlap
+  b.run(vsetvli(1, 2, vtype_code(8, 3)), 200);
+  b.fill_reg(1, 0x00);
+  out = b.run(opv(kSeq, 1, 8, 0, kOpiX, 1), 0x5a);
+  check_eq(out.writes.size(), 2, "vl 200 mask result spans two EGs");
+  if (out.writes.size() == 2) {
+    check_eq(out.writes[0].eg, 2, "mask EG 2");
+    check_eq(out.writes[1].eg, 3, "mask EG 3");
+    check_eq(out.writes[1].be, 0x01ff, "mask EG 3 be up to bit 199");
+  }
+  b.fill_reg(8, 0x5a);
+  out = b.run(opv(kSeq, 1, 8, 0, kOpiX, 8), 0x5a);
+  check(out.rsp.kind == RSP_DONE, "mask vd on the lowest source register is legal");
+  check_eq(b.elem(8, 16, 0), 0xffff, "overlapping compare reads the old source");
+  check_eq(b.byte(8, 25), 0x5a, "overlapping compare keeps tail");
+}
+
+void test_extend() {
+  section("vzext and vsext");
+  Bench b;
+  b.set_elems(4, 8, {0x80, 0x7f, 0xff, 0x01});
+  b.set_elems(5, 32, {0x80000000, 0x7fffffff});
+
+  b.set_vtype(32, 0, 4);
+  b.run(opv(0x12, 1, 4, 4, kOpm, 8));
+  check_eq(b.elem(8, 32, 0), 0x80, "vzext.vf4 element 0");
+  check_eq(b.elem(8, 32, 2), 0xff, "vzext.vf4 element 2");
+  b.run(opv(0x12, 1, 4, 5, kOpm, 8));
+  check_eq(b.elem(8, 32, 0), 0xffffff80, "vsext.vf4 element 0");
+  check_eq(b.elem(8, 32, 1), 0x7f, "vsext.vf4 element 1");
+
+  b.set_vtype(16, 0, 4);
+  b.run(opv(0x12, 1, 4, 7, kOpm, 8));
+  check_eq(b.elem(8, 16, 2), 0xffff, "vsext.vf2 e16 element 2");
+  b.run(opv(0x12, 1, 4, 6, kOpm, 8));
+  check_eq(b.elem(8, 16, 0), 0x0080, "vzext.vf2 e16 element 0");
+
+  b.set_vtype(64, 0, 4);
+  b.run(opv(0x12, 1, 4, 3, kOpm, 8));
+  check_eq(b.elem(8, 64, 0), 0xffffffffffffff80ull, "vsext.vf8 element 0");
+  b.run(opv(0x12, 1, 4, 2, kOpm, 8));
+  check_eq(b.elem(8, 64, 0), 0x80, "vzext.vf8 element 0");
+  b.run(opv(0x12, 1, 5, 7, kOpm, 8));
+  check_eq(b.elem(8, 64, 0), 0xffffffff80000000ull, "vsext.vf2 e64 element 0");
+  check_eq(b.elem(8, 64, 1), 0x7fffffff, "vsext.vf2 e64 element 1");
+
+  // Overlap only in the high half of the destination
+  b.set_vtype(16, 1, 16);
+  b.set_elems(3, 8, {0x81, 0x02});
+  Outcome out = b.run(opv(0x12, 1, 3, 7, kOpm, 2));
+  check(out.rsp.kind == RSP_DONE, "vsext.vf2 v2, v3 at m2 is legal");
+  check_eq(b.elem(2, 16, 0), 0xff81, "overlapping extend reads the old source");
+  check_eq(b.elem(2, 16, 1), 0x0002, "overlapping extend element 1");
+  check_eq(out.writes.size(), 2, "extend at m2 writes two EGs");
+
+  b.set_elems(0, 8, {0x02});
+  b.fill_reg(8, 0xee);
+  b.set_vtype(32, 0, 4);
+  b.run(opv(0x12, 0, 4, 4, kOpm, 8));
+  check_eq(b.elem(8, 32, 0), 0xeeeeeeee, "masked vzext keeps element 0");
+  check_eq(b.elem(8, 32, 1), 0x7f, "masked vzext writes element 1");
+}
+
+void test_known_bits() {
+  section("unknown register contents");
+  Bench b;
+  b.set_vtype(8, 0, 4);
+  Outcome out = b.run(opv(kAdd, 1, 10, 12, kOpi, 8));
+  check(out.writes.size() == 1 && out.writes[0].known[0] == 0, "sum of unknown is unknown");
+  b.run(opv(kAnd, 1, 10, 0, kOpiImm, 8));
+  check_eq(b.byte(8, 0), 0, "and with 0 is 0");
+  check_eq(b.known(8, 0), 0xff, "and with 0 is known");
+  check_eq(b.known(8, 4), 0, "tail stays unknown");
+  b.run(opv(kSll, 1, 10, 4, kOpiImm, 8));
+  check_eq(b.known(8, 0), 0x0f, "shifted-in bits are known");
+  b.run(opv(kOr, 1, 10, 0x1f, kOpiImm, 8));
+  check_eq(b.known(8, 0), 0xff, "or with all ones is known");
+  b.set_elems(11, 8, {0xf0});
+  b.run(opv(kAdd, 1, 11, 12, kOpi, 8));
+  check_eq(b.known(8, 0), 0, "unknown operand poisons the sum");
+  b.fill_reg(12, 0x00);
+  b.run(opv(kSeq, 1, 10, 12, kOpi, 8));
+  check_eq(b.known(8, 0) & 0x0f, 0, "compare of unknown is unknown");
+  check_eq(b.known(8, 0) & 0xf0, 0, "tail bits of unknown register stay unknown");
+
+  // Follow unknown v0 bits through carries and masks
+  b.fill_reg(2, 0x02);
+  b.fill_reg(4, 0x10);
+  b.run(opv(kAdc, 0, 2, 4, kOpi, 8));
+  check_eq(b.known(8, 0), 0, "unknown carry makes the sum unknown");
+  b.fill_reg(8, 0x11);
+  b.run(opv(kAdd, 0, 2, 4, kOpi, 8));
+  check_eq(b.known(8, 0), 0xfc, "unknown mask keeps only bits equal either way");
+  b.fill_reg(2, 0x01);
+  b.fill_reg(8, 0x11);
+  b.run(opv(kAdd, 0, 2, 4, kOpi, 8));
+  check_eq(b.known(8, 1), 0xff, "unknown mask with an unchanged value stays known");
+
+  b.set_vtype(16, 0, 4);
+  b.run(opv(0x12, 1, 10, 6, kOpm, 8));
+  check(b.known(8, 0) == 0 && b.known(8, 1) == 0xff, "vzext of unknown has a known zero top");
+  b.run(opv(0x12, 1, 10, 7, kOpm, 8));
+  check(b.known(8, 0) == 0 && b.known(8, 1) == 0, "vsext of unknown is unknown");
+  b.run(opv(0x12, 1, 4, 7, kOpm, 8));
+  check_eq(b.known(8, 1), 0xff, "vsext of a known source is known");
+
+  b.model.reset();
+  check_eq(b.model.vreg_known(12)[0], 0, "reset makes registers unknown");
+}
+
+// Memory, page table and translation
+struct MemoryBench : Bench {
+  MemoryBench() {
+    ctx.xlate = true;
+    ctx.priv = 1;
+    pt.map(0x10000000, 0x80000000, PAGE_4K, true, true, false, false, true, true);
+    pt.map(0x10001000, 0x90005000, PAGE_4K, true, true, false, false, true, true);
+    for (unsigned k = 0; k < 64; ++k) {
+      mem.write(0x80000fe0 + k, uint8_t(0x40 + k));
+      mem.write(0x90005000 + k, uint8_t(0xa0 + k));
+    }
+  }
+};
+
+void test_memory_and_pages() {
+  section("memory and page table");
+  Memory one, two;
+  one.set_fill_seed(7);
+  two.set_fill_seed(7);
+  bool same = true;
+  for (uint64_t pa = 0; pa < 4096; ++pa) same = same && one.read(pa) == two.read(pa);
+  check(same, "same seed fills alike");
+  two.set_fill_seed(8);
+  bool differ = false;
+  for (uint64_t pa = 0; pa < 64; ++pa) differ = differ || one.read(pa) != two.read(pa);
+  check(differ, "another seed fills differently");
+  two.set_fill_seed(7);
+  uint64_t diff = 0;
+  check(one.equal(two, &diff), "untouched memories are equal");
+  one.write(0x300, one.read(0x300));
+  check(one.equal(two, &diff), "rewriting the fill value keeps them equal");
+  two.write(0x208, uint8_t(one.read(0x208) + 1));
+  one.write(0x210, uint8_t(one.read(0x210) + 1));
+  check(!one.equal(two, &diff), "a changed byte is found");
+  check_eq(diff, 0x208, "first difference");
+  check(!two.equal(one, &diff) && diff == 0x208, "difference seen from either side");
+
+  PageTable pt;
+  pt.map(0x40200000, 0x100400000ull, PAGE_2M, true, false, false, true, true, false);
+  pt.map(0x80000000, 0xc0000000, PAGE_1G, true, true, true, false, true, true);
+  pt.map_fault(0x5000, PAGE_4K, true);
+  WalkResult w = pt.walk(0x40212);
+  check(!w.page_fault && w.size == PAGE_2M && w.ppn == 0x100400 && w.r && !w.w && w.u,
+        "2 MB leaf");
+  w = pt.walk(0x80123);
+  check(!w.page_fault && w.size == PAGE_1G && w.ppn == 0xc0000 && w.x && w.d, "1 GB leaf");
+  check(pt.walk(0x5).access_fault && !pt.walk(0x5).page_fault, "access fault leaf");
+  check(pt.walk(0x6).page_fault, "unmapped VPN is a page fault");
+  pt.unmap(0x40300000);
+  check(pt.walk(0x40200).page_fault, "unmap removes the 2 MB leaf");
+}
+
+void check_bytes(const Outcome& out, size_t index, uint64_t pa, bool write, uint8_t value,
+                 const std::string& what) {
+  check(index < out.accesses.size() && out.accesses[index].pa == pa &&
+            out.accesses[index].write == write && out.accesses[index].value == value,
+        what);
+}
+
+void test_unit_stride() {
+  section("unit-stride load and store");
+  MemoryBench b;
+  b.set_vtype(32, 0, 8);
+  b.fill_reg(4, 0xee);
+  Outcome out = b.run(vle(32, 4), 0x10000ff0);
+  check(out.rsp.kind == RSP_DONE, "page-crossing vle32 done");
+  check_eq(out.accesses.size(), 32, "32 bytes read");
+  check_bytes(out, 0, 0x80000ff0, false, 0x50, "first byte from page 0");
+  check_bytes(out, 15, 0x80000fff, false, 0x5f, "last byte of page 0");
+  check_bytes(out, 16, 0x90005000, false, 0xa0, "first byte of page 1");
+  check_eq(b.elem(4, 32, 0), 0x53525150, "element 0");
+  check_eq(b.elem(4, 32, 4), 0xa3a2a1a0, "element 4 from the second page");
+  check(out.writes.size() == 2 && out.writes[0].eg == 8 && out.writes[1].eg == 9 &&
+            out.writes[0].be == 0xffff && out.writes[1].be == 0xffff,
+        "two full EGs");
+  check(!out.writes.empty() && out.writes[0].known[3] == 0xff, "loaded bytes are known");
+
+  b.set_vtype(16, 0, 16);
+  b.set_elems(6, 16, {0x0100, 0x0302, 0x0504, 0x0706, 0x0908, 0x0b0a, 0x0d0c, 0x0f0e,
+                      0x1110, 0x1312, 0x1514, 0x1716, 0x1918, 0x1b1a, 0x1d1c, 0x1f1e});
+  out = b.run(vse(16, 6), 0x10000ff8);
+  check(out.rsp.kind == RSP_DONE, "page-crossing vse16 done");
+  check_eq(out.accesses.size(), 32, "32 bytes written");
+  check_bytes(out, 0, 0x80000ff8, true, 0x00, "store byte 0");
+  check_bytes(out, 8, 0x90005000, true, 0x08, "store byte 8 on the second page");
+  check_eq(b.mem.read(0x80000fff), 0x07, "memory at end of page 0");
+  check_eq(b.mem.read(0x90005017), 0x1f, "memory at last stored byte");
+  check_eq(b.mem.read(0x90005018), 0xb8, "memory after the store untouched");
+  check(out.writes.empty(), "a store writes no register");
+
+  b.set_elems(0, 8, {0x05});
+  b.set_vtype(16, 0, 4);
+  uint8_t before = b.mem.read(0x80000002);
+  out = b.run(vse(16, 6, 0), 0x10000000);
+  check_eq(out.accesses.size(), 4, "masked store writes two elements");
+  check_bytes(out, 2, 0x80000004, true, 0x04, "masked store element 2");
+  check_eq(b.mem.read(0x80000002), before, "masked-off element 1 untouched");
+
+  b.fill_reg(8, 0xee);
+  out = b.run(vle(16, 8, 0), 0x10000ff0);
+  check_eq(out.accesses.size(), 4, "masked load reads two elements");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0033, "masked load be");
+  check_eq(b.elem(8, 16, 1), 0xeeee, "masked-off load element kept");
+  check_eq(b.elem(8, 16, 2), 0x5554, "masked load element 2");
+
+  // Skip memory when the body is empty
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 0);
+  out = b.run(vle(8, 8), 0x10000000);
+  check(out.accesses.empty() && out.writes.empty(), "vl 0 load touches nothing");
+  b.run(vsetvli(1, 2, vtype_code(8, 0)), 4);
+  b.set_vstart(6);
+  out = b.run(vse(8, 8), 0x10000000);
+  check(out.accesses.empty() && b.model.vstart() == 0, "vstart above vl store touches nothing");
+
+  b.set_vstart(2);
+  out = b.run(vle(8, 8), 0x10000ff0);
+  check_eq(out.accesses.size(), 2, "vstart 2 load reads two bytes");
+  check_bytes(out, 0, 0x80000ff2, false, 0x52, "vstart 2 starts at element 2");
+
+  // Reach memory directly without translation
+  b.ctx.xlate = false;
+  b.mem.write(0x2000, 0x99);
+  out = b.run(vle(8, 8), 0x2000);
+  check_bytes(out, 0, 0x2000, false, 0x99, "untranslated PA is the VA");
+  b.ctx.xlate = true;
+
+  // Translate through large pages and a sign-extended VA
+  b.pt.map(0x80000000, 0xc0000000, PAGE_1G, true, true, false, false, true, true);
+  b.mem.write(0xc0123450, 0x31);
+  out = b.run(vle(8, 8), 0x80123450);
+  check_bytes(out, 0, 0xc0123450, false, 0x31, "1 GB page translation");
+  b.pt.map(0xffffffffc0200000ull, 0x200000, PAGE_2M, true, true, false, false, true, true);
+  b.mem.write(0x2abcde, 0x32);
+  out = b.run(vle(8, 8), 0xffffffffc02abcdeull);
+  check(out.rsp.kind == RSP_DONE, "negative VA translates");
+  check_bytes(out, 0, 0x2abcde, false, 0x32, "2 MB page at a negative VA");
+}
+
+struct FaultCase {
+  const char* name;
+  bool store;
+  uint64_t va;
+  uint8_t cause;
+};
+
+void test_faults() {
+  section("faults");
+
+  // Build one page per permission case
+  auto setup = [](MemoryBench& b) {
+    b.pt.map(0x20000000, 0x81000000, PAGE_4K, true, true, false, true, true, true);
+    b.pt.map(0x20001000, 0x81001000, PAGE_4K, false, false, true, false, true, true);
+    b.pt.map(0x20002000, 0x81002000, PAGE_4K, true, false, false, false, true, true);
+    b.pt.map(0x20003000, 0x81003000, PAGE_4K, true, true, false, false, false, true);
+    b.pt.map(0x20004000, 0x81004000, PAGE_4K, true, true, false, false, true, false);
+    b.pt.map_fault(0x20005000, PAGE_4K, true);
+    b.pt.map_fault(0x20006000, PAGE_4K, false);
+  };
+
+  const FaultCase cases[] = {
+      {"misaligned load", false, 0x10000002, 4},
+      {"misaligned store", true, 0x10000006, 6},
+      {"non-canonical load", false, 0x0000008000000000ull, 13},
+      {"non-canonical store", true, 0xffffff0000000000ull, 15},
+      {"bit 38 set alone", false, 0x0000004000000000ull, 13},
+      {"misaligned before non-canonical", false, 0x0000008000000001ull, 4},
+      {"unmapped load", false, 0x30000000, 13},
+      {"unmapped store", true, 0x30000000, 15},
+      {"walker page fault load", false, 0x20006000, 13},
+      {"walker access fault load", false, 0x20005000, 5},
+      {"walker access fault store", true, 0x20005000, 7},
+      {"U page from S without SUM", false, 0x20000000, 13},
+      {"U page store from S without SUM", true, 0x20000000, 15},
+      {"load without R", false, 0x20001000, 13},
+      {"store without W", true, 0x20002000, 15},
+      {"load with A clear", false, 0x20003000, 13},
+      {"store with A clear", true, 0x20003000, 15},
+      {"store with D clear", true, 0x20004000, 15},
+  };
+  for (const FaultCase& c : cases) {
+    MemoryBench b;
+    setup(b);
+    b.set_vtype(32, 0, 4);
+    Outcome out = b.run(c.store ? vse(32, 8) : vle(32, 8), c.va);
+    check(out.rsp.kind == RSP_TRAP, std::string(c.name) + " traps");
+    check_eq(out.rsp.cause, c.cause, std::string(c.name) + " cause");
+    check_eq(out.rsp.tval, c.va, std::string(c.name) + " tval");
+    check_eq(out.rsp.vstart, 0, std::string(c.name) + " vstart");
+    check(out.accesses.empty() && out.writes.empty(), std::string(c.name) + " no effect");
+  }
+
+  // Allow what SUM, MXR, D and privilege permit
+  struct PassCase {
+    const char* name;
+    bool store, sum, mxr;
+    uint8_t priv;
+    uint64_t va;
+    bool traps;
+  };
+  const PassCase passes[] = {
+      {"U page from S with SUM", false, true, false, 1, 0x20000000, false},
+      {"U page from U", true, false, false, 0, 0x20000000, false},
+      {"S page from U", false, false, false, 0, 0x20002000, true},
+      {"X page with MXR", false, false, true, 1, 0x20001000, false},
+      {"load with D clear", false, false, false, 1, 0x20004000, false},
+      {"store to a read-only page with MXR", true, false, true, 1, 0x20002000, true},
+      {"S page from M", false, false, false, 3, 0x20002000, false},
+      {"U page from M without SUM", false, false, false, 3, 0x20000000, true},
+  };
+  for (const PassCase& c : passes) {
+    MemoryBench b;
+    setup(b);
+    b.ctx.sum = c.sum;
+    b.ctx.mxr = c.mxr;
+    b.ctx.priv = c.priv;
+    b.set_vtype(32, 0, 4);
+    Outcome out = b.run(c.store ? vse(32, 8) : vle(32, 8), c.va);
+    check(c.traps ? out.rsp.kind == RSP_TRAP && out.rsp.cause == (c.store ? 15 : 13)
+                  : out.rsp.kind == RSP_DONE && out.accesses.size() == 16,
+          c.name);
+  }
+
+  {
+    MemoryBench b;
+    b.ctx.xlate = false;
+    b.set_vtype(64, 0, 4);
+    Outcome out = b.run(vle(64, 8), 0xfffffffff8ull);
+    check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 5 && out.rsp.vstart == 1 &&
+              out.rsp.tval == 0x10000000000ull,
+          "untranslated load crossing 2^40 faults at element 1");
+    check_eq(out.accesses.size(), 8, "element 0 below 2^40 is read");
+    b.model.kill();
+    out = b.run(vse(64, 8), 0x10000000000ull);
+    check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 7, "untranslated store at 2^40");
+  }
+
+  // Stop a load at the page fault and resume it
+  section("trap and resume");
+  MemoryBench b;
+  b.set_vtype(8, 0, 32);
+  b.fill_reg(8, 0xee);
+  Outcome out = b.run(vle(8, 8), 0x10001ff0);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.vstart == 16 &&
+            out.rsp.tval == 0x10002000,
+        "load traps at element 16");
+  check_eq(b.model.vstart(), 16, "vstart at the faulting element");
+  check_eq(out.accesses.size(), 16, "elements 0 to 15 were read");
+  check(out.writes.size() == 1 && out.writes[0].eg == 16 && out.writes[0].be == 0xffff,
+        "only the EG of elements 0 to 15 is written");
+  check_eq(b.byte(8, 16), 0xee, "element 16 not written");
+  check(b.run(vsetvli(1, 2, vtype_code(8, 0)), 3).flushed, "younger vset flushed");
+  check_eq(b.model.vl(), 32, "flushed vset has no effect");
+  b.model.kill();
+  b.pt.map(0x10002000, 0x90007000, PAGE_4K, true, true, false, false, true, true);
+  b.mem.write(0x90007000, 0x77);
+  out = b.run(vle(8, 8), 0x10001ff0);
+  check(out.rsp.kind == RSP_DONE && b.model.vstart() == 0, "resumed load done");
+  check(out.writes.size() == 1 && out.writes[0].eg == 17, "resume writes EG 17 only");
+  check_bytes(out, 0, 0x90007000, false, 0x77, "resume starts at element 16");
+  check_eq(b.byte(8, 16), 0x77, "element 16 loaded");
+
+  b.pt.unmap(0x10002000);
+  b.fill_reg(8, 0x3c);
+  out = b.run(vse(8, 8), 0x10001ff8);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.vstart == 8 && out.rsp.cause == 15,
+        "store traps at element 8");
+  check_eq(b.mem.read(0x90005fff), 0x3c, "elements before the fault reach memory");
+  check_eq(out.accesses.size(), 8, "eight store bytes performed");
+  b.model.kill();
+
+  // Trim fault-only-first loads
+  section("fault-only-first");
+  b.model.kill();
+  b.set_vtype(8, 0, 32);
+  b.fill_reg(10, 0xee);
+  out = b.run(vleff(8, 10), 0x10001ff0);
+  check(out.rsp.kind == RSP_DONE, "ff fault at element 16 does not trap");
+  check_eq(b.model.vl(), 16, "vl trimmed to 16");
+  check_eq(out.accesses.size(), 16, "ff reads 16 bytes");
+  check(out.writes.size() == 1 && out.writes[0].eg == 20, "ff writes only EG 20");
+  check_eq(b.byte(10, 16), 0xee, "element 16 untouched");
+  out = b.run(csr_insn(kCsrrs, kVl, 0, 1));
+  check_eq(out.rsp.scalar, 16, "younger instruction sees the trimmed vl");
+
+  out = b.run(vleff(8, 10), 0x10002000);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.vstart == 0,
+        "ff fault at element 0 traps");
+  check_eq(b.model.vl(), 16, "trap keeps vl");
+  b.model.kill();
+
+  b.set_vtype(8, 0, 8);
+  b.set_elems(0, 8, {0xfe});
+  out = b.run(vleff(8, 10, 0), 0x10001fff);
+  check(out.rsp.kind == RSP_DONE && b.model.vl() == 1,
+        "masked-off element 0 lets a fault at element 1 trim vl to 1");
+  check(out.accesses.empty() && out.writes.size() == 1 && out.writes[0].be == 0,
+        "trimmed body holds only masked-off element 0");
+
+  b.set_vtype(32, 0, 8);
+  b.set_vstart(2);
+  out = b.run(vleff(32, 10), 0x10001ff8);
+  check(out.rsp.kind == RSP_DONE && b.model.vl() == 2 && b.model.vstart() == 0,
+        "ff fault at vstart 2 trims vl to 2");
+  check(out.accesses.empty() && out.writes.empty(), "trim at vstart leaves an empty body");
+  b.set_vtype(32, 0, 8);
+  out = b.run(vleff(32, 10), 0x10001ffa);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 4, "ff misaligned element 0 traps");
+}
+
+void test_whole_and_mask() {
+  section("whole-register and mask access");
+  MemoryBench b;
+  b.model.reset();
+  b.fill_reg(4, 0xee);
+  Outcome out = b.run(vlre(2, 32, 4), 0x10000fe0);
+  check(out.rsp.kind == RSP_DONE, "vl2re32 runs while vill is set");
+  check_eq(out.accesses.size(), 64, "vl2re32 reads 64 bytes");
+  check_eq(out.writes.size(), 4, "vl2re32 writes EGs 8 to 11");
+  check(out.writes.size() == 4 && out.writes[0].eg == 8 && out.writes[3].eg == 11 &&
+            out.writes[3].be == 0xffff,
+        "vl2re32 EG numbers");
+  check_eq(b.elem(4, 32, 0), 0x43424140, "vl2re32 first word");
+  check_eq(b.elem(5, 32, 7), 0xbfbebdbc, "vl2re32 last word");
+
+  b.set_vstart(12);
+  out = b.run(vlre(1, 64, 6), 0x10000fe0);
+  check_eq(out.accesses.size(), 0, "vl1re64 vstart 12 is past evl 4");
+  b.set_vstart(3);
+  out = b.run(vlre(1, 64, 6), 0x10000fe0);
+  check(out.accesses.size() == 8 && out.writes.size() == 1 && out.writes[0].eg == 13 &&
+            out.writes[0].be == 0xff00,
+        "vl1re64 vstart 3 loads element 3 only");
+
+  out = b.run(vsr(2, 4), 0x10001000);
+  check_eq(out.accesses.size(), 64, "vs2r writes 64 bytes");
+  check_eq(b.mem.read(0x90005020), 0xa0, "vs2r second register lands 32 bytes up");
+
+  // Use ceil(vl / 8) bytes for mask access
+  b.set_vtype(8, 0, 20);
+  b.fill_reg(12, 0xee);
+  out = b.run(vlm(12), 0x10000ff0);
+  check_eq(out.accesses.size(), 3, "vlm with vl 20 reads 3 bytes");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0007, "vlm be");
+  check_eq(b.byte(12, 3), 0xee, "vlm keeps byte 3");
+  check_eq(b.byte(12, 2), 0x52, "vlm byte 2");
+  b.set_vtype(64, 3, 9);
+  out = b.run(vsm(12), 0x10001100);
+  check_eq(out.accesses.size(), 2, "vsm with vl 9 writes 2 bytes");
+  check_eq(b.mem.read(0x90005101), 0x51, "vsm byte 1");
+}
+
+// Random instructions on a fixed seed, held to rules every outcome obeys
+void test_random_sweep() {
+  section("random sweep");
+  const unsigned int_ops[] = {kAdd, kSub, kRsub, kMinu, kMin, kMaxu, kMax, kAnd, kOr,
+                              kXor, kAdc, kMadc, kSbc, kMsbc, kMerge, kSeq, kSne, kSltu,
+                              kSlt, kSleu, kSle, kSgtu, kSgt, kSll, kSrl, kSra};
+  const unsigned forms[] = {kOpi, kOpiImm, kOpiX};
+  const unsigned unit_modes[] = {0x00, 0x00, 0x10, 0x08, 0x0b};
+  const unsigned widths[] = {0, 5, 6, 7};
+
+  std::mt19937_64 rng(1);
+  Bench b;
+  unsigned counts[8] = {};
+  unsigned unordered_egs = 0, stale_egs = 0, bad_vstart = 0, bad_causes = 0;
+  unsigned bad_be = 0, bad_access_count = 0, bad_order = 0, bad_illegal = 0;
+
+  for (unsigned n = 0; n < 40000; ++n) {
+    // Refresh registers and configuration now and then
+    if (n % 64 == 0) {
+      for (unsigned r = 0; r < 32; ++r) {
+        uint8_t data[32];
+        for (uint8_t& byte : data) byte = uint8_t(rng());
+        b.model.set_vreg(r, data);
+      }
+    }
+    if (rng() % 4 == 0) {
+      unsigned sew = 8u << (rng() % 4);
+      int lmul = int(rng() % 7) - 3;
+      b.run(vsetvli(1, 2, vtype_code(sew, lmul)), rng() % 300);
+    }
+    if (rng() % 4 == 0) b.set_vstart(rng() % 40);
+
+    // Draw one instruction
+    unsigned kind = rng() % 4;
+    unsigned vm = rng() % 3 != 0;
+    unsigned vd = rng() % 32, vs1 = rng() % 32, vs2 = rng() % 32;
+    uint32_t insn;
+    bool mask_dest = false;
+    if (kind == 0) {
+      unsigned funct6 = int_ops[rng() % (sizeof(int_ops) / sizeof(int_ops[0]))];
+      insn = opv(funct6, vm, vs2, vs1, forms[rng() % 3], vd);
+      mask_dest = funct6 == kMadc || funct6 == kMsbc || (funct6 >= kSeq && funct6 <= kSgt);
+      if (funct6 == kAdc || funct6 == kSbc || funct6 == kMerge || funct6 == kMadc || funct6 == kMsbc) vm = 1;
+    } else if (kind == 1) {
+      insn = opv(0x12, vm, vs2, 2 + rng() % 6, kOpm, vd);
+    } else {
+      unsigned mode = unit_modes[rng() % 5];
+      unsigned nf = mode == 0x08 ? (1u << (rng() % 4)) - 1 : 0;
+      unsigned width = mode == 0x0b || (kind == 3 && mode == 0x08) ? 0 : widths[rng() % 4];
+      if (kind == 3 && mode == 0x10) mode = 0x00;
+      if (mode == 0x08 || mode == 0x0b) vm = 1;
+      insn = vmem(kind == 3, nf, 0, 0, vm, mode, 10, width, vd);
+    }
+
+    uint64_t vstart = b.model.vstart(), vl = b.model.vl();
+    unsigned sew = 8u << ((b.model.vtype() >> 3) & 7);
+    uint64_t address = (rng() % 0x10000) & ~uint64_t(rng() % 8 ? 7 : 0);
+    uint64_t scalar = rng();
+    Outcome out = b.run(insn, kind >= 2 ? address : scalar);
+    ++counts[out.rsp.kind == RSP_TRAP ? (out.rsp.cause == 2 ? 4 : 5) : kind];
+
+    if (out.rsp.kind == RSP_TRAP) {
+      b.model.kill();
+      if (out.rsp.cause == 2) {
+        if (!out.writes.empty() || !out.accesses.empty() || b.model.vl() != vl ||
+            b.model.vstart() != vstart)
+          ++bad_illegal;
+        continue;
+      }
+      bool known_cause = out.rsp.cause == 4 || out.rsp.cause == 5 || out.rsp.cause == 6 ||
+                         out.rsp.cause == 7;
+      if (!known_cause || out.rsp.vstart < vstart || b.model.vstart() != out.rsp.vstart)
+        ++bad_causes;
+    } else if (b.model.vstart() != 0) {
+      ++bad_vstart;
+    }
+
+    // Check EG order and that each write shows the register afterwards
+    for (size_t w = 0; w < out.writes.size(); ++w) {
+      const EgWrite& write = out.writes[w];
+      if (w && write.eg != out.writes[w - 1].eg + 1) ++unordered_egs;
+      const uint8_t* reg = b.model.vreg(write.eg / 2) + 16 * (write.eg % 2);
+      if (std::memcmp(reg, write.data, 16) != 0) ++stale_egs;
+    }
+
+    // Count enabled bytes of unmasked element results
+    if (kind == 0 && vm && !mask_dest && out.rsp.kind == RSP_DONE && vstart < vl) {
+      unsigned enabled = 0;
+      for (const EgWrite& write : out.writes) enabled += __builtin_popcount(write.be);
+      if (enabled != (vl - vstart) * sew / 8) ++bad_be;
+    }
+
+    // Count and order the bytes of unmasked unit-stride accesses
+    if (kind >= 2 && vm && out.rsp.kind == RSP_DONE && b.model.vl() == vl) {
+      unsigned width = (insn >> 12) & 7;
+      unsigned mode = (insn >> 20) & 31;
+      uint64_t bytes = width == 0 ? 1 : 1u << (width - 4);
+      uint64_t evl = mode == 0x08   ? (((insn >> 29) & 7) + 1) * 32 / bytes
+                     : mode == 0x0b ? (vl + 7) / 8
+                                    : vl;
+      uint64_t expected = vstart < evl ? (evl - vstart) * bytes : 0;
+      if (out.accesses.size() != expected) ++bad_access_count;
+      for (size_t k = 1; k < out.accesses.size(); ++k)
+        if (out.accesses[k].pa != out.accesses[k - 1].pa + 1) ++bad_order;
+    }
+  }
+
+  std::printf("  %u integer, %u extend, %u load, %u store done, %u illegal, %u faults\n",
+              counts[0], counts[1], counts[2], counts[3], counts[4], counts[5]);
+  check(counts[0] > 1000 && counts[2] > 1000 && counts[3] > 1000 && counts[5] > 100,
+        "sweep reaches every class");
+  check_eq(bad_illegal, 0, "illegal outcomes change nothing");
+  check_eq(bad_causes, 0, "memory traps use a listed cause and a vstart in the body");
+  check_eq(bad_vstart, 0, "completed instructions leave vstart 0");
+  check_eq(unordered_egs, 0, "EG writes are contiguous and in order");
+  check_eq(stale_egs, 0, "EG data is the register after the write");
+  check_eq(bad_be, 0, "unmasked results enable every body byte");
+  check_eq(bad_access_count, 0, "unmasked accesses touch every body byte once");
+  check_eq(bad_order, 0, "unit-stride bytes come in address order");
+}
+
+}  // namespace
+
+int main() {
+  test_vset();
+  test_csr();
+  test_illegal();
+  test_arithmetic();
+  test_carry();
+  test_masking();
+  test_extend();
+  test_known_bits();
+  test_memory_and_pages();
+  test_unit_stride();
+  test_faults();
+  test_whole_and_mask();
+  test_random_sweep();
+  section(nullptr);
+
+  std::printf("%d checks, %d failures\n", checks, failures);
+  return failures ? 1 : 0;
+}
