@@ -1,0 +1,185 @@
+// Dispatch unit assertions
+
+module kdy_dsp_sva #(
+    parameter int ISS_W = 304
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             dsp_valid_i,
+    input logic             dsp_ready_o,
+    input logic [     31:0] dsp_insn_i,
+    input logic             kill_i,
+    input logic             dsp_iss_valid_o,
+    input logic [ISS_W-1:0] dsp_iss_bus_o,
+    input logic [      1:0] dsp_iss_rsp_kind_o,
+    input logic             seq_rq_room_i,
+    input logic             seq_ift_room_i,
+    input logic             seq_ift_empty_i,
+    input logic             alu_room_i,
+    input logic             ldu_room_i,
+    input logic             stu_room_i,
+    input logic             stu_stt_empty_i,
+    input logic             adr_xlt_done_i,
+    input logic             adr_xlt_trap_i,
+    input logic             dsp_sfence_o,
+    input logic             dsp_pend_ld_o,
+    input logic             dsp_pend_st_o,
+    input logic             dsp_idle_o,
+    input logic             dq_empty,
+    input logic             dq_full,
+    input logic             dq_pop,
+    input logic [     31:0] dq_head_insn
+);
+
+  `include "kdy_cfg.vh"
+  `include "kdy_isa.vh"
+  `include "kdy_uop.vh"
+
+  wire [2:0] pipe = dsp_iss_bus_o[KDY_ISS_PIPE+:KDY_ISS_PIPE_W];
+  wire [31:0] insn = dsp_iss_bus_o[KDY_ISS_INSN+:32];
+  wire is_csr = (insn[6:0] == KDY_OPC_SYSTEM) && (insn[14:12] != KDY_F3_PRIV);
+  wire push = dsp_valid_i && dsp_ready_o && !kill_i;
+
+  // Model the queue contents in order
+  logic [31:0] model_q[KDY_DQ_DEPTH];
+  int model_wr;
+  int model_rd;
+  int model_count;
+  logic trap_seen;
+  logic xlt_seen;
+  logic xlt_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_wr <= 0;
+      model_rd <= 0;
+      model_count <= 0;
+      trap_seen <= 1'b0;
+      xlt_seen <= 1'b0;
+      xlt_load <= 1'b0;
+    end else begin
+      if (kill_i) begin
+        model_wr <= 0;
+        model_rd <= 0;
+        model_count <= 0;
+      end else begin
+        if (push) begin
+          model_q[model_wr] <= dsp_insn_i;
+          model_wr <= (model_wr + 1) % KDY_DQ_DEPTH;
+        end
+        if (dq_pop) model_rd <= (model_rd + 1) % KDY_DQ_DEPTH;
+        model_count <= model_count + (push ? 1 : 0) - (dq_pop ? 1 : 0);
+      end
+
+      if (kill_i) trap_seen <= 1'b0;
+      else if ((dsp_iss_valid_o && dsp_iss_rsp_kind_o == KDY_RSP_TRAP) ||
+               (adr_xlt_done_i && adr_xlt_trap_i))
+        trap_seen <= 1'b1;
+
+      if (dsp_iss_valid_o && (pipe == KDY_PIPE_LDU || pipe == KDY_PIPE_STU)) begin
+        xlt_seen <= 1'b1;
+        xlt_load <= (pipe == KDY_PIPE_LDU);
+      end else if (adr_xlt_done_i) begin
+        xlt_seen <= 1'b0;
+      end
+    end
+  end
+
+  // Reset
+  always_comb begin
+    if (!rst_ni) assert (!dsp_ready_o && !dsp_iss_valid_o && !dsp_sfence_o);
+  end
+
+  // Queue
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !dq_full);
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dq_pop |-> !dq_empty);
+  a_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   model_count <= KDY_DQ_DEPTH && (dq_empty == (model_count == 0)) &&
+                   (dq_full == (model_count == KDY_DQ_DEPTH)));
+  a_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dq_pop |-> dq_head_insn == model_q[model_rd]);
+  a_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dsp_ready_o == !dq_full);
+
+  // Issue gate
+  a_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dsp_iss_valid_o |-> seq_rq_room_i);
+  a_pipe_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && pipe != KDY_PIPE_NONE |->
+                   seq_ift_room_i && (pipe != KDY_PIPE_ALU || alu_room_i) &&
+                   (pipe != KDY_PIPE_LDU || ldu_room_i) && (pipe != KDY_PIPE_STU || stu_room_i));
+  a_no_issue_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_seen |-> !dsp_iss_valid_o);
+  a_no_issue_xlt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xlt_seen |-> !dsp_iss_valid_o);
+  a_no_issue_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_i |-> !dsp_iss_valid_o);
+  a_csr_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && is_csr && dsp_iss_rsp_kind_o != KDY_RSP_TRAP |-> seq_ift_empty_i);
+  a_sfence_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_sfence_o |-> dsp_iss_valid_o && seq_ift_empty_i && stu_stt_empty_i);
+  a_trap_no_pipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && dsp_iss_rsp_kind_o != KDY_RSP_DONE |-> pipe == KDY_PIPE_NONE);
+
+  // Pending memory and idle
+  a_pend_xlt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   xlt_seen |-> (xlt_load ? dsp_pend_ld_o : dsp_pend_st_o));
+  a_pend_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dsp_valid_i && dsp_ready_o && insn_is_mem(
+      dsp_insn_i
+  ) |-> (dsp_insn_i[5] ? dsp_pend_st_o : dsp_pend_ld_o));
+  a_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_idle_o |-> dq_empty && !xlt_seen && model_count == 0);
+
+  function automatic logic insn_is_mem(input logic [31:0] word);
+    return (word[6:0] == KDY_OPC_LOAD_FP || word[6:0] == KDY_OPC_STORE_FP) &&
+           (word[14:12] == KDY_W_E8 || word[14:12] >= KDY_W_E16);
+  endfunction
+
+  // Known control outputs out of reset
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {dsp_ready_o, dsp_iss_valid_o, dsp_sfence_o, dsp_pend_ld_o, dsp_pend_st_o, dsp_idle_o}
+  ));
+
+endmodule
+
+bind kdy_dsp kdy_dsp_sva #(
+    .ISS_W(KDY_ISS_W)
+) u_dsp_sva (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .dsp_valid_i       (dsp_valid_i),
+    .dsp_ready_o       (dsp_ready_o),
+    .dsp_insn_i        (dsp_insn_i),
+    .kill_i            (kill_i),
+    .dsp_iss_valid_o   (dsp_iss_valid_o),
+    .dsp_iss_bus_o     (dsp_iss_bus_o),
+    .dsp_iss_rsp_kind_o(dsp_iss_rsp_kind_o),
+    .seq_rq_room_i     (seq_rq_room_i),
+    .seq_ift_room_i    (seq_ift_room_i),
+    .seq_ift_empty_i   (seq_ift_empty_i),
+    .alu_room_i        (alu_room_i),
+    .ldu_room_i        (ldu_room_i),
+    .stu_room_i        (stu_room_i),
+    .stu_stt_empty_i   (stu_stt_empty_i),
+    .adr_xlt_done_i    (adr_xlt_done_i),
+    .adr_xlt_trap_i    (adr_xlt_trap_i),
+    .dsp_sfence_o      (dsp_sfence_o),
+    .dsp_pend_ld_o     (dsp_pend_ld_o),
+    .dsp_pend_st_o     (dsp_pend_st_o),
+    .dsp_idle_o        (dsp_idle_o),
+    .dq_empty          (dq_empty),
+    .dq_full           (dq_full),
+    .dq_pop            (iss_load),
+    .dq_head_insn      (head_insn)
+);
