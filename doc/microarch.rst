@@ -309,6 +309,12 @@ request never waits for a younger one:
 * a store-table entry records the youngest load request of its line that
   has not returned its data, and its write waits for that request.
 
+Each wait is a flag of the waiting entry. It clears in the first cycle in
+which the recorded entry is invalid or carries another generation bit, and
+is never set again. A compare of the recorded index and generation bit made
+only at issue can match a later occupant of the entry and deadlock (the
+ordering model found this with a one-entry store table).
+
 Load unit. ``kdy_ldu`` holds the four-entry instruction queue and the
 16-entry load request queue (LRQ). An LRQ entry lives from acceptance until
 its data has been released by the AXI master. The unit turns each request

@@ -1,0 +1,1 @@
+rtl/ram/kdy_ram_1r1w.v
