@@ -1,0 +1,150 @@
+// Address check assertions
+
+module kdy_adr_sva (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        seq_adr_valid_i,
+    input logic        adr_idle_o,
+    input logic        dsp_sfence_i,
+    input logic [ 1:0] adr_chk_valid_o,
+    input logic [ 3:0] adr_src_upd_valid_o,
+    input logic [19:0] adr_src_upd_prog_o,
+    input logic        ptw_req_valid_o,
+    input logic        ptw_req_ready_i,
+    input logic [26:0] ptw_req_vpn_o,
+    input logic        ptw_rsp_valid_i,
+    input logic        adr_req_valid_o,
+    input logic        adr_req_store_o,
+    input logic        ldu_req_ready_i,
+    input logic        stu_req_ready_i,
+    input logic [ 3:0] adr_req_id_o,
+    input logic [33:0] adr_req_line_o,
+    input logic [63:0] adr_req_be_o,
+    input logic [ 8:0] adr_req_dst_off_o,
+    input logic        adr_req_last_o,
+    input logic        adr_xlt_done_o,
+    input logic        adr_xlt_trap_o,
+    input logic        adr_xlt_trim_o,
+    input logic [15:0] tlb_valid,
+    input logic [15:0] tlb_hits
+);
+
+  logic walk_open;
+  logic insn_open;
+  logic req_fire;
+
+  assign req_fire = adr_req_valid_o && (adr_req_store_o ? stu_req_ready_i : ldu_req_ready_i);
+
+  // Track the open walk and the open instruction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_open <= 1'b0;
+      insn_open <= 1'b0;
+    end else begin
+      if (ptw_req_valid_o && ptw_req_ready_i) begin
+        walk_open <= 1'b1;
+      end else if (ptw_rsp_valid_i) begin
+        walk_open <= 1'b0;
+      end
+      if (seq_adr_valid_i && adr_idle_o) begin
+        insn_open <= 1'b1;
+      end else if (req_fire && adr_req_last_o) begin
+        insn_open <= 1'b0;
+      end
+    end
+  end
+
+  // Walker handshake
+  a_walk_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ptw_req_valid_o && !ptw_req_ready_i |=> ptw_req_valid_o && $stable(
+      ptw_req_vpn_o
+  ));
+  a_walk_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_open |-> !ptw_req_valid_o);
+  a_walk_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ptw_rsp_valid_i |-> walk_open);
+  a_walk_no_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dsp_sfence_i |-> !walk_open && adr_idle_o);
+
+  // Line request handshake
+  a_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_req_valid_o && !req_fire |=> adr_req_valid_o
+          && $stable(
+      {adr_req_store_o, adr_req_id_o, adr_req_line_o, adr_req_be_o,
+                      adr_req_dst_off_o, adr_req_last_o}
+  ));
+  a_req_in_insn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adr_req_valid_o |-> insn_open);
+  a_req_empty_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_req_valid_o && adr_req_be_o == '0 |-> adr_req_last_o);
+
+  // One instruction at a time, one outcome with its last request
+  a_issue_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_adr_valid_i |-> adr_idle_o);
+  a_idle_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_idle_o |-> !insn_open && !adr_req_valid_o);
+  a_done_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_xlt_done_o == (req_fire && adr_req_last_o));
+  a_done_then_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_xlt_done_o |=> adr_idle_o && !adr_req_valid_o);
+  a_outcome_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_xlt_done_o |-> !(adr_xlt_trap_o && adr_xlt_trim_o));
+
+  // Mask source progress
+  a_src_v0_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_src_upd_valid_o != 4'b0000 |-> adr_src_upd_valid_o == 4'b1000
+          && adr_src_upd_prog_o[19:15] == 5'd2);
+  a_chk_in_insn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adr_chk_valid_o != 2'b00 |-> insn_open);
+
+  // Micro-TLB holds no duplicate translation
+  a_tlb_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      tlb_hits
+  ) && (tlb_hits & ~tlb_valid) == '0);
+
+  // Cover walks and trims
+  c_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ptw_rsp_valid_i);
+  c_trim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) adr_xlt_done_o && adr_xlt_trim_o);
+
+endmodule
+
+bind kdy_adr kdy_adr_sva u_kdy_adr_sva (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .seq_adr_valid_i    (seq_adr_valid_i),
+    .adr_idle_o         (adr_idle_o),
+    .dsp_sfence_i       (dsp_sfence_i),
+    .adr_chk_valid_o    (adr_chk_valid_o),
+    .adr_src_upd_valid_o(adr_src_upd_valid_o),
+    .adr_src_upd_prog_o (adr_src_upd_prog_o),
+    .ptw_req_valid_o    (ptw_req_valid_o),
+    .ptw_req_ready_i    (ptw_req_ready_i),
+    .ptw_req_vpn_o      (ptw_req_vpn_o),
+    .ptw_rsp_valid_i    (ptw_rsp_valid_i),
+    .adr_req_valid_o    (adr_req_valid_o),
+    .adr_req_store_o    (adr_req_store_o),
+    .ldu_req_ready_i    (ldu_req_ready_i),
+    .stu_req_ready_i    (stu_req_ready_i),
+    .adr_req_id_o       (adr_req_id_o),
+    .adr_req_line_o     (adr_req_line_o),
+    .adr_req_be_o       (adr_req_be_o),
+    .adr_req_dst_off_o  (adr_req_dst_off_o),
+    .adr_req_last_o     (adr_req_last_o),
+    .adr_xlt_done_o     (adr_xlt_done_o),
+    .adr_xlt_trap_o     (adr_xlt_trap_o),
+    .adr_xlt_trim_o     (adr_xlt_trim_o),
+    .tlb_valid          (u_tlb.valid_q),
+    .tlb_hits           (u_tlb.hits)
+);

@@ -1,0 +1,741 @@
+// Address check testbench
+
+module tb_adr;
+
+  `include "kdy_cfg.vh"
+  `include "kdy_isa.vh"
+  `include "kdy_uop.vh"
+
+  typedef struct packed {
+    logic [33:0] line;
+    logic [63:0] be;
+    logic [8:0]  dst_off;
+    logic        last;
+  } req_t;
+
+  typedef struct {
+    logic        fault;
+    logic        pf;
+    logic        af;
+    logic [39:0] pa;
+  } xlate_t;
+
+  // DUT ports
+  logic          clk;
+  logic          rst_n;
+  logic          seq_adr_valid;
+  logic [3:0]    seq_iss_id;
+  logic [303:0]  iss_bus;
+  logic          sfence;
+  logic [1:0]    chk_valid;
+  logic [7:0]    chk_id;
+  logic [11:0]   chk_eg;
+  logic [1:0]    chk_write;
+  logic [1:0]    chk_ok;
+  logic [255:0]  vrf_v0;
+  logic [3:0]    src_upd_valid;
+  logic [3:0]    src_upd_id;
+  logic [19:0]   src_upd_prog;
+  logic          ptw_req_valid;
+  logic          ptw_req_ready;
+  logic [26:0]   ptw_req_vpn;
+  logic          ptw_rsp_valid;
+  logic [27:0]   ptw_rsp_ppn;
+  logic [1:0]    ptw_rsp_size;
+  logic          ptw_rsp_r;
+  logic          ptw_rsp_w;
+  logic          ptw_rsp_x;
+  logic          ptw_rsp_u;
+  logic          ptw_rsp_a;
+  logic          ptw_rsp_d;
+  logic          ptw_rsp_pf;
+  logic          ptw_rsp_af;
+  logic          req_valid;
+  logic          req_store;
+  logic          ldu_ready;
+  logic          stu_ready;
+  logic [3:0]    req_id;
+  logic [33:0]   req_line;
+  logic [63:0]   req_be;
+  logic [8:0]    req_dst_off;
+  logic          req_last;
+  logic          xlt_done;
+  logic [3:0]    xlt_id;
+  logic          xlt_trap;
+  logic [4:0]    xlt_cause;
+  logic [63:0]   xlt_tval;
+  logic [7:0]    xlt_elem;
+  logic          xlt_trim;
+  logic          adr_idle;
+
+  kdy_adr u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .seq_adr_valid_i     (seq_adr_valid),
+      .seq_iss_id_i        (seq_iss_id),
+      .dsp_iss_bus_i       (iss_bus),
+      .dsp_sfence_i        (sfence),
+      .adr_chk_valid_o     (chk_valid),
+      .adr_chk_id_o        (chk_id),
+      .adr_chk_eg_o        (chk_eg),
+      .adr_chk_write_o     (chk_write),
+      .adr_chk_ok_i        (chk_ok),
+      .vrf_v0_i            (vrf_v0),
+      .adr_src_upd_valid_o (src_upd_valid),
+      .adr_src_upd_id_o    (src_upd_id),
+      .adr_src_upd_prog_o  (src_upd_prog),
+      .ptw_req_valid_o     (ptw_req_valid),
+      .ptw_req_ready_i     (ptw_req_ready),
+      .ptw_req_vpn_o       (ptw_req_vpn),
+      .ptw_rsp_valid_i     (ptw_rsp_valid),
+      .ptw_rsp_ppn_i       (ptw_rsp_ppn),
+      .ptw_rsp_size_i      (ptw_rsp_size),
+      .ptw_rsp_r_i         (ptw_rsp_r),
+      .ptw_rsp_w_i         (ptw_rsp_w),
+      .ptw_rsp_x_i         (ptw_rsp_x),
+      .ptw_rsp_u_i         (ptw_rsp_u),
+      .ptw_rsp_a_i         (ptw_rsp_a),
+      .ptw_rsp_d_i         (ptw_rsp_d),
+      .ptw_rsp_pf_i        (ptw_rsp_pf),
+      .ptw_rsp_af_i        (ptw_rsp_af),
+      .adr_req_valid_o     (req_valid),
+      .adr_req_store_o     (req_store),
+      .ldu_req_ready_i     (ldu_ready),
+      .stu_req_ready_i     (stu_ready),
+      .adr_req_id_o        (req_id),
+      .adr_req_line_o      (req_line),
+      .adr_req_be_o        (req_be),
+      .adr_req_dst_off_o   (req_dst_off),
+      .adr_req_last_o      (req_last),
+      .adr_xlt_done_o      (xlt_done),
+      .adr_xlt_id_o        (xlt_id),
+      .adr_xlt_trap_o      (xlt_trap),
+      .adr_xlt_cause_o     (xlt_cause),
+      .adr_xlt_tval_o      (xlt_tval),
+      .adr_xlt_elem_o      (xlt_elem),
+      .adr_xlt_trim_o      (xlt_trim),
+      .adr_idle_o          (adr_idle)
+  );
+
+  // Run settings
+  int unsigned seed;
+  int          num_insns;
+  int          fault_pct;
+  int          ready_pct;
+
+  // Page tables, one generation per ASID so that sfence can change them
+  logic [63:0] table_key;
+  int          table_gen [0:3];
+  logic [15:0] asid_pool [0:3];
+  int          cur_asid_idx;
+
+  // Current instruction and its expected results
+  req_t        exp_q[$];
+  logic        exp_fault;
+  logic        exp_trim;
+  logic [4:0]  exp_cause;
+  logic [63:0] exp_tval;
+  logic [7:0]  exp_elem;
+  logic [3:0]  cur_id;
+  logic        cur_store;
+  logic        cur_masked;
+  logic [255:0] cur_v0;
+  logic        insn_busy;
+  logic        outcome_seen;
+  int          v0_time [0:1];
+  logic [1:0]  v0_final;
+  logic        src_seen;
+  int          cycle;
+
+  // Pages the micro-TLB must hold: the last 16 fills since the last flush
+  logic [28:0] held_q[$];
+  logic [15:0] held_asid;
+
+  // Walker state
+  logic        walk_open;
+  int          walk_delay;
+  logic [26:0] walk_vpn;
+  logic [15:0] walk_asid;
+
+  // Statistics
+  int n_reqs;
+  int n_traps;
+  int n_trims;
+  int n_walks;
+  int n_empty;
+  int n_masked;
+  int n_cross;
+  int n_late_fault;
+  int n_super;
+  int n_flush;
+  logic exp_cross;
+  string cur_desc;
+  int    latency;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic logic [63:0] mix(input logic [63:0] value);
+    logic [63:0] x;
+    x = value ^ table_key;
+    x = (x ^ (x >> 30)) * 64'hbf58476d1ce4e5b9;
+    x = (x ^ (x >> 27)) * 64'h94d049bb133111eb;
+    return x ^ (x >> 31);
+  endfunction
+
+  // Sv39 leaf for one virtual page: size, frame, permissions, faults
+  task automatic walk(input logic [15:0] asid, input logic [26:0] vpn, output logic [1:0] size,
+                      output logic [27:0] ppn, output logic [5:0] perm, output logic pf,
+                      output logic af);
+    logic [63:0] gen;
+    logic [63:0] top;
+    logic [63:0] mid;
+    logic [63:0] leaf;
+    logic [63:0] bits;
+    int          idx;
+    idx = 0;
+    for (int i = 0; i < 4; i++) begin
+      if (asid_pool[i] == asid) idx = i;
+    end
+    gen = {16'd0, asid, 32'(table_gen[idx])};
+    top = mix({gen[47:0], 7'd1, vpn[26:18]});
+    mid = mix({gen[47:0], 7'd2, vpn[26:18]} ^ {37'd0, vpn[17:9], 18'd0});
+    if (top[2:0] == 3'd0) begin
+      size = KDY_PAGE_1G;
+      leaf = top;
+    end else if (mid[2:0] == 3'd0) begin
+      size = KDY_PAGE_2M;
+      leaf = mid;
+    end else begin
+      size = KDY_PAGE_4K;
+      leaf = mix({gen[47:0], 16'd0} ^ {37'd3, vpn});
+    end
+    bits = mix(leaf);
+    ppn  = leaf[40:13];
+    // Set R, W, A and D on most pages, X and U on about half
+    perm[5] = (bits[6:0] >= 7'(fault_pct));
+    perm[4] = (bits[13:7] >= 7'(fault_pct));
+    perm[3] = bits[14];
+    perm[2] = bits[15];
+    perm[1] = (bits[22:16] >= 7'(fault_pct));
+    perm[0] = (bits[29:23] >= 7'(fault_pct));
+    pf      = (bits[36:30] < 7'(fault_pct / 2));
+    af      = ~pf & (bits[43:37] < 7'(fault_pct / 2));
+  endtask
+
+  // Check one element in specification order
+  task automatic check_elem(input logic [63:0] va, input int eew_bytes, input logic xlate,
+                            input logic [15:0] asid, input logic [1:0] priv, input logic sum,
+                            input logic mxr, input logic store, output logic fault,
+                            output logic [4:0] cause, output logic [39:0] pa);
+    logic [1:0]  size;
+    logic [27:0] ppn;
+    logic [5:0]  perm;
+    logic        pf;
+    logic        af;
+    logic        r, w, x, u, a, d;
+    logic        denied;
+    fault = 1'b0;
+    cause = 5'd0;
+    pa    = va[39:0];
+    if ((va & 64'(eew_bytes - 1)) != 0) begin
+      fault = 1'b1;
+      cause = store ? 5'd6 : 5'd4;
+    end else if (xlate) begin
+      if (va[63:38] != '0 && va[63:38] != '1) begin
+        fault = 1'b1;
+        cause = store ? 5'd15 : 5'd13;
+      end else begin
+        walk(asid, va[38:12], size, ppn, perm, pf, af);
+        {r, w, x, u, a, d} = perm;
+        if (priv == KDY_PRIV_U) denied = !u;
+        else denied = u && !sum;
+        if (store) denied = denied || !w || !d;
+        else denied = denied || !(r || (x && mxr));
+        denied = denied || !a;
+        if (pf || (!af && denied)) begin
+          fault = 1'b1;
+          cause = store ? 5'd15 : 5'd13;
+        end else if (af) begin
+          fault = 1'b1;
+          cause = store ? 5'd7 : 5'd5;
+        end
+        case (size)
+          KDY_PAGE_4K: pa = {ppn, va[11:0]};
+          KDY_PAGE_2M: pa = {ppn[27:9], va[20:0]};
+          default:     pa = {ppn[27:18], va[29:0]};
+        endcase
+      end
+    end else if (va[63:40] != 0) begin
+      fault = 1'b1;
+      cause = store ? 5'd7 : 5'd5;
+    end
+  endtask
+
+  // Build the expected requests and outcome of one instruction
+  task automatic model(input logic [2:0] mode, input logic store, input int eew_bytes,
+                       input int vstart, input int evl, input logic masked,
+                       input logic [255:0] v0, input logic [63:0] base, input logic xlate,
+                       input logic [15:0] asid, input logic [1:0] priv, input logic sum,
+                       input logic mxr);
+    logic [63:0] va;
+    logic [63:0] line_va;
+    logic [39:0] pa;
+    logic [4:0]  cause;
+    logic        fault;
+    logic        open;
+    req_t        req;
+    exp_q.delete();
+    exp_fault = 1'b0;
+    exp_trim  = 1'b0;
+    exp_cause = 5'd0;
+    exp_tval  = 64'd0;
+    exp_elem  = 8'd0;
+    open      = 1'b0;
+    exp_cross = 1'b0;
+    line_va   = '0;
+    req       = '0;
+    for (int i = vstart; i < evl; i++) begin
+      if (masked && !v0[i]) continue;
+      va = base + 64'(i * eew_bytes);
+      check_elem(va, eew_bytes, xlate, asid, priv, sum, mxr, store, fault, cause, pa);
+      if (fault) begin
+        exp_fault = 1'b1;
+        exp_cause = cause;
+        exp_tval  = va;
+        exp_elem  = 8'(i);
+        exp_trim  = (mode == KDY_MEM_FF) && (i != 0);
+        break;
+      end
+      for (int b = 0; b < eew_bytes; b++) begin
+        if (!open || (va + 64'(b)) >> 6 != line_va) begin
+          if (open) exp_q.push_back(req);
+          if (open && ((va + 64'(b)) >> 12) != (line_va >> 6)) exp_cross = 1'b1;
+          open        = 1'b1;
+          line_va     = (va + 64'(b)) >> 6;
+          req         = '0;
+          req.line    = pa[39:6];
+          req.dst_off = 9'((line_va << 6) - base);
+        end
+        req.be[(int'(va[5:0]) + b) & 63] = 1'b1;
+      end
+    end
+    if (open && exp_fault) n_late_fault++;
+    if (exp_cross) n_cross++;
+    if (open && !exp_fault) begin
+      req.last = 1'b1;
+      exp_q.push_back(req);
+    end else begin
+      if (open) exp_q.push_back(req);
+      req      = '0;
+      req.last = 1'b1;
+      exp_q.push_back(req);
+    end
+  endtask
+
+  // Drive the walker, the ready inputs and the v0 view as registered outputs
+  always @(posedge clk) begin
+    ptw_req_ready <= ($urandom_range(99) < 70);
+    ldu_ready     <= ($urandom_range(99) < ready_pct);
+    stu_ready     <= ($urandom_range(99) < ready_pct);
+    ptw_rsp_valid <= 1'b0;
+    if (!rst_n || sfence) held_q.delete();
+    if (!rst_n) held_asid = '0;
+    if (!rst_n) begin
+      walk_open = 1'b0;
+    end else if (walk_open) begin
+      if (walk_delay == 0) begin
+        logic [1:0]  size;
+        logic [27:0] ppn;
+        logic [5:0]  perm;
+        logic        pf;
+        logic        af;
+        walk(walk_asid, walk_vpn, size, ppn, perm, pf, af);
+        ptw_rsp_valid <= 1'b1;
+        ptw_rsp_size  <= size;
+        if (!pf && !af) begin
+          held_q.push_back({size, walk_vpn});
+          if (held_q.size() > 16) void'(held_q.pop_front());
+        end
+        if (size != KDY_PAGE_4K && !pf && !af) n_super++;
+        ptw_rsp_ppn   <= ppn;
+        {ptw_rsp_r, ptw_rsp_w, ptw_rsp_x, ptw_rsp_u, ptw_rsp_a, ptw_rsp_d} <= perm;
+        ptw_rsp_pf    <= pf;
+        ptw_rsp_af    <= af;
+        walk_open = 1'b0;
+      end else begin
+        walk_delay = walk_delay - 1;
+      end
+    end
+    if (rst_n && ptw_req_valid && ptw_req_ready) begin
+      if (walk_open) $fatal(1, "second walk while one is open");
+      foreach (held_q[i]) begin
+        if (held_q[i][26:18] == ptw_req_vpn[26:18]
+            && (held_q[i][28:27] == KDY_PAGE_1G || held_q[i][17:9] == ptw_req_vpn[17:9])
+            && (held_q[i][28:27] != KDY_PAGE_4K || held_q[i][8:0] == ptw_req_vpn[8:0]))
+          $fatal(1, "walk for a page the micro-TLB holds");
+      end
+      walk_open  = 1'b1;
+      walk_delay = ($urandom_range(3) == 0) ? $urandom_range(30) : $urandom_range(4);
+      walk_vpn   = ptw_req_vpn;
+      walk_asid  = asid_pool[cur_asid_idx];
+      n_walks++;
+    end
+    for (int half = 0; half < 2; half++) begin
+      if (insn_busy && cur_masked && !src_seen && cycle >= v0_time[half]) begin
+        v0_final[half] <= 1'b1;
+        vrf_v0[128*half+:128] <= cur_v0[128*half+:128];
+      end else begin
+        v0_final[half] <= 1'b0;
+        vrf_v0[128*half+:128] <= {$urandom, $urandom, $urandom, $urandom};
+      end
+    end
+  end
+
+  assign chk_ok = chk_valid & v0_final;
+
+  // Check every output at the clock edge
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (!rst_n) begin
+      if (req_valid || ptw_req_valid || chk_valid != 0 || src_upd_valid != 0 || xlt_done)
+        $fatal(1, "output valid during reset");
+    end else begin
+      if (chk_valid != 0) begin
+        if (!cur_masked) $fatal(1, "v0 check for an unmasked instruction");
+        if (chk_id != {cur_id, cur_id} || chk_eg != {6'd1, 6'd0} || chk_write != 0)
+          $fatal(1, "bad v0 check port fields");
+      end
+
+      if (src_upd_valid != 0) begin
+        if (!cur_masked || src_seen) $fatal(1, "unexpected v0 progress");
+        if (src_upd_valid != 4'b1000 || src_upd_id != cur_id || src_upd_prog[19:15] != 5'd2)
+          $fatal(1, "bad v0 progress fields");
+        src_seen = 1'b1;
+      end
+
+      if (req_valid && (req_store ? stu_ready : ldu_ready)) begin
+        req_t exp;
+        if (!insn_busy) $fatal(1, "request with no instruction");
+        if (exp_q.size() == 0) $fatal(1, "request beyond the expected list");
+        exp = exp_q.pop_front();
+        if (req_store != cur_store || req_id != cur_id) $fatal(1, "bad request route or ID");
+        if (req_be != exp.be || req_last != exp.last
+            || (exp.be != 0 && (req_line != exp.line || req_dst_off != exp.dst_off))) begin
+          $display("got  line %h be %h dst %0d last %0d", req_line, req_be, req_dst_off, req_last);
+          $display("want line %h be %h dst %0d last %0d", exp.line, exp.be, exp.dst_off, exp.last);
+          $display("instruction: %s", cur_desc);
+          $fatal(1, "request mismatch");
+        end
+        n_reqs++;
+        if (req_be == 0) n_empty++;
+      end
+
+      if (xlt_done) begin
+        if (!insn_busy || outcome_seen) $fatal(1, "unexpected outcome");
+        if (exp_q.size() != 0) $fatal(1, "outcome before the last request");
+        if (xlt_id != cur_id || xlt_trap != (exp_fault && !exp_trim) || xlt_trim != exp_trim
+            || (exp_fault && (xlt_cause != exp_cause || xlt_tval != exp_tval || xlt_elem != exp_elem))) begin
+          $display("got  trap %0d trim %0d cause %0d tval %h elem %0d", xlt_trap, xlt_trim, xlt_cause, xlt_tval, xlt_elem);
+          $display("want trap %0d trim %0d cause %0d tval %h elem %0d", exp_fault && !exp_trim, exp_trim, exp_cause, exp_tval, exp_elem);
+          $display("instruction: %s", cur_desc);
+          $fatal(1, "outcome mismatch");
+        end
+        if (cur_masked && !src_seen) $fatal(1, "outcome before v0 progress");
+        outcome_seen = 1'b1;
+        if (xlt_trap) n_traps++;
+        if (xlt_trim) n_trims++;
+      end
+    end
+  end
+
+  // Pick a base near page ends and off the 16- and 64-byte grid
+  function automatic logic [63:0] pick_base(input logic xlate, input int eew_bytes,
+                                            input int span);
+    logic [63:0] base;
+    logic [63:0] page;
+    int          offset;
+    page = {37'd0, 27'($urandom_range(23))} * 64'h0000_0000_0004_1a37 + 64'h0000_0000_0123_4000;
+    case ($urandom_range(3))
+      0: offset = 4096 - $urandom_range(span + 64);
+      1: offset = $urandom_range(4095);
+      2: offset = 64 * $urandom_range(63);
+      default: offset = 4096 - span + 16 * $urandom_range(4);
+    endcase
+    if (offset < 0) offset = 0;
+    base = ({page[51:0], 12'd0}) + 64'(offset);
+    base = base & ~64'(eew_bytes - 1);
+    if ($urandom_range(19) == 0) base = base + 64'($urandom_range(7));
+    if (xlate) begin
+      case ($urandom_range(15))
+        0: base = {25'h1ff_ffff, 27'h7ff_ffff, base[11:0]};
+        1: base = {25'h000_0000, 27'h7ff_ffff, base[11:0]};
+        2: base = base ^ (64'd1 << (40 + $urandom_range(23)));
+        3: base = {{25{1'b1}}, base[38:0]};
+        4, 5: base = {{26{1'b1}}, base[37:0]};
+        default: ;
+      endcase
+    end else begin
+      case ($urandom_range(9))
+        0: base = {24'd0, 28'hfff_ffff, base[11:0]};
+        1: base = base | (64'd1 << (40 + $urandom_range(23)));
+        default: ;
+      endcase
+    end
+    return base;
+  endfunction
+
+  // Issue one instruction and wait for its outcome, or reset part-way through
+  task automatic run_insn(input int number, input logic reset_inside, input logic directed);
+    logic [2:0]  mode;
+    logic        store;
+    int          eew;
+    int          eew_bytes;
+    int          vl;
+    int          vstart;
+    int          evl;
+    int          max_bytes;
+    logic        vm;
+    logic        xlate;
+    logic [1:0]  priv;
+    logic        sum;
+    logic        mxr;
+    logic [63:0] base;
+    logic [1:0]  size;
+    logic [27:0] ppn;
+    logic [5:0]  perm;
+    logic        pf;
+    logic        af;
+    int          density;
+    int          guard;
+
+    case ($urandom_range(9))
+      0, 1, 2, 3: mode = KDY_MEM_UNIT;
+      4, 5:       mode = KDY_MEM_FF;
+      6, 7:       mode = KDY_MEM_WHOLE;
+      default:    mode = KDY_MEM_MASK;
+    endcase
+    store = (mode != KDY_MEM_FF) && ($urandom_range(1) == 1);
+    eew   = (mode == KDY_MEM_MASK) ? 0 : $urandom_range(3);
+    eew_bytes = 1 << eew;
+    vm    = 1'b1;
+    vl    = 0;
+    case (mode)
+      KDY_MEM_WHOLE: begin
+        evl = ((1 << $urandom_range(3)) * 32) >> eew;
+        vm  = 1'($urandom_range(1));
+        vl  = $urandom_range(256);
+      end
+      KDY_MEM_MASK: begin
+        vl  = $urandom_range(256);
+        evl = (vl + 7) >> 3;
+      end
+      default: begin
+        max_bytes = 4 << $urandom_range(6);
+        if (max_bytes < eew_bytes) max_bytes = eew_bytes;
+        evl = max_bytes >> eew;
+        vl  = ($urandom_range(1) == 1) ? evl : $urandom_range(evl);
+        evl = vl;
+        vm  = 1'($urandom_range(1));
+      end
+    endcase
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4, 5: vstart = 0;
+      6, 7, 8:          vstart = (evl == 0) ? 0 : $urandom_range(evl - 1);
+      default:          vstart = $urandom_range(255);
+    endcase
+
+    density = $urandom_range(4);
+    for (int i = 0; i < 256; i++) begin
+      case (density)
+        0: cur_v0[i] = ($urandom_range(9) == 0);
+        1: cur_v0[i] = ($urandom_range(9) != 0);
+        2: cur_v0[i] = (i >= 64);
+        default: cur_v0[i] = 1'($urandom_range(1));
+      endcase
+    end
+
+    // Switch ASID now and then, without sfence
+    if ($urandom_range(15) == 0) begin
+      cur_asid_idx = $urandom_range(3);
+      n_flush++;
+    end
+    xlate = ($urandom_range(4) != 0);
+    sum   = 1'($urandom_range(1));
+    mxr   = 1'($urandom_range(1));
+    base  = pick_base(xlate, eew_bytes, evl * eew_bytes);
+
+    // Choose the privilege that suits the base page most of the time
+    walk(asid_pool[cur_asid_idx], base[38:12], size, ppn, perm, pf, af);
+    if ($urandom_range(4) != 0) priv = perm[2] ? KDY_PRIV_U : KDY_PRIV_S;
+    else priv = ($urandom_range(1) == 1) ? KDY_PRIV_U : KDY_PRIV_S;
+    if (!xlate && $urandom_range(1) == 1) priv = KDY_PRIV_M;
+
+    // Replace the draw with an aligned vle32.v at m8 for the latency check
+    if (directed) begin
+      mode   = KDY_MEM_UNIT;
+      store  = 1'b0;
+      eew    = 2;
+      eew_bytes = 4;
+      vl     = 64;
+      evl    = 64;
+      vstart = 0;
+      vm     = 1'b1;
+      xlate  = 1'b0;
+      priv   = KDY_PRIV_S;
+      sum    = 1'b1;
+      mxr    = 1'b0;
+      base   = 64'h0000_0012_3456_7000;
+    end
+
+    cur_masked = !vm && (mode != KDY_MEM_WHOLE);
+    cur_store  = store;
+    cur_id     = 4'($urandom);
+    model(mode, store, eew_bytes, vstart, (mode == KDY_MEM_WHOLE || mode == KDY_MEM_MASK) ? evl : vl,
+          cur_masked, cur_v0, base, xlate, asid_pool[cur_asid_idx], priv, sum, mxr);
+    if (cur_masked) n_masked = n_masked + 1;
+
+    cur_desc = $sformatf("mode %0d store %0d eew %0d vstart %0d vl %0d evl %0d masked %0d base %h xlate %0d priv %0d sum %0d mxr %0d",
+                         mode, store, eew, vstart, vl, evl, cur_masked, base, xlate, priv, sum, mxr);
+
+    // Present the instruction for one cycle only
+    iss_bus = 304'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    iss_bus[KDY_ISS_VM]                = vm;
+    iss_bus[KDY_ISS_VL+:9]             = 9'(vl);
+    iss_bus[KDY_ISS_VSTART+:8]         = 8'(vstart);
+    iss_bus[KDY_ISS_SCALAR+:64]        = base;
+    iss_bus[KDY_ISS_V0_V]              = cur_masked;
+    iss_bus[KDY_ISS_MEM_EEW+:2]        = 2'(eew);
+    iss_bus[KDY_ISS_MEM_MODE+:3]       = mode;
+    iss_bus[KDY_ISS_MEM_ST]            = store;
+    iss_bus[KDY_ISS_MEM_EVL+:9]        = 9'(evl);
+    iss_bus[KDY_ISS_PRIV+:2]           = priv;
+    iss_bus[KDY_ISS_SUM]               = sum;
+    iss_bus[KDY_ISS_MXR]               = mxr;
+    iss_bus[KDY_ISS_XLATE]             = xlate;
+    iss_bus[KDY_ISS_ASID+:16]          = asid_pool[cur_asid_idx];
+    if (xlate && asid_pool[cur_asid_idx] != held_asid) begin
+      held_q.delete();
+      held_asid = asid_pool[cur_asid_idx];
+    end
+    seq_iss_id    = cur_id;
+    seq_adr_valid = 1'b1;
+    insn_busy     = 1'b1;
+    outcome_seen  = 1'b0;
+    src_seen      = 1'b0;
+    v0_time[0]    = cycle + $urandom_range(12);
+    v0_time[1]    = cycle + $urandom_range(12);
+    @(negedge clk);
+    seq_adr_valid = 1'b0;
+    iss_bus       = 304'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    seq_iss_id    = 4'($urandom);
+
+    if (reset_inside) begin
+      repeat ($urandom_range(25)) @(negedge clk);
+      $display("[%0d] reset in mid-instruction", number);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      insn_busy = 1'b0;
+      exp_q.delete();
+      rst_n = 1'b1;
+      return;
+    end
+
+    guard = 0;
+    while (!outcome_seen) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 3000) $fatal(1, "instruction %0d hangs", number);
+    end
+    insn_busy = 1'b0;
+    latency   = guard;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("insns=%d", num_insns)) num_insns = 4000;
+    void'($urandom(seed));
+    table_key = {$urandom, $urandom};
+    fault_pct = 6;
+    ready_pct = 75;
+    for (int i = 0; i < 4; i++) begin
+      table_gen[i] = 0;
+      asid_pool[i] = 16'($urandom);
+    end
+    cur_asid_idx  = 0;
+    cycle         = 0;
+    // Start reset with an edge so that flops from a random start state see it
+    rst_n         = 1'b1;
+    #1 rst_n      = 1'b0;
+    seq_adr_valid = 1'b0;
+    seq_iss_id    = 4'd0;
+    iss_bus       = '0;
+    sfence        = 1'b0;
+    vrf_v0        = '0;
+    insn_busy     = 1'b0;
+    walk_open     = 1'b0;
+    walk_delay    = 0;
+    cur_masked    = 1'b0;
+    v0_final      = 2'b00;
+    ptw_rsp_valid = 1'b0;
+    {n_reqs, n_traps, n_trims, n_walks, n_empty, n_masked} = '0;
+    {n_cross, n_late_fault, n_super, n_flush} = '0;
+    $display("address check test, seed %0d, %0d instructions", seed, num_insns);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Measure an aligned 256-byte load without translation or backpressure
+    ready_pct = 100;
+    run_insn(-1, 1'b0, 1'b1);
+    $display("vle32.v at m8, aligned: outcome %0d cycles after issue", latency);
+
+    for (int n = 0; n < num_insns; n++) begin
+      // Vary fault rate and backpressure by phase, and flush because the tables change
+      if (n % 500 == 0) begin
+        fault_pct = (n % 1000 == 0) ? 2 : 12;
+        for (int i = 0; i < 4; i++) table_gen[i]++;
+        sfence = 1'b1;
+        @(negedge clk);
+        sfence = 1'b0;
+        ready_pct = 40 + $urandom_range(60);
+        $display("[%0d] phase: fault rate %0d%%, ready %0d%%", n, fault_pct, ready_pct);
+      end
+
+      // Reset while idle now and then, and issue in the first cycle after it
+      if (n % 997 == 100) begin
+        $display("[%0d] reset while idle", n);
+        rst_n = 1'b0;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+      end
+
+      // Change the current tables and flush with sfence
+      if (n % 997 != 100 && n % 997 != 501 && $urandom_range(40) == 0) begin
+        table_gen[cur_asid_idx]++;
+        sfence = 1'b1;
+        n_flush++;
+        @(negedge clk);
+        sfence = 1'b0;
+      end
+
+      if (!adr_idle) $fatal(1, "unit not idle between instructions");
+      run_insn(n, (n % 997) == 500, 1'b0);
+      if (n % 997 != 500) repeat ($urandom_range(2)) @(negedge clk);
+      if (n % 1000 == 999)
+        $display("[%0d] %0d requests, %0d empty, %0d traps, %0d trims, %0d walks, %0d masked",
+                 n + 1, n_reqs, n_empty, n_traps, n_trims, n_walks, n_masked);
+    end
+
+    $display("requests %0d, empty %0d, traps %0d, trims %0d, walks %0d, masked %0d",
+             n_reqs, n_empty, n_traps, n_trims, n_walks, n_masked);
+    $display("page crossings %0d, faults after lines %0d, superpage walks %0d, flushes %0d",
+             n_cross, n_late_fault, n_super, n_flush);
+    if (n_traps == 0 || n_trims == 0 || n_walks == 0 || n_empty == 0 || n_cross == 0
+        || n_late_fault == 0 || n_super == 0 || n_flush == 0)
+      $fatal(1, "random mix missed a case");
+    $display("%0d cycles", cycle);
+    $display("PASS tb_adr seed %0d", seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/adr/kdy_adr_gen.v
+rtl/adr/kdy_adr_perm.v
+rtl/adr/kdy_adr_tlb.v
+rtl/adr/kdy_adr.v
