@@ -1,0 +1,182 @@
+// Load unit checker
+
+module kdy_ldu_sva (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         seq_ldu_valid_i,
+    input logic         ldu_room_o,
+    input logic         ldu_ar_valid_o,
+    input logic         axi_ar_ready_i,
+    input logic [ 39:0] ldu_ar_addr_o,
+    input logic [  2:0] ldu_ar_size_o,
+    input logic [  1:0] ldu_ar_len_o,
+    input logic [  2:0] ldu_ar_prot_o,
+    input logic         ldu_chk_valid_o,
+    input logic [  3:0] ldu_chk_id_o,
+    input logic [  5:0] ldu_chk_eg_o,
+    input logic         ldu_chk_write_o,
+    input logic         ldu_wr_req_o,
+    input logic         ldu_wr_gnt_i,
+    input logic         ldu_chk_ok_i,
+    input logic [127:0] ldu_wr_data_o,
+    input logic [ 15:0] ldu_wr_be_o,
+    input logic [  3:0] ldu_dst_upd_id_o,
+    input logic [  4:0] ldu_dst_upd_prog_o,
+    input logic         ldu_done_valid_o,
+    input logic [  3:0] ldu_done_id_o,
+    input logic [  3:0] seq_iss_id_i,
+    input logic         req_alloc,
+    input logic [  4:0] lrq_count,
+    input logic         lrq_free,
+    input logic [  3:0] lrq_free_idx,
+    input logic [  3:0] lrq_head,
+    input logic         ar_wait,
+    input logic [ 63:0] ar_entry_be,
+    input logic         bq_push,
+    input logic         bq_pop,
+    input logic         win_push,
+    input logic         win_pop,
+    input logic [  1:0] win_count,
+    input logic         iss_fire,
+    input logic [  4:0] iss_first,
+    input logic [  4:0] iss_end
+);
+
+  logic [15:0] written_q[16];
+  logic [4:0] bq_count;
+  logic [15:0] body_q[16];
+  logic [63:0] ar_bytes;
+  logic [5:0] ar_bytes_each;
+
+  // Bytes covered by the burst on AR
+  always_comb begin
+    ar_bytes      = '0;
+    ar_bytes_each = 6'd1 << ldu_ar_size_o;
+    for (int t = 0; t < 4; t++) begin
+      if (t <= ldu_ar_len_o) begin
+        for (int b = 0; b < 16; b++) begin
+          if (b < ar_bytes_each) begin
+            ar_bytes[ldu_ar_addr_o[5:0]+t*ar_bytes_each+b] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Track bursts, and body and writes per in-flight ID
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bq_count <= '0;
+      for (int k = 0; k < 16; k++) begin
+        written_q[k] <= '0;
+        body_q[k]    <= '0;
+      end
+    end else begin
+      bq_count <= bq_count + 5'(bq_push) - 5'(bq_pop);
+      if (iss_fire) begin
+        written_q[seq_iss_id_i] <= '0;
+        for (int e = 0; e < 16; e++) begin
+          body_q[seq_iss_id_i][e] <= (e >= iss_first) && (e <= iss_end);
+        end
+      end
+      if (ldu_wr_req_o && ldu_wr_gnt_i) begin
+        written_q[ldu_dst_upd_id_o][ldu_dst_upd_prog_o-5'd1] <= 1'b1;
+      end
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Handshakes
+  ar_hold :
+  assert property (ldu_ar_valid_o && !axi_ar_ready_i |=> ldu_ar_valid_o && $stable(
+      {ldu_ar_addr_o, ldu_ar_size_o, ldu_ar_len_o, ldu_ar_prot_o}
+  ));
+  chk_hold :
+  assert property (ldu_chk_valid_o && !(ldu_wr_req_o && ldu_wr_gnt_i) |=>
+      ldu_chk_valid_o && $stable(
+      {ldu_chk_id_o, ldu_chk_eg_o, ldu_wr_data_o, ldu_wr_be_o}
+  ));
+  wr_checked :
+  assert property (ldu_wr_req_o |-> ldu_chk_valid_o && ldu_chk_ok_i && ldu_chk_write_o);
+  issue_room :
+  assert property (seq_ldu_valid_i |-> ldu_room_o);
+
+  // Queues
+  lrq_no_overflow :
+  assert property (req_alloc |-> lrq_count < 5'd16);
+  lrq_in_order :
+  assert property (lrq_free |-> lrq_free_idx == lrq_head);
+  bq_no_overflow :
+  assert property (bq_push && !bq_pop |-> bq_count < 5'd16);
+  bq_no_underflow :
+  assert property (bq_pop |-> bq_count != 5'd0);
+  win_no_overflow :
+  assert property (win_push && !win_pop |-> win_count != 2'd2);
+  win_no_underflow :
+  assert property (win_pop |-> win_count != 2'd0);
+
+  // Reads
+  ar_after_hazard :
+  assert property (ldu_ar_valid_o |-> !ar_wait);
+  ar_active_only :
+  assert property (ldu_ar_valid_o |-> (ar_bytes & ~ar_entry_be) == 64'd0);
+  ar_in_line :
+  assert property (ldu_ar_valid_o |->
+      {1'b0, ldu_ar_addr_o[5:0]} + ({5'd0, ldu_ar_len_o} + 7'd1) * (7'd1 << ldu_ar_size_o) <= 7'd64);
+
+  // Writes
+  wr_once :
+  assert property (ldu_wr_req_o && ldu_wr_gnt_i |->
+      !written_q[ldu_dst_upd_id_o][ldu_dst_upd_prog_o-5'd1]);
+  wr_in_body :
+  assert property (ldu_wr_req_o && ldu_wr_gnt_i |->
+      body_q[ldu_dst_upd_id_o][ldu_dst_upd_prog_o-5'd1]);
+  wr_all_body :
+  assert property (ldu_done_valid_o |-> written_q[ldu_done_id_o] == body_q[ldu_done_id_o]);
+
+endmodule
+
+bind kdy_ldu kdy_ldu_sva u_ldu_sva (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .seq_ldu_valid_i   (seq_ldu_valid_i),
+    .ldu_room_o        (ldu_room_o),
+    .ldu_ar_valid_o    (ldu_ar_valid_o),
+    .axi_ar_ready_i    (axi_ar_ready_i),
+    .ldu_ar_addr_o     (ldu_ar_addr_o),
+    .ldu_ar_size_o     (ldu_ar_size_o),
+    .ldu_ar_len_o      (ldu_ar_len_o),
+    .ldu_ar_prot_o     (ldu_ar_prot_o),
+    .ldu_chk_valid_o   (ldu_chk_valid_o),
+    .ldu_chk_id_o      (ldu_chk_id_o),
+    .ldu_chk_eg_o      (ldu_chk_eg_o),
+    .ldu_chk_write_o   (ldu_chk_write_o),
+    .ldu_wr_req_o      (ldu_wr_req_o),
+    .ldu_wr_gnt_i      (ldu_wr_gnt_i),
+    .ldu_chk_ok_i      (ldu_chk_ok_i),
+    .ldu_wr_data_o     (ldu_wr_data_o),
+    .ldu_wr_be_o       (ldu_wr_be_o),
+    .ldu_dst_upd_id_o  (ldu_dst_upd_id_o),
+    .ldu_dst_upd_prog_o(ldu_dst_upd_prog_o),
+    .ldu_done_valid_o  (ldu_done_valid_o),
+    .ldu_done_id_o     (ldu_done_id_o),
+    .seq_iss_id_i      (seq_iss_id_i),
+    .req_alloc         (req_alloc),
+    .lrq_count         (lrq_count_q),
+    .lrq_free          (rd_fire & rd_entry_done),
+    .lrq_free_idx      (rd_idx),
+    .lrq_head          (lrq_head_q),
+    .ar_wait           (lrq_st_wait_q[ar_idx_q] | lrq_ld_wait_q[ar_idx_q]),
+    .ar_entry_be       (lrq_be_q[ar_idx_q]),
+    .bq_push           (ar_fire),
+    .bq_pop            (rd_fire & axi_rd_last_i),
+    .win_push          (rd_fire),
+    .win_pop           (wb_take),
+    .win_count         (win_count_q),
+    .iss_fire          (iss_fire),
+    .iss_first         (iss_start_byte[8:4]),
+    .iss_end           (iss_end_byte[8:4])
+);

@@ -1,0 +1,126 @@
+// Store unit checker
+
+module kdy_stu_sva (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         seq_stu_valid_i,
+    input logic         stu_room_o,
+    input logic         stu_aw_valid_o,
+    input logic         axi_aw_ready_i,
+    input logic [ 39:0] stu_aw_addr_o,
+    input logic [  1:0] stu_aw_len_o,
+    input logic [  2:0] stu_aw_prot_o,
+    input logic         stu_w_valid_o,
+    input logic         axi_w_ready_i,
+    input logic [127:0] stu_w_data_o,
+    input logic [ 15:0] stu_w_strb_o,
+    input logic         stu_w_last_o,
+    input logic         stu_chk_valid_o,
+    input logic [  3:0] stu_chk_id_o,
+    input logic [  5:0] stu_chk_eg_o,
+    input logic         stu_chk_write_o,
+    input logic         stu_chk_ok_i,
+    input logic         stu_rd_req_o,
+    input logic         stu_rd_gnt_i,
+    input logic         axi_b_done_i,
+    input logic         req_alloc,
+    input logic         gat_load,
+    input logic [  4:0] gat_pend,
+    input logic         gat_move,
+    input logic         emt_busy,
+    input logic         emt_sent,
+    input logic [  4:0] stt_count,
+    input logic         head_valid,
+    input logic         head_sent,
+    input logic         w_wait,
+    input logic [ 15:0] w_entry_strb,
+    input logic [ 63:0] w_entry_be,
+    input logic [  1:0] w_first,
+    input logic [  1:0] w_final
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Handshakes
+  aw_hold :
+  assert property (stu_aw_valid_o && !axi_aw_ready_i |=> stu_aw_valid_o && $stable(
+      {stu_aw_addr_o, stu_aw_len_o, stu_aw_prot_o}
+  ));
+  w_hold :
+  assert property (stu_w_valid_o && !axi_w_ready_i |=> stu_w_valid_o && $stable(
+      {stu_w_data_o, stu_w_strb_o, stu_w_last_o}
+  ));
+  chk_hold :
+  assert property (stu_chk_valid_o && !(stu_rd_req_o && stu_rd_gnt_i) |=>
+      stu_chk_valid_o && $stable(
+      {stu_chk_id_o, stu_chk_eg_o}
+  ));
+  rd_checked :
+  assert property (stu_rd_req_o |-> stu_chk_valid_o && stu_chk_ok_i && !stu_chk_write_o);
+  issue_room :
+  assert property (seq_stu_valid_i |-> stu_room_o);
+
+  // Store table
+  stt_no_overflow :
+  assert property (req_alloc |-> stt_count < 5'd16);
+  stt_b_in_order :
+  assert property (axi_b_done_i |-> head_valid && head_sent);
+  gather_pending :
+  assert property (gat_load |-> gat_pend != 5'd0 && gat_pend <= stt_count);
+  emit_free :
+  assert property (gat_move |-> !emt_busy || emt_sent);
+
+  // Writes
+  w_after_hazard :
+  assert property (stu_w_valid_o |-> !w_wait);
+  aw_after_hazard :
+  assert property (stu_aw_valid_o |-> !w_wait);
+  w_active_only :
+  assert property (stu_w_valid_o |-> (stu_w_strb_o & ~w_entry_strb) == 16'd0);
+  aw_covers_line :
+  assert property (stu_aw_valid_o |->
+      w_entry_be[{w_first, 4'd0}+:16] != 16'd0 && w_entry_be[{w_final, 4'd0}+:16] != 16'd0 &&
+      stu_aw_addr_o[5:4] == w_first && stu_aw_len_o == w_final - w_first);
+
+endmodule
+
+bind kdy_stu kdy_stu_sva u_stu_sva (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .seq_stu_valid_i(seq_stu_valid_i),
+    .stu_room_o     (stu_room_o),
+    .stu_aw_valid_o (stu_aw_valid_o),
+    .axi_aw_ready_i (axi_aw_ready_i),
+    .stu_aw_addr_o  (stu_aw_addr_o),
+    .stu_aw_len_o   (stu_aw_len_o),
+    .stu_aw_prot_o  (stu_aw_prot_o),
+    .stu_w_valid_o  (stu_w_valid_o),
+    .axi_w_ready_i  (axi_w_ready_i),
+    .stu_w_data_o   (stu_w_data_o),
+    .stu_w_strb_o   (stu_w_strb_o),
+    .stu_w_last_o   (stu_w_last_o),
+    .stu_chk_valid_o(stu_chk_valid_o),
+    .stu_chk_id_o   (stu_chk_id_o),
+    .stu_chk_eg_o   (stu_chk_eg_o),
+    .stu_chk_write_o(stu_chk_write_o),
+    .stu_chk_ok_i   (stu_chk_ok_i),
+    .stu_rd_req_o   (stu_rd_req_o),
+    .stu_rd_gnt_i   (stu_rd_gnt_i),
+    .axi_b_done_i   (axi_b_done_i),
+    .req_alloc      (req_alloc),
+    .gat_load       (gat_load),
+    .gat_pend       (gat_pend_q),
+    .gat_move       (gat_move),
+    .emt_busy       (emt_valid_q),
+    .emt_sent       (emt_sent),
+    .stt_count      (stt_count_q),
+    .head_valid     (stt_valid_q[stt_head_q]),
+    .head_sent      (stt_sent_q[stt_head_q]),
+    .w_wait         (stt_wait_q[emt_idx_q]),
+    .w_entry_strb   (stt_be_q[emt_idx_q][{emt_beat_q, 4'd0}+:16]),
+    .w_entry_be     (stt_be_q[emt_idx_q]),
+    .w_first        (emt_first_q),
+    .w_final        (emt_final_q)
+);

@@ -1,0 +1,582 @@
+// Load unit
+
+module kdy_ldu (
+    input  wire         clk_i,
+    input  wire         rst_ni,
+    input  wire         seq_ldu_valid_i,
+    input  wire [  3:0] seq_iss_id_i,
+    input  wire [303:0] dsp_iss_bus_i,
+    output wire         ldu_room_o,
+    input  wire         adr_req_valid_i,
+    input  wire         adr_req_store_i,
+    output wire         ldu_req_ready_o,
+    input  wire [  3:0] adr_req_id_i,
+    input  wire [ 33:0] adr_req_line_i,
+    input  wire [ 63:0] adr_req_be_i,
+    input  wire [  8:0] adr_req_dst_off_i,
+    input  wire         adr_req_last_i,
+    input  wire [ 15:0] stu_stt_valid_i,
+    input  wire [ 15:0] stu_stt_gen_i,
+    input  wire [543:0] stu_stt_line_i,
+    output wire [ 15:0] ldu_lrq_valid_o,
+    output wire [ 15:0] ldu_lrq_gen_o,
+    output wire [543:0] ldu_lrq_line_o,
+    output wire         ldu_ar_valid_o,
+    input  wire         axi_ar_ready_i,
+    output wire [ 39:0] ldu_ar_addr_o,
+    output wire [  2:0] ldu_ar_size_o,
+    output wire [  1:0] ldu_ar_len_o,
+    output wire [  2:0] ldu_ar_prot_o,
+    input  wire         axi_rd_valid_i,
+    input  wire [127:0] axi_rd_data_i,
+    input  wire         axi_rd_last_i,
+    output wire         ldu_rd_ready_o,
+    output wire         ldu_chk_valid_o,
+    output wire [  3:0] ldu_chk_id_o,
+    output wire [  5:0] ldu_chk_eg_o,
+    output wire         ldu_chk_write_o,
+    input  wire         ldu_chk_ok_i,
+    output wire         ldu_wr_req_o,
+    output wire [  5:0] ldu_wr_eg_o,
+    output wire [127:0] ldu_wr_data_o,
+    output wire [ 15:0] ldu_wr_be_o,
+    input  wire         ldu_wr_gnt_i,
+    output wire         ldu_dst_upd_valid_o,
+    output wire [  3:0] ldu_dst_upd_id_o,
+    output wire [  4:0] ldu_dst_upd_prog_o,
+    output wire         ldu_done_valid_o,
+    output wire [  3:0] ldu_done_id_o,
+    output wire         ldu_idle_o
+);
+
+  // The shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  `include "kdy_isa.vh"
+  `include "kdy_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IQ_DEPTH = KDY_PQ_MEM_DEPTH;
+  localparam IQ_W = 2;
+  localparam LRQ_N = KDY_LRQ_DEPTH;
+  localparam LRQ_W = KDY_LRQ_IDX_W;
+  localparam BQ_N = KDY_ROB_SLOTS;
+  localparam BQ_W = 4;
+  localparam LINE_W = KDY_LINE_W;
+
+  // Find the youngest set bit of a table that allocates in index order
+  function automatic [LRQ_W:0] youngest;
+    input [LRQ_N-1:0] match;
+    input [LRQ_W-1:0] tail;
+    reg [2*LRQ_N-1:0] twice;
+    reg [  LRQ_N-1:0] rotated;
+    reg [    LRQ_W:0] k;
+    reg [    LRQ_W:0] start;
+    begin
+      twice    = {match, match};
+      start    = {1'b0, tail};
+      rotated  = twice[start+:LRQ_N];
+      youngest = {(LRQ_W + 1) {1'b0}};
+      for (k = 0; k < LRQ_N; k = k + 1) begin
+        if (rotated[k[LRQ_W-1:0]]) begin
+          youngest = {1'b1, tail + k[LRQ_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  // Recover the store table tail from its generation bits.
+  // Entries allocate in index order from 0 after reset and each allocation
+  // flips the entry's gen, so below the top entry gen changes only at the tail.
+  function automatic [LRQ_W-1:0] tail_from_gen;
+    input [LRQ_N-1:0] gen;
+    reg [LRQ_W:0] k;
+    begin
+      tail_from_gen = {LRQ_W{1'b0}};
+      for (k = LRQ_N - 2; k < LRQ_N; k = k - 1) begin
+        if (gen[k[LRQ_W-1:0]] != gen[k[LRQ_W-1:0]+1'b1]) begin
+          tail_from_gen = k[LRQ_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  genvar gi;
+  integer i;
+
+  // Instruction queue
+  reg [IQ_DEPTH-1:0] iq_valid_q;
+  reg [IQ_DEPTH-1:0] iq_last_q;
+  reg [IQ_W-1:0] iq_tail_q;
+  reg [IQ_W-1:0] iq_req_q;
+  reg [IQ_W-1:0] iq_head_q;
+  reg [3:0] iq_id_q[0:IQ_DEPTH-1];
+  reg [5:0] iq_base_q[0:IQ_DEPTH-1];
+  reg [4:0] iq_first_q[0:IQ_DEPTH-1];
+  reg [4:0] iq_end_q[0:IQ_DEPTH-1];
+  reg [1:0] iq_eew_q[0:IQ_DEPTH-1];
+  reg [IQ_DEPTH-1:0] iq_priv_q;
+
+  // Decode the issue bus
+  wire [1:0] iss_eew = dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
+  wire [2:0] iss_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
+  // Take the body end from MEM_EVL for whole-register and mask loads only
+  wire iss_evl_sel = (iss_mode == KDY_MEM_WHOLE) || (iss_mode == KDY_MEM_MASK);
+  wire [8:0]  iss_evl = iss_evl_sel ? dsp_iss_bus_i[KDY_ISS_MEM_EVL+:9] : dsp_iss_bus_i[KDY_ISS_VL+:9];
+  wire [11:0] iss_start_byte = {4'd0, dsp_iss_bus_i[KDY_ISS_VSTART+:8]} << iss_eew;
+  wire [11:0] iss_end_byte = ({3'd0, iss_evl} << iss_eew) - 12'd1;
+  wire iss_fire = seq_ldu_valid_i & ~iq_valid_q[iq_tail_q];
+
+  assign ldu_room_o = ~iq_valid_q[iq_tail_q];
+
+  // Load request queue
+  reg [ LRQ_N-1:0] lrq_valid_q;
+  reg [ LRQ_N-1:0] lrq_gen_q;
+  reg [LINE_W-1:0] lrq_line_q    [0:LRQ_N-1];
+  reg [      63:0] lrq_be_q      [0:LRQ_N-1];
+  reg [       8:0] lrq_off_q     [0:LRQ_N-1];
+  reg [  IQ_W-1:0] lrq_slot_q    [0:LRQ_N-1];
+  reg [ LRQ_N-1:0] lrq_st_wait_q;
+  reg [ LRQ_W-1:0] lrq_st_idx_q  [0:LRQ_N-1];
+  reg [ LRQ_N-1:0] lrq_st_gen_q;
+  reg [ LRQ_N-1:0] lrq_ld_wait_q;
+  reg [ LRQ_W-1:0] lrq_ld_idx_q  [0:LRQ_N-1];
+  reg [ LRQ_N-1:0] lrq_ld_gen_q;
+  reg [ LRQ_W-1:0] lrq_tail_q;
+  reg [ LRQ_W-1:0] lrq_head_q;
+  reg [   LRQ_W:0] lrq_count_q;
+
+  generate
+    for (gi = 0; gi < LRQ_N; gi = gi + 1) begin : g_lrq_view
+      assign ldu_lrq_line_o[gi*LINE_W+:LINE_W] = lrq_line_q[gi];
+    end
+  endgenerate
+
+  assign ldu_lrq_valid_o = lrq_valid_q;
+  assign ldu_lrq_gen_o   = lrq_gen_q;
+
+  // Accept line requests
+  wire req_slot_ok = iq_valid_q[iq_req_q] & ~iq_last_q[iq_req_q];
+  assign ldu_req_ready_o = req_slot_ok & ~lrq_count_q[LRQ_W];
+  wire req_fire = adr_req_valid_i & ~adr_req_store_i & ldu_req_ready_o;
+  wire req_alloc = req_fire & (|adr_req_be_i);
+
+  // Match older stores and loads of the same line
+  reg [LRQ_N-1:0] st_match;
+  reg [LRQ_N-1:0] ld_match;
+  always @* begin
+    for (i = 0; i < LRQ_N; i = i + 1) begin
+      st_match[i] = stu_stt_valid_i[i] & (stu_stt_line_i[i*LINE_W+:LINE_W] == adr_req_line_i);
+      ld_match[i] = lrq_valid_q[i] & (lrq_line_q[i] == adr_req_line_i) & (lrq_slot_q[i] != iq_req_q);
+    end
+  end
+
+  wire [  LRQ_W:0] st_hit = youngest(st_match, tail_from_gen(stu_stt_gen_i));
+  wire [  LRQ_W:0] ld_hit = youngest(ld_match, lrq_tail_q);
+
+  // Release waits whose entry was freed or reused
+  reg  [LRQ_N-1:0] st_wait_next;
+  reg  [LRQ_N-1:0] ld_wait_next;
+  always @* begin
+    for (i = 0; i < LRQ_N; i = i + 1) begin
+      st_wait_next[i] = lrq_st_wait_q[i] & stu_stt_valid_i[lrq_st_idx_q[i]] &
+                        (stu_stt_gen_i[lrq_st_idx_q[i]] == lrq_st_gen_q[i]);
+      ld_wait_next[i] = lrq_ld_wait_q[i] & lrq_valid_q[lrq_ld_idx_q[i]] &
+                        (lrq_gen_q[lrq_ld_idx_q[i]] == lrq_ld_gen_q[i]);
+    end
+  end
+
+  // Burst generator state
+  reg gen_busy_q;
+  reg [63:0] gen_rem_q;
+  reg [1:0] gen_eew_q;
+  reg [LINE_W-1:0] gen_line_q;
+  reg [LRQ_W-1:0] gen_idx_q;
+  reg gen_priv_q;
+  reg [LRQ_W:0] gen_pend_q;
+  reg [LRQ_W-1:0] gen_ptr_q;
+
+  wire gen_load = ~gen_busy_q & (gen_pend_q != 0) & ~lrq_st_wait_q[gen_ptr_q] & ~lrq_ld_wait_q[gen_ptr_q];
+
+  // Split the remaining bytes into the next burst
+  wire [63:0] burst_mask;
+  wire [5:0] burst_off;
+  wire [2:0] burst_size;
+  wire [1:0] burst_len;
+
+  kdy_ldu_ar u_ar (
+      .rem_i (gen_rem_q),
+      .eew_i (gen_eew_q),
+      .mask_o(burst_mask),
+      .off_o (burst_off),
+      .size_o(burst_size),
+      .len_o (burst_len)
+  );
+
+  wire [     63:0] gen_rem_next = gen_rem_q & ~burst_mask;
+
+  // AR register
+  reg              ar_valid_q;
+  reg  [     39:0] ar_addr_q;
+  reg  [      2:0] ar_size_q;
+  reg  [      1:0] ar_len_q;
+  reg              ar_priv_q;
+  reg  [LRQ_W-1:0] ar_idx_q;
+  reg              ar_entry_last_q;
+
+  wire             ar_fire = ar_valid_q & axi_ar_ready_i;
+  wire             ar_slot_free = ~ar_valid_q | axi_ar_ready_i;
+  wire             gen_emit = gen_busy_q & ar_slot_free;
+
+  assign ldu_ar_valid_o = ar_valid_q;
+  assign ldu_ar_addr_o  = ar_addr_q;
+  assign ldu_ar_size_o  = ar_size_q;
+  assign ldu_ar_len_o   = ar_len_q;
+  assign ldu_ar_prot_o  = {1'b0, 1'b1, ar_priv_q};
+
+  // Outstanding bursts in issue order
+  reg  [LRQ_W-1:0] bq_idx_q                                                          [0:BQ_N-1];
+  reg  [      5:0] bq_off_q                                                          [0:BQ_N-1];
+  reg  [      2:0] bq_size_q                                                         [0:BQ_N-1];
+  reg  [ BQ_N-1:0] bq_last_q;
+  reg  [ BQ_W-1:0] bq_tail_q;
+  reg  [ BQ_W-1:0] bq_head_q;
+  reg              rd_mid_q;
+  reg  [      5:0] rd_off_q;
+
+  // Place each returned transfer in its destination EG pair
+  wire             rd_fire = axi_rd_valid_i & ldu_rd_ready_o;
+  wire [LRQ_W-1:0] rd_idx = bq_idx_q[bq_head_q];
+  wire [      2:0] rd_size = bq_size_q[bq_head_q];
+  wire [      5:0] rd_off = rd_mid_q ? rd_off_q : bq_off_q[bq_head_q];
+  wire [     16:0] rd_ones = (17'd1 << (5'd1 << rd_size)) - 17'd1;
+  wire [     31:0] rd_lanes = {15'd0, rd_ones} << rd_off[3:0];
+  wire [      8:0] rd_base = lrq_off_q[rd_idx] + {3'd0, rd_off[5:4], 4'd0};
+  wire [    255:0] rd_twice = {axi_rd_data_i, axi_rd_data_i} << {rd_base[3:0], 3'd0};
+  wire [     31:0] rd_be = {16'd0, rd_lanes[15:0]} << rd_base[3:0];
+  wire             rd_low_empty = ~|rd_be[15:0];
+  wire             rd_entry_done = axi_rd_last_i & bq_last_q[bq_head_q];
+
+  // Two-entry window between return and assembly.
+  // Two entries keep the register-file grant out of the path to RREADY.
+  reg  [      1:0] win_count_q;
+  reg              win_rd_q;
+  reg              win_wr_q;
+  reg  [    127:0] win_data_q                                                        [     0:1];
+  reg  [     15:0] win_lo_q                                                          [     0:1];
+  reg  [     15:0] win_hi_q                                                          [     0:1];
+  reg  [      4:0] win_eg_q                                                          [     0:1];
+  reg  [      1:0] win_slot_q                                                        [     0:1];
+
+  wire             win_valid = win_count_q != 2'd0;
+  wire [    127:0] win_data = win_data_q[win_rd_q];
+  wire [     15:0] win_lo = win_lo_q[win_rd_q];
+  wire [     15:0] win_hi = win_hi_q[win_rd_q];
+  wire [      4:0] win_eg = win_eg_q[win_rd_q];
+  wire [      1:0] win_slot = win_slot_q[win_rd_q];
+
+  // Writeback of the oldest instruction
+  reg              wb_started_q;
+  reg  [      4:0] wb_cur_q;
+  reg  [    127:0] asm0_data_q;
+  reg  [     15:0] asm0_be_q;
+  reg  [    127:0] asm1_data_q;
+  reg  [     15:0] asm1_be_q;
+  reg              wr_valid_q;
+  reg              wr_last_q;
+  reg  [      5:0] wr_eg_q;
+  reg  [    127:0] wr_data_q;
+  reg  [     15:0] wr_be_q;
+  reg  [      3:0] wr_id_q;
+  reg  [      4:0] wr_prog_q;
+  reg              done_valid_q;
+  reg  [      3:0] done_id_q;
+
+  wire [ IQ_W-1:0] head = iq_head_q;
+  reg              head_pending;
+  always @* begin
+    head_pending = 1'b0;
+    for (i = 0; i < LRQ_N; i = i + 1) begin
+      head_pending = head_pending | (lrq_valid_q[i] & (lrq_slot_q[i] == head));
+    end
+  end
+
+  wire wr_fire = wr_valid_q & ldu_chk_ok_i & ldu_wr_gnt_i;
+  wire wr_free = ~wr_valid_q | wr_fire;
+  wire wb_active = iq_valid_q[head] & wb_started_q;
+  wire win_own = win_valid & (win_slot == head) & wb_active;
+  wire [4:0] cur_next = wb_cur_q + 5'd1;
+  wire wb_final = iq_last_q[head] & ~head_pending & ~win_own;
+  wire wb_merge = win_own & (win_eg == wb_cur_q);
+  wire wb_shift_in = win_own & (win_eg == cur_next) & wr_free;
+  wire wb_flush = wr_free & ((win_own & (win_eg > cur_next)) | (wb_active & wb_final));
+  wire wb_push = wb_shift_in | wb_flush;
+
+  // Hand over to the next instruction with the push of the last EG.
+  // Its first window is merged in the same cycle to keep R at one transfer
+  // per cycle across instruction boundaries.
+  wire [IQ_W-1:0] next = head + 1'b1;
+  wire wb_finish = wb_flush & (wb_cur_q == iq_end_q[head]);
+  wire wb_switch_take = wb_finish & win_valid & (win_slot == next) & iq_valid_q[next] &
+                        (win_eg == iq_first_q[next]);
+  wire wb_take = wb_merge | wb_shift_in | wb_switch_take;
+
+  assign ldu_rd_ready_o = win_count_q != 2'd2;
+
+  // Merge returned bytes into one assembly EG
+  function automatic [127:0] merge_bytes;
+    input [127:0] old_data;
+    input [127:0] new_data;
+    input [15:0] enable;
+    integer b;
+    begin
+      for (b = 0; b < 16; b = b + 1) begin
+        merge_bytes[b*8+:8] = enable[b] ? new_data[b*8+:8] : old_data[b*8+:8];
+      end
+    end
+  endfunction
+
+  // Write port and progress
+  assign ldu_chk_valid_o     = wr_valid_q;
+  assign ldu_chk_id_o        = wr_id_q;
+  assign ldu_chk_eg_o        = wr_eg_q;
+  assign ldu_chk_write_o     = 1'b1;
+  assign ldu_wr_req_o        = wr_valid_q & ldu_chk_ok_i;
+  assign ldu_wr_eg_o         = wr_eg_q;
+  assign ldu_wr_data_o       = wr_data_q;
+  assign ldu_wr_be_o         = wr_be_q;
+  assign ldu_dst_upd_valid_o = wr_fire;
+  assign ldu_dst_upd_id_o    = wr_id_q;
+  assign ldu_dst_upd_prog_o  = wr_prog_q;
+  assign ldu_done_valid_o    = done_valid_q;
+  assign ldu_done_id_o       = done_id_q;
+  assign ldu_idle_o          = ~|iq_valid_q & (lrq_count_q == 0) & ~wr_valid_q;
+
+  // Control state
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_valid_q    <= {IQ_DEPTH{1'b0}};
+      iq_last_q     <= {IQ_DEPTH{1'b0}};
+      iq_tail_q     <= {IQ_W{1'b0}};
+      iq_req_q      <= {IQ_W{1'b0}};
+      iq_head_q     <= {IQ_W{1'b0}};
+      lrq_valid_q   <= {LRQ_N{1'b0}};
+      lrq_gen_q     <= {LRQ_N{1'b0}};
+      lrq_st_wait_q <= {LRQ_N{1'b0}};
+      lrq_st_gen_q  <= {LRQ_N{1'b0}};
+      lrq_ld_wait_q <= {LRQ_N{1'b0}};
+      lrq_ld_gen_q  <= {LRQ_N{1'b0}};
+      lrq_tail_q    <= {LRQ_W{1'b0}};
+      lrq_head_q    <= {LRQ_W{1'b0}};
+      lrq_count_q   <= {(LRQ_W + 1) {1'b0}};
+      gen_busy_q    <= 1'b0;
+      gen_pend_q    <= {(LRQ_W + 1) {1'b0}};
+      gen_ptr_q     <= {LRQ_W{1'b0}};
+      ar_valid_q    <= 1'b0;
+      bq_tail_q     <= {BQ_W{1'b0}};
+      bq_head_q     <= {BQ_W{1'b0}};
+      rd_mid_q      <= 1'b0;
+      win_count_q   <= 2'd0;
+      win_rd_q      <= 1'b0;
+      win_wr_q      <= 1'b0;
+      wb_started_q  <= 1'b0;
+      wb_cur_q      <= 5'd0;
+      wr_valid_q    <= 1'b0;
+      wr_last_q     <= 1'b0;
+      done_valid_q  <= 1'b0;
+      done_id_q     <= 4'd0;
+    end else begin
+      // Enqueue issued instructions
+      if (iss_fire) begin
+        iq_valid_q[iq_tail_q] <= 1'b1;
+        iq_last_q[iq_tail_q]  <= 1'b0;
+        iq_tail_q             <= iq_tail_q + 1'b1;
+      end
+
+      // Note the last request
+      if (req_fire && adr_req_last_i) begin
+        iq_last_q[iq_req_q] <= 1'b1;
+        iq_req_q            <= iq_req_q + 1'b1;
+      end
+
+      // Allocate and release LRQ entries
+      lrq_st_wait_q <= st_wait_next;
+      lrq_ld_wait_q <= ld_wait_next;
+      if (req_alloc) begin
+        lrq_valid_q[lrq_tail_q]   <= 1'b1;
+        lrq_gen_q[lrq_tail_q]     <= ~lrq_gen_q[lrq_tail_q];
+        lrq_st_wait_q[lrq_tail_q] <= st_hit[LRQ_W];
+        lrq_st_gen_q[lrq_tail_q]  <= stu_stt_gen_i[st_hit[LRQ_W-1:0]];
+        lrq_ld_wait_q[lrq_tail_q] <= ld_hit[LRQ_W];
+        lrq_ld_gen_q[lrq_tail_q]  <= lrq_gen_q[ld_hit[LRQ_W-1:0]];
+        lrq_tail_q                <= lrq_tail_q + 1'b1;
+      end
+      if (rd_fire && rd_entry_done) begin
+        lrq_valid_q[rd_idx] <= 1'b0;
+        lrq_head_q          <= lrq_head_q + 1'b1;
+      end
+      lrq_count_q <= lrq_count_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, rd_fire & rd_entry_done};
+
+      // Walk each entry into bursts
+      gen_pend_q <= gen_pend_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, gen_load};
+      if (gen_load) begin
+        gen_busy_q <= 1'b1;
+        gen_ptr_q  <= gen_ptr_q + 1'b1;
+      end else if (gen_emit && gen_rem_next == 64'd0) begin
+        gen_busy_q <= 1'b0;
+      end
+
+      // Hold AR until accepted
+      if (gen_emit) begin
+        ar_valid_q <= 1'b1;
+      end else if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+      end
+
+      // Track bursts and transfers
+      if (ar_fire) begin
+        bq_tail_q <= bq_tail_q + 1'b1;
+      end
+      if (rd_fire && axi_rd_last_i) begin
+        bq_head_q <= bq_head_q + 1'b1;
+      end
+      if (rd_fire) begin
+        rd_mid_q <= ~axi_rd_last_i;
+      end
+
+      // Fill and drain the window
+      win_count_q <= win_count_q + {1'b0, rd_fire} - {1'b0, wb_take};
+      if (rd_fire) begin
+        win_wr_q <= ~win_wr_q;
+      end
+      if (wb_take) begin
+        win_rd_q <= ~win_rd_q;
+      end
+
+      // Step through destination EGs
+      if (!wb_started_q && iq_valid_q[head]) begin
+        wb_started_q <= 1'b1;
+        wb_cur_q     <= iq_first_q[head];
+      end else if (wb_finish) begin
+        wb_started_q <= iq_valid_q[next];
+        wb_cur_q     <= iq_first_q[next];
+      end else if (wb_push) begin
+        wb_cur_q <= cur_next;
+      end
+
+      if (wb_push) begin
+        wr_valid_q <= 1'b1;
+        wr_last_q  <= wb_finish;
+      end else if (wr_fire) begin
+        wr_valid_q <= 1'b0;
+      end
+
+      // Release the queue slot once its last EG is handed to the write port
+      if (wb_finish) begin
+        iq_valid_q[head] <= 1'b0;
+        iq_head_q        <= next;
+      end
+
+      // Report done after the last write
+      done_valid_q <= wr_fire & wr_last_q;
+      if (wr_fire && wr_last_q) begin
+        done_id_q <= wr_id_q;
+      end
+    end
+  end
+
+  // Datapath state
+  always @(posedge clk_i) begin
+    if (iss_fire) begin
+      iq_id_q[iq_tail_q]    <= seq_iss_id_i;
+      iq_base_q[iq_tail_q]  <= dsp_iss_bus_i[KDY_ISS_DST_BASE+:6];
+      iq_first_q[iq_tail_q] <= iss_start_byte[8:4];
+      iq_end_q[iq_tail_q]   <= iss_end_byte[8:4];
+      iq_eew_q[iq_tail_q]   <= iss_eew;
+      iq_priv_q[iq_tail_q]  <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
+    end
+
+    if (req_alloc) begin
+      lrq_line_q[lrq_tail_q]   <= adr_req_line_i;
+      lrq_be_q[lrq_tail_q]     <= adr_req_be_i;
+      lrq_off_q[lrq_tail_q]    <= adr_req_dst_off_i;
+      lrq_slot_q[lrq_tail_q]   <= iq_req_q;
+      lrq_st_idx_q[lrq_tail_q] <= st_hit[LRQ_W-1:0];
+      lrq_ld_idx_q[lrq_tail_q] <= ld_hit[LRQ_W-1:0];
+    end
+
+    if (gen_load) begin
+      gen_rem_q  <= lrq_be_q[gen_ptr_q];
+      gen_eew_q  <= iq_eew_q[lrq_slot_q[gen_ptr_q]];
+      gen_priv_q <= iq_priv_q[lrq_slot_q[gen_ptr_q]];
+      gen_line_q <= lrq_line_q[gen_ptr_q];
+      gen_idx_q  <= gen_ptr_q;
+    end else if (gen_emit) begin
+      gen_rem_q <= gen_rem_next;
+    end
+
+    if (gen_emit) begin
+      ar_addr_q       <= {gen_line_q, burst_off};
+      ar_size_q       <= burst_size;
+      ar_len_q        <= burst_len;
+      ar_priv_q       <= gen_priv_q;
+      ar_idx_q        <= gen_idx_q;
+      ar_entry_last_q <= gen_rem_next == 64'd0;
+    end
+
+    if (ar_fire) begin
+      bq_idx_q[bq_tail_q]  <= ar_idx_q;
+      bq_off_q[bq_tail_q]  <= ar_addr_q[5:0];
+      bq_size_q[bq_tail_q] <= ar_size_q;
+      bq_last_q[bq_tail_q] <= ar_entry_last_q;
+    end
+
+    if (rd_fire) begin
+      rd_off_q <= rd_off + (6'd1 << rd_size);
+      win_data_q[win_wr_q] <= rd_twice[255:128];
+      win_lo_q[win_wr_q] <= rd_low_empty ? rd_be[31:16] : rd_be[15:0];
+      win_hi_q[win_wr_q] <= rd_low_empty ? 16'd0 : rd_be[31:16];
+      win_eg_q[win_wr_q] <= rd_base[8:4] + {4'd0, rd_low_empty};
+      win_slot_q[win_wr_q] <= lrq_slot_q[rd_idx];
+    end
+
+    if (wb_switch_take) begin
+      asm0_data_q <= win_data;
+      asm0_be_q   <= win_lo;
+      asm1_data_q <= win_data;
+      asm1_be_q   <= win_hi;
+    end else if (!wb_started_q || wb_finish) begin
+      asm0_be_q <= 16'd0;
+      asm1_be_q <= 16'd0;
+    end else if (wb_shift_in) begin
+      asm0_data_q <= merge_bytes(asm1_data_q, win_data, win_lo);
+      asm0_be_q   <= asm1_be_q | win_lo;
+      asm1_data_q <= win_data;
+      asm1_be_q   <= win_hi;
+    end else if (wb_flush) begin
+      asm0_data_q <= asm1_data_q;
+      asm0_be_q   <= asm1_be_q;
+      asm1_be_q   <= 16'd0;
+    end else if (wb_merge) begin
+      asm0_data_q <= merge_bytes(asm0_data_q, win_data, win_lo);
+      asm0_be_q   <= asm0_be_q | win_lo;
+      asm1_data_q <= merge_bytes(asm1_data_q, win_data, win_hi);
+      asm1_be_q   <= asm1_be_q | win_hi;
+    end
+
+    if (wb_push) begin
+      wr_eg_q   <= iq_base_q[head] + {1'b0, wb_cur_q};
+      wr_data_q <= asm0_data_q;
+      wr_be_q   <= asm0_be_q;
+      wr_id_q   <= iq_id_q[head];
+      wr_prog_q <= cur_next;
+    end
+  end
+
+  // Requests arrive in instruction order, so the request ID is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_start_byte, iss_end_byte,
+                     rd_lanes[31:16], rd_twice[127:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/ldu/kdy_ldu_ar.v
+rtl/ldu/kdy_ldu.v

@@ -1,0 +1,521 @@
+// Store unit
+
+module kdy_stu (
+    input  wire         clk_i,
+    input  wire         rst_ni,
+    input  wire         seq_stu_valid_i,
+    input  wire [  3:0] seq_iss_id_i,
+    input  wire [303:0] dsp_iss_bus_i,
+    output wire         stu_room_o,
+    input  wire         adr_req_valid_i,
+    input  wire         adr_req_store_i,
+    output wire         stu_req_ready_o,
+    input  wire [  3:0] adr_req_id_i,
+    input  wire [ 33:0] adr_req_line_i,
+    input  wire [ 63:0] adr_req_be_i,
+    input  wire [  8:0] adr_req_dst_off_i,
+    input  wire         adr_req_last_i,
+    input  wire [ 15:0] ldu_lrq_valid_i,
+    input  wire [ 15:0] ldu_lrq_gen_i,
+    input  wire [543:0] ldu_lrq_line_i,
+    output wire [ 15:0] stu_stt_valid_o,
+    output wire [ 15:0] stu_stt_gen_o,
+    output wire [543:0] stu_stt_line_o,
+    output wire         stu_stt_empty_o,
+    output wire         stu_chk_valid_o,
+    output wire [  3:0] stu_chk_id_o,
+    output wire [  5:0] stu_chk_eg_o,
+    output wire         stu_chk_write_o,
+    input  wire         stu_chk_ok_i,
+    output wire         stu_rd_req_o,
+    output wire [  5:0] stu_rd_eg_o,
+    input  wire         stu_rd_gnt_i,
+    input  wire [127:0] stu_rd_data_i,
+    output wire         stu_src_upd_valid_o,
+    output wire [  3:0] stu_src_upd_id_o,
+    output wire [  4:0] stu_src_upd_prog_o,
+    output wire         stu_done_valid_o,
+    output wire [  3:0] stu_done_id_o,
+    output wire         stu_aw_valid_o,
+    input  wire         axi_aw_ready_i,
+    output wire [ 39:0] stu_aw_addr_o,
+    output wire [  1:0] stu_aw_len_o,
+    output wire [  2:0] stu_aw_prot_o,
+    output wire         stu_w_valid_o,
+    input  wire         axi_w_ready_i,
+    output wire [127:0] stu_w_data_o,
+    output wire [ 15:0] stu_w_strb_o,
+    output wire         stu_w_last_o,
+    input  wire         axi_b_done_i,
+    input  wire         qry_valid_i,
+    input  wire [ 39:0] qry_addr_i,
+    input  wire [  1:0] qry_size_i,
+    input  wire         qry_store_i,
+    output wire         qry_hit_o,
+    input  wire         dsp_pend_ld_i,
+    input  wire         dsp_pend_st_i,
+    output wire         stu_idle_o
+);
+
+  // The shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  `include "kdy_isa.vh"
+  `include "kdy_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IQ_DEPTH = KDY_PQ_MEM_DEPTH;
+  localparam IQ_W = 2;
+  localparam STT_N = KDY_STT_DEPTH;
+  localparam STT_W = KDY_STT_IDX_W;
+  localparam LINE_W = KDY_LINE_W;
+
+  // Find the youngest set bit of a table that allocates in index order
+  function automatic [STT_W:0] youngest;
+    input [STT_N-1:0] match;
+    input [STT_W-1:0] tail;
+    reg [2*STT_N-1:0] twice;
+    reg [  STT_N-1:0] rotated;
+    reg [    STT_W:0] k;
+    reg [    STT_W:0] start;
+    begin
+      twice    = {match, match};
+      start    = {1'b0, tail};
+      rotated  = twice[start+:STT_N];
+      youngest = {(STT_W + 1) {1'b0}};
+      for (k = 0; k < STT_N; k = k + 1) begin
+        if (rotated[k[STT_W-1:0]]) begin
+          youngest = {1'b1, tail + k[STT_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  // Recover the LRQ tail from its generation bits.
+  // Entries allocate in index order from 0 after reset and each allocation
+  // flips the entry's gen, so below the top entry gen changes only at the tail.
+  function automatic [STT_W-1:0] tail_from_gen;
+    input [STT_N-1:0] gen;
+    reg [STT_W:0] k;
+    begin
+      tail_from_gen = {STT_W{1'b0}};
+      for (k = 0; k < STT_N - 1; k = k + 1) begin
+        if (gen[k[STT_W-1:0]] != gen[k[STT_W-1:0]+1'b1]) begin
+          tail_from_gen = k[STT_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Lowest and highest set bit of a line mask
+  function automatic [5:0] lowest64;
+    input [63:0] bits;
+    reg [6:0] k;
+    begin
+      lowest64 = 6'd0;
+      for (k = 63; k < 64; k = k - 1) begin
+        if (bits[k[5:0]]) begin
+          lowest64 = k[5:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic [5:0] highest64;
+    input [63:0] bits;
+    reg [6:0] k;
+    begin
+      highest64 = 6'd0;
+      for (k = 0; k < 64; k = k + 1) begin
+        if (bits[k[5:0]]) begin
+          highest64 = k[5:0];
+        end
+      end
+    end
+  endfunction
+
+  genvar gi;
+  integer                i;
+  integer                j;
+
+  // Instruction queue
+  reg     [IQ_DEPTH-1:0] iq_valid_q;
+  reg     [IQ_DEPTH-1:0] iq_last_q;
+  reg     [    IQ_W-1:0] iq_tail_q;
+  reg     [    IQ_W-1:0] iq_req_q;
+  reg     [    IQ_W-1:0] iq_head_q;
+  reg     [         3:0] iq_id_q                                             [0:IQ_DEPTH-1];
+  reg     [         5:0] iq_base_q                                           [0:IQ_DEPTH-1];
+  reg     [IQ_DEPTH-1:0] iq_priv_q;
+
+  wire                   iss_fire = seq_stu_valid_i & ~iq_valid_q[iq_tail_q];
+
+  assign stu_room_o = ~iq_valid_q[iq_tail_q];
+
+  // Store table
+  reg [ STT_N-1:0] stt_valid_q;
+  reg [ STT_N-1:0] stt_gen_q;
+  reg [ STT_N-1:0] stt_sent_q;
+  reg [LINE_W-1:0] stt_line_q     [0:STT_N-1];
+  reg [      63:0] stt_be_q       [0:STT_N-1];
+  reg [       8:0] stt_off_q      [0:STT_N-1];
+  reg [  IQ_W-1:0] stt_slot_q     [0:STT_N-1];
+  reg [ STT_N-1:0] stt_wait_q;
+  reg [ STT_W-1:0] stt_wait_idx_q [0:STT_N-1];
+  reg [ STT_N-1:0] stt_wait_gen_q;
+  reg [ STT_W-1:0] stt_tail_q;
+  reg [ STT_W-1:0] stt_head_q;
+  reg [   STT_W:0] stt_count_q;
+
+  generate
+    for (gi = 0; gi < STT_N; gi = gi + 1) begin : g_stt_view
+      assign stu_stt_line_o[gi*LINE_W+:LINE_W] = stt_line_q[gi];
+    end
+  endgenerate
+
+  assign stu_stt_valid_o = stt_valid_q;
+  assign stu_stt_gen_o   = stt_gen_q;
+  assign stu_stt_empty_o = ~|stt_valid_q;
+
+  // Accept line requests
+  wire req_slot_ok = iq_valid_q[iq_req_q] & ~iq_last_q[iq_req_q];
+  assign stu_req_ready_o = req_slot_ok & ~stt_count_q[STT_W];
+  wire req_fire = adr_req_valid_i & adr_req_store_i & stu_req_ready_o;
+  wire req_alloc = req_fire & (|adr_req_be_i);
+
+  // Match loads of the same line that still wait for data
+  reg [STT_N-1:0] ld_match;
+  always @* begin
+    for (i = 0; i < STT_N; i = i + 1) begin
+      ld_match[i] = ldu_lrq_valid_i[i] & (ldu_lrq_line_i[i*LINE_W+:LINE_W] == adr_req_line_i);
+    end
+  end
+
+  wire [  STT_W:0] ld_hit = youngest(ld_match, tail_from_gen(ldu_lrq_gen_i));
+
+  // Release waits whose load was freed or reused
+  reg  [STT_N-1:0] wait_next;
+  always @* begin
+    for (i = 0; i < STT_N; i = i + 1) begin
+      wait_next[i] = stt_wait_q[i] & ldu_lrq_valid_i[stt_wait_idx_q[i]] &
+                     (ldu_lrq_gen_i[stt_wait_idx_q[i]] == stt_wait_gen_q[i]);
+    end
+  end
+
+  // Gather stage
+  reg               gat_valid_q;
+  reg  [ STT_W-1:0] gat_ptr_q;
+  reg  [   STT_W:0] gat_pend_q;
+  reg  [ STT_W-1:0] gat_idx_q;
+  reg  [LINE_W-1:0] gat_line_q;
+  reg  [      63:0] gat_be_q;
+  reg  [       8:0] gat_off_q;
+  reg  [       3:0] gat_id_q;
+  reg  [       5:0] gat_base_q;
+  reg               gat_priv_q;
+  reg  [       4:0] gat_eg_q;
+  reg  [       4:0] gat_eg_last_q;
+  reg               gat_read_done_q;
+  reg               gat_data_q;
+  reg  [       4:0] gat_data_eg_q;
+  reg  [     511:0] gat_buf_q;
+
+  wire [      63:0] load_be = stt_be_q[gat_ptr_q];
+  wire [       8:0] load_off = stt_off_q[gat_ptr_q];
+  wire [       5:0] load_first = lowest64(load_be);
+  wire [       5:0] load_final = highest64(load_be);
+  wire [       8:0] load_first_byte = load_off + {3'd0, load_first};
+  wire [       8:0] load_final_byte = load_off + {3'd0, load_final};
+  wire              gat_move;
+  wire              gat_load = (~gat_valid_q | gat_move) & (gat_pend_q != 0);
+
+  // Read source EGs in order
+  assign stu_chk_valid_o = gat_valid_q & ~gat_read_done_q;
+  assign stu_chk_id_o    = gat_id_q;
+  assign stu_chk_eg_o    = gat_base_q + {1'b0, gat_eg_q};
+  assign stu_chk_write_o = 1'b0;
+  assign stu_rd_req_o    = stu_chk_valid_o & stu_chk_ok_i;
+  assign stu_rd_eg_o     = stu_chk_eg_o;
+
+  wire rd_fire = stu_rd_req_o & stu_rd_gnt_i;
+
+  // Rotate a returned EG into the line's beats
+  wire [3:0] gat_shift = gat_off_q[3:0];
+  wire [255:0] rd_twice = {stu_rd_data_i, stu_rd_data_i} >> {gat_shift, 3'd0};
+  wire [127:0] rd_rot = rd_twice[127:0];
+  wire [15:0] rd_low_mask = 16'hffff >> gat_shift;
+  wire [4:0] rd_beat = gat_data_eg_q - gat_off_q[8:4];
+  reg [511:0] gat_buf_next;
+  always @* begin
+    gat_buf_next = gat_buf_q;
+    for (i = 0; i < 4; i = i + 1) begin
+      for (j = 0; j < 16; j = j + 1) begin
+        if ((rd_beat == i[4:0] && rd_low_mask[j]) || (rd_beat == i[4:0] + 5'd1 && !rd_low_mask[j])) begin
+          gat_buf_next[(i*16+j)*8+:8] = rd_rot[j*8+:8];
+        end
+      end
+    end
+  end
+
+  // The last EG is still in flight when the line moves on, so the move takes
+  // the merged buffer rather than the registered one.
+  wire gat_complete = gat_valid_q & gat_read_done_q;
+  wire [511:0] gat_buf_final = gat_data_q ? gat_buf_next : gat_buf_q;
+
+  // Emit stage
+  reg emt_valid_q;
+  reg [STT_W-1:0] emt_idx_q;
+  reg [LINE_W-1:0] emt_line_q;
+  reg [63:0] emt_be_q;
+  reg emt_priv_q;
+  reg [1:0] emt_first_q;
+  reg [1:0] emt_beat_q;
+  reg [1:0] emt_final_q;
+  reg emt_aw_done_q;
+  reg emt_w_done_q;
+  reg [511:0] emt_buf_q;
+
+  wire emt_go = emt_valid_q & ~stt_wait_q[emt_idx_q];
+  wire aw_fire = stu_aw_valid_o & axi_aw_ready_i;
+  wire w_fire = stu_w_valid_o & axi_w_ready_i;
+  wire w_last_fire = w_fire & stu_w_last_o;
+  wire emt_sent = emt_valid_q & (emt_aw_done_q | aw_fire) & (emt_w_done_q | w_last_fire);
+  assign gat_move = gat_complete & (~emt_valid_q | emt_sent);
+
+  wire [5:0] gat_first_byte = lowest64(gat_be_q);
+  wire [5:0] gat_final_byte = highest64(gat_be_q);
+
+  // Offer AW and W together, which AXI allows, instead of holding W for AW
+  assign stu_aw_valid_o = emt_go & ~emt_aw_done_q;
+  assign stu_aw_addr_o  = {emt_line_q, emt_first_q, 4'd0};
+  assign stu_aw_len_o   = emt_final_q - emt_first_q;
+  assign stu_aw_prot_o  = {1'b0, 1'b1, emt_priv_q};
+  assign stu_w_valid_o  = emt_go & ~emt_w_done_q;
+  assign stu_w_data_o   = emt_buf_q[emt_beat_q*128+:128];
+  assign stu_w_strb_o   = emt_be_q[emt_beat_q*16+:16];
+  assign stu_w_last_o   = emt_beat_q == emt_final_q;
+
+  // Source progress
+  reg       upd_valid_q;
+  reg [3:0] upd_id_q;
+  reg [4:0] upd_prog_q;
+
+  assign stu_src_upd_valid_o = upd_valid_q;
+  assign stu_src_upd_id_o    = upd_id_q;
+  assign stu_src_upd_prog_o  = upd_prog_q;
+
+  // Finish the oldest instruction
+  wire [IQ_W-1:0] head = iq_head_q;
+  reg             head_pending;
+  always @* begin
+    head_pending = 1'b0;
+    for (i = 0; i < STT_N; i = i + 1) begin
+      head_pending = head_pending | (stt_valid_q[i] & ~stt_sent_q[i] & (stt_slot_q[i] == head));
+    end
+  end
+
+  wire       head_finish = iq_valid_q[head] & iq_last_q[head] & ~head_pending;
+
+  reg        done_valid_q;
+  reg  [3:0] done_id_q;
+
+  assign stu_done_valid_o = done_valid_q;
+  assign stu_done_id_o    = done_id_q;
+  assign stu_idle_o       = ~|iq_valid_q & (stt_count_q == 0);
+
+  // Query port
+  wire [       6:0] qry_end = {1'b0, qry_addr_i[5:0]} + ((7'd1 << qry_size_i) - 7'd1);
+  wire [LINE_W-1:0] qry_line = qry_addr_i[39:6];
+  wire [LINE_W-1:0] qry_next = qry_line + 1'b1;
+  wire              qry_cross = qry_end[6];
+  reg               qry_match;
+  reg               qry_hit_q;
+  // Count the request offered this cycle too, because its entry shows only
+  // from the next cycle while translation may already have cleared.
+  always @* begin
+    qry_match = adr_req_valid_i & (|adr_req_be_i) &
+                ((adr_req_line_i == qry_line) | (qry_cross & (adr_req_line_i == qry_next)));
+    for (i = 0; i < STT_N; i = i + 1) begin
+      qry_match = qry_match | (stt_valid_q[i] & ((stt_line_q[i] == qry_line) |
+                                                (qry_cross & (stt_line_q[i] == qry_next))));
+      qry_match = qry_match | (ldu_lrq_valid_i[i] &
+                               ((ldu_lrq_line_i[i*LINE_W+:LINE_W] == qry_line) |
+                                (qry_cross & (ldu_lrq_line_i[i*LINE_W+:LINE_W] == qry_next))));
+    end
+  end
+
+  assign qry_hit_o = qry_hit_q;
+
+  // Control state
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_valid_q      <= {IQ_DEPTH{1'b0}};
+      iq_last_q       <= {IQ_DEPTH{1'b0}};
+      iq_tail_q       <= {IQ_W{1'b0}};
+      iq_req_q        <= {IQ_W{1'b0}};
+      iq_head_q       <= {IQ_W{1'b0}};
+      stt_valid_q     <= {STT_N{1'b0}};
+      stt_gen_q       <= {STT_N{1'b0}};
+      stt_sent_q      <= {STT_N{1'b0}};
+      stt_wait_q      <= {STT_N{1'b0}};
+      stt_wait_gen_q  <= {STT_N{1'b0}};
+      stt_tail_q      <= {STT_W{1'b0}};
+      stt_head_q      <= {STT_W{1'b0}};
+      stt_count_q     <= {(STT_W + 1) {1'b0}};
+      gat_valid_q     <= 1'b0;
+      gat_ptr_q       <= {STT_W{1'b0}};
+      gat_pend_q      <= {(STT_W + 1) {1'b0}};
+      gat_read_done_q <= 1'b0;
+      gat_data_q      <= 1'b0;
+      emt_valid_q     <= 1'b0;
+      emt_aw_done_q   <= 1'b0;
+      emt_w_done_q    <= 1'b0;
+      emt_beat_q      <= 2'd0;
+      upd_valid_q     <= 1'b0;
+      done_valid_q    <= 1'b0;
+      done_id_q       <= 4'd0;
+      qry_hit_q       <= 1'b0;
+    end else begin
+      // Enqueue issued instructions
+      if (iss_fire) begin
+        iq_valid_q[iq_tail_q] <= 1'b1;
+        iq_last_q[iq_tail_q]  <= 1'b0;
+        iq_tail_q             <= iq_tail_q + 1'b1;
+      end
+
+      // Note the last request
+      if (req_fire && adr_req_last_i) begin
+        iq_last_q[iq_req_q] <= 1'b1;
+        iq_req_q            <= iq_req_q + 1'b1;
+      end
+
+      // Allocate entries in order and free them on B
+      stt_wait_q <= wait_next;
+      if (req_alloc) begin
+        stt_valid_q[stt_tail_q]    <= 1'b1;
+        stt_gen_q[stt_tail_q]      <= ~stt_gen_q[stt_tail_q];
+        stt_sent_q[stt_tail_q]     <= 1'b0;
+        stt_wait_q[stt_tail_q]     <= ld_hit[STT_W];
+        stt_wait_gen_q[stt_tail_q] <= ldu_lrq_gen_i[ld_hit[STT_W-1:0]];
+        stt_tail_q                 <= stt_tail_q + 1'b1;
+      end
+      if (axi_b_done_i) begin
+        stt_valid_q[stt_head_q] <= 1'b0;
+        stt_head_q              <= stt_head_q + 1'b1;
+      end
+      stt_count_q <= stt_count_q + {{STT_W{1'b0}}, req_alloc} - {{STT_W{1'b0}}, axi_b_done_i};
+
+      // Load the next entry into the gather stage
+      gat_pend_q  <= gat_pend_q + {{STT_W{1'b0}}, req_alloc} - {{STT_W{1'b0}}, gat_load};
+      if (gat_load) begin
+        gat_valid_q     <= 1'b1;
+        gat_ptr_q       <= gat_ptr_q + 1'b1;
+        gat_read_done_q <= 1'b0;
+      end else if (gat_move) begin
+        gat_valid_q <= 1'b0;
+      end
+
+      // Step through the source EGs
+      if (rd_fire && gat_eg_q == gat_eg_last_q) begin
+        gat_read_done_q <= 1'b1;
+      end
+      gat_data_q <= rd_fire;
+
+      // Hand the line to the emit stage
+      if (gat_move) begin
+        emt_valid_q   <= 1'b1;
+        emt_aw_done_q <= 1'b0;
+        emt_w_done_q  <= 1'b0;
+        emt_beat_q    <= gat_first_byte[5:4];
+      end else if (emt_sent) begin
+        emt_valid_q <= 1'b0;
+      end else begin
+        if (aw_fire) begin
+          emt_aw_done_q <= 1'b1;
+        end
+        if (w_last_fire) begin
+          emt_w_done_q <= 1'b1;
+        end else if (w_fire) begin
+          emt_beat_q <= emt_beat_q + 2'd1;
+        end
+      end
+      if (emt_sent) begin
+        stt_sent_q[emt_idx_q] <= 1'b1;
+      end
+
+      // Report source progress
+      upd_valid_q  <= rd_fire;
+
+      // Retire the oldest instruction
+      done_valid_q <= head_finish;
+      if (head_finish) begin
+        done_id_q        <= iq_id_q[head];
+        iq_valid_q[head] <= 1'b0;
+        iq_head_q        <= iq_head_q + 1'b1;
+      end
+
+      // Answer queries
+      qry_hit_q <= qry_valid_i & (qry_match | dsp_pend_ld_i | dsp_pend_st_i);
+    end
+  end
+
+  // Datapath state
+  always @(posedge clk_i) begin
+    if (iss_fire) begin
+      iq_id_q[iq_tail_q]   <= seq_iss_id_i;
+      iq_base_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_S3_BASE+:6];
+      iq_priv_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
+    end
+
+    if (req_alloc) begin
+      stt_line_q[stt_tail_q]     <= adr_req_line_i;
+      stt_be_q[stt_tail_q]       <= adr_req_be_i;
+      stt_off_q[stt_tail_q]      <= adr_req_dst_off_i;
+      stt_slot_q[stt_tail_q]     <= iq_req_q;
+      stt_wait_idx_q[stt_tail_q] <= ld_hit[STT_W-1:0];
+    end
+
+    if (gat_load) begin
+      gat_idx_q     <= gat_ptr_q;
+      gat_line_q    <= stt_line_q[gat_ptr_q];
+      gat_be_q      <= load_be;
+      gat_off_q     <= load_off;
+      gat_id_q      <= iq_id_q[stt_slot_q[gat_ptr_q]];
+      gat_base_q    <= iq_base_q[stt_slot_q[gat_ptr_q]];
+      gat_priv_q    <= iq_priv_q[stt_slot_q[gat_ptr_q]];
+      gat_eg_q      <= load_first_byte[8:4];
+      gat_eg_last_q <= load_final_byte[8:4];
+    end else if (rd_fire && gat_eg_q != gat_eg_last_q) begin
+      gat_eg_q <= gat_eg_q + 5'd1;
+    end
+
+    // Keep the line's last EG counted as unread, because the next line can start in it
+    if (rd_fire) begin
+      gat_data_eg_q <= gat_eg_q;
+      upd_id_q      <= gat_id_q;
+      upd_prog_q    <= (gat_eg_q == gat_eg_last_q) ? gat_eg_q : gat_eg_q + 5'd1;
+    end
+
+    if (gat_data_q) begin
+      gat_buf_q <= gat_buf_next;
+    end
+
+    if (gat_move) begin
+      emt_idx_q   <= gat_idx_q;
+      emt_line_q  <= gat_line_q;
+      emt_be_q    <= gat_be_q;
+      emt_priv_q  <= gat_priv_q;
+      emt_first_q <= gat_first_byte[5:4];
+      emt_final_q <= gat_final_byte[5:4];
+      emt_buf_q   <= gat_buf_final;
+    end
+  end
+
+  // Requests arrive in instruction order, so the request ID is not needed.
+  // Loads and stores query with the same rule.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, qry_store_i, load_first_byte, load_final_byte,
+                     gat_first_byte[3:0], gat_final_byte[3:0], rd_twice[255:128], qry_end[5:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

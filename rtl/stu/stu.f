@@ -1,0 +1,1 @@
+rtl/stu/kdy_stu.v
