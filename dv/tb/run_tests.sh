@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Top-level test runner
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD_DIR:-$root/build/tb}
+filelist=${RTL_FILELIST:-$root/rtl/kdy_vpu.f}
+list=${TEST_LIST:-$root/dv/tb/tests.txt}
+jobs=${JOBS:-2}
+verilate=${VERILATOR:-verilator}
+
+# Take a first argument with a slash as the build folder
+if [[ $# -gt 0 && "$1" == */* ]]; then
+  mkdir -p "$1"
+  build=$(cd "$1" && pwd)
+  shift
+fi
+
+# Leave out any model source that brings its own main
+model_sources=()
+for source in "$root"/dv/model/*.cpp; do
+  grep -q -E '^int main' "$source" || model_sources+=("$source")
+done
+
+# Build the simulator once
+mkdir -p "$build/logs"
+echo "building the testbench in $build"
+cd "$root"
+if ! $verilate --cc --exe --build -j "$jobs" -O2 --assert -Wno-fatal --trace \
+    --x-assign unique --x-initial unique \
+    -Irtl/include -f "$filelist" \
+    "$root/dv/tb/kdy_tb_vrf_monitor.sv" \
+    "$root"/dv/tb/*.cpp "${model_sources[@]}" \
+    -CFLAGS "-std=c++17 -I$root/dv/model -I$root/dv/tb" \
+    --top-module kdy_vpu -Mdir "$build/obj" -o kdy_tb >"$build/logs/build.log" 2>&1; then
+  tail -n 30 "$build/logs/build.log"
+  echo "FAIL build (log in $build/logs/build.log)"
+  exit 1
+fi
+
+# Run every listed test, or only those named on the command line
+passed=0
+failed=0
+failures=()
+while read -r name options; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  if [[ $# -gt 0 && ! " $* " =~ " $name " ]]; then
+    continue
+  fi
+  [[ " $options " =~ " --test " ]] || options="--test $name $options"
+  log="$build/logs/$name.log"
+  start=$(date +%s)
+  (cd "$build" && ./obj/kdy_tb $options) >"$log" 2>&1
+  status=$?
+  seconds=$(( $(date +%s) - start ))
+  summary=$(grep -m1 -E '^\[tb\] (PASS|FAIL)' "$log" || true)
+  if [[ $status -eq 0 && "$summary" == *PASS* ]]; then
+    passed=$((passed + 1))
+    printf 'PASS  %-20s %4ss\n' "$name" "$seconds"
+  else
+    failed=$((failed + 1))
+    failures+=("$name")
+    printf 'FAIL  %-20s %4ss  %s\n' "$name" "$seconds" "$(grep -m1 -E 'ERROR|Error|Assertion' "$log" | cut -c1-150)"
+  fi
+done <"$list"
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]] || { echo "failed: ${failures[*]}"; exit 1; }

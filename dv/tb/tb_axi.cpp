@@ -1,0 +1,407 @@
+// AXI slave memory and walker
+#include <algorithm>
+#include <cstdio>
+
+#include "tb_env.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint8_t RESP_OKAY = 0;
+constexpr uint8_t RESP_SLVERR = 2;
+constexpr uint8_t RESP_DECERR = 3;
+constexpr unsigned FIXED_LATENCY = 24;
+
+uint64_t beat_address(uint64_t start, unsigned size, unsigned beat) {
+  uint64_t bytes = 1ull << size;
+  return beat == 0 ? start : (start & ~(bytes - 1)) + beat * bytes;
+}
+
+uint64_t beat_end(uint64_t start, unsigned size, unsigned beat) {
+  uint64_t bytes = 1ull << size;
+  return (beat_address(start, size, beat) & ~(bytes - 1)) + bytes;
+}
+
+}  // namespace
+
+// Expected bus bytes
+
+void Expectations::add(const kdy::MemAccess& access, uint64_t serial, bool privileged) {
+  ByteExpect expect;
+  expect.serial = serial;
+  expect.privileged = privileged;
+  expect.value = access.value;
+  (access.write ? writes_ : reads_)[access.pa].push_back(expect);
+  ++busy_lines_[access.pa / LINE_BYTES];
+  ++pending_;
+}
+
+bool Expectations::take(uint64_t pa, bool write, ByteExpect& expect) {
+  auto& table = write ? writes_ : reads_;
+  auto found = table.find(pa);
+  if (found == table.end() || found->second.empty()) return false;
+  expect = found->second.front();
+  found->second.pop_front();
+  if (found->second.empty()) table.erase(found);
+  --pending_;
+
+  // Hold a store line busy until its B response
+  if (!write) release_line(pa);
+  return true;
+}
+
+void Expectations::release_line(uint64_t pa) {
+  auto found = busy_lines_.find(pa / LINE_BYTES);
+  if (found == busy_lines_.end()) {
+    fail("line of byte 0x%llx released twice", static_cast<unsigned long long>(pa));
+    return;
+  }
+  if (--found->second == 0) busy_lines_.erase(found);
+}
+
+bool Expectations::line_busy(uint64_t pa) const {
+  return busy_lines_.count(pa / LINE_BYTES) != 0;
+}
+
+void Expectations::clear() {
+  reads_.clear();
+  writes_.clear();
+  busy_lines_.clear();
+  pending_ = 0;
+}
+
+// AXI slave
+
+AxiSlave::AxiSlave(Vkdy_vpu& top, kdy::Memory& memory, Expectations& expect, Random& random, bool fixed)
+    : top_(top), memory_(memory), expect_(expect), random_(random), fixed_(fixed) {}
+
+void AxiSlave::reset() {
+  reads_.clear();
+  writes_.clear();
+  reports_.clear();
+  reading_.clear();
+  writing_.clear();
+  presenting_ = -1;
+  b_presenting_ = false;
+  last_ar_ = AddressPayload();
+  last_aw_ = AddressPayload();
+  last_w_valid_ = false;
+}
+
+bool AxiSlave::ready_chance() {
+  return fixed_ || std::uniform_int_distribution<int>(0, 9)(random_) < 6;
+}
+
+unsigned AxiSlave::latency() {
+  return fixed_ ? FIXED_LATENCY : 1 + static_cast<unsigned>(random_() % 40);
+}
+
+uint8_t AxiSlave::pick_error() {
+  return (random_() & 1) ? RESP_SLVERR : RESP_DECERR;
+}
+
+void AxiSlave::drive() {
+  top_.m_axi_arready_i = ready_chance();
+  top_.m_axi_awready_i = ready_chance();
+  bool data_wanted = std::any_of(writes_.begin(), writes_.end(),
+                                 [](const WriteBurst& burst) { return burst.beats <= burst.length; });
+  top_.m_axi_wready_i = data_wanted && ready_chance();
+
+  // Choose the next read beat, oldest burst of each ID only
+  if (presenting_ < 0 && !reads_.empty()) {
+    std::vector<int> candidates;
+    std::vector<unsigned> seen;
+    for (size_t index = 0; index < reads_.size(); ++index) {
+      const ReadBurst& burst = reads_[index];
+      if (std::find(seen.begin(), seen.end(), burst.id) != seen.end()) continue;
+      seen.push_back(burst.id);
+      if (burst.ready_at <= cycle) candidates.push_back(static_cast<int>(index));
+      if (fixed_) break;
+    }
+    if (!candidates.empty() && (fixed_ || ready_chance()))
+      presenting_ = candidates[random_() % candidates.size()];
+  }
+  top_.m_axi_rvalid_i = presenting_ >= 0;
+  if (presenting_ >= 0) {
+    const ReadBurst& burst = reads_[presenting_];
+    uint64_t container = beat_address(burst.address, burst.size, burst.beat) & ~15ull;
+    for (unsigned word = 0; word < 4; ++word) {
+      uint32_t value = 0;
+      for (unsigned byte = 0; byte < 4; ++byte)
+        value |= static_cast<uint32_t>(memory_.read(container + word * 4 + byte)) << (8 * byte);
+      top_.m_axi_rdata_i[word] = value;
+    }
+    top_.m_axi_rid_i = burst.id;
+    top_.m_axi_rresp_i = static_cast<int>(burst.beat) == burst.error_beat ? burst.error_resp : RESP_OKAY;
+    top_.m_axi_rlast_i = burst.beat == burst.length;
+  } else {
+    top_.m_axi_rid_i = 0;
+    top_.m_axi_rresp_i = 0;
+    top_.m_axi_rlast_i = 0;
+  }
+
+  // Offer the oldest completed write response
+  if (!b_presenting_ && !writes_.empty()) {
+    const WriteBurst& burst = writes_.front();
+    bool complete = burst.beats > burst.length && burst.ready_at <= cycle;
+    if (complete && b_waiting_since_ == 0) b_waiting_since_ = cycle;
+
+    // Hold a paired B until an R beat is offered, so that both errors can meet
+    bool allowed = !paired_ || presenting_ >= 0 || cycle - b_waiting_since_ > 300;
+    if (complete && allowed && (fixed_ || ready_chance())) b_presenting_ = true;
+  }
+  top_.m_axi_bvalid_i = b_presenting_;
+  top_.m_axi_bid_i = 0;
+  top_.m_axi_bresp_i = b_presenting_ ? writes_.front().resp : 0;
+}
+
+void AxiSlave::check_address(const AddressPayload& payload, bool write) {
+  const char* channel = write ? "AW" : "AR";
+  uint64_t bytes = 1ull << payload.size;
+  uint64_t last = (payload.address & ~(bytes - 1)) + (payload.length + 1) * bytes - 1;
+  if (payload.burst != 1) fail("%s burst type %u is not INCR", channel, payload.burst);
+  if (payload.length > 3) fail("%s burst of %u transfers", channel, payload.length + 1);
+  if (payload.size > 4) fail("%s size %u is wider than the bus", channel, payload.size);
+  if (write && payload.size != 4) fail("AW size %u is not 16 bytes", payload.size);
+  if (write && payload.id != 0) fail("AW ID %u is not 0", payload.id);
+  if (payload.address / LINE_BYTES != last / LINE_BYTES)
+    fail("%s burst at 0x%llx leaves its 64-byte line", channel, static_cast<unsigned long long>(payload.address));
+  if (payload.cache != 3) fail("%s cache %u is not 0011", channel, payload.cache);
+  if ((payload.prot & 6) != 2) fail("%s prot %u is not a non-secure data access", channel, payload.prot);
+}
+
+void AxiSlave::read_beat() {
+  ReadBurst& burst = reads_[presenting_];
+  uint64_t begin = beat_address(burst.address, burst.size, burst.beat);
+  uint64_t end = beat_end(burst.address, burst.size, burst.beat);
+  if (verbose_)
+    std::printf("[tb] cycle %llu: R id %u beat %u of 0x%llx\n", static_cast<unsigned long long>(cycle), burst.id,
+                burst.beat, static_cast<unsigned long long>(burst.address));
+  for (uint64_t pa = begin; pa < end; ++pa) {
+    ByteExpect expect;
+    if (!expect_.take(pa, false, expect))
+      fail("read of byte 0x%llx that no active element needs", static_cast<unsigned long long>(pa));
+    else if (expect.privileged != burst.privileged)
+      fail("AR prot of byte 0x%llx does not match its privilege", static_cast<unsigned long long>(pa));
+    if (--reading_[pa] == 0) reading_.erase(pa);
+  }
+  if (static_cast<int>(burst.beat) == burst.error_beat) {
+    reports_.push_back({burst.address, false});
+    ++errors_injected_;
+    reported_read_ = true;
+  }
+  if (++burst.beat > burst.length) {
+    reads_.erase(reads_.begin() + presenting_);
+    presenting_ = -1;
+  } else if (!fixed_) {
+    presenting_ = -1;
+  }
+}
+
+void AxiSlave::write_beat() {
+  auto burst = std::find_if(writes_.begin(), writes_.end(),
+                            [](const WriteBurst& entry) { return entry.beats <= entry.length; });
+  uint64_t container = (burst->address & ~15ull) + 16ull * burst->beats;
+  unsigned strobe = top_.m_axi_wstrb_o;
+  if (burst->beats == 0 && (strobe & ((1u << (burst->address & 15)) - 1)))
+    fail("W strobe 0x%04x is set below the burst address 0x%llx", strobe,
+         static_cast<unsigned long long>(burst->address));
+  if (top_.m_axi_wlast_o != (burst->beats == burst->length))
+    fail("WLAST is %u on beat %u of a %u-beat burst", top_.m_axi_wlast_o, burst->beats, burst->length + 1);
+
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    if (!(strobe >> lane & 1)) continue;
+    uint64_t pa = container + lane;
+    uint8_t value = static_cast<uint8_t>(top_.m_axi_wdata_o[lane / 4] >> (8 * (lane % 4)));
+    ByteExpect expect;
+    if (!expect_.take(pa, true, expect)) {
+      fail("write of byte 0x%llx that no active element stores", static_cast<unsigned long long>(pa));
+      continue;
+    }
+    if (expect.value != value)
+      fail("write of byte 0x%llx is 0x%02x, expected 0x%02x", static_cast<unsigned long long>(pa), value,
+           expect.value);
+    if (expect.privileged != burst->privileged)
+      fail("AW prot of byte 0x%llx does not match its privilege", static_cast<unsigned long long>(pa));
+    if (reading_.count(pa))
+      fail("write of byte 0x%llx while a read of it is outstanding", static_cast<unsigned long long>(pa));
+    memory_.write(pa, value);
+    ++writing_[pa];
+    burst->bytes.push_back(pa);
+  }
+
+  if (++burst->beats > burst->length) {
+    burst->ready_at = cycle + latency();
+    bool error = paired_ || std::uniform_real_distribution<double>(0, 1)(random_) < error_rate_;
+    burst->resp = error ? pick_error() : RESP_OKAY;
+  }
+}
+
+void AxiSlave::write_response() {
+  WriteBurst& burst = writes_.front();
+  for (uint64_t pa : burst.bytes) {
+    if (--writing_[pa] == 0) writing_.erase(pa);
+    expect_.release_line(pa);
+  }
+  if (burst.resp != RESP_OKAY) {
+    reports_.push_back({burst.address, true});
+    ++errors_injected_;
+    reported_write_ = true;
+  }
+  writes_.pop_front();
+  b_presenting_ = false;
+  b_waiting_since_ = 0;
+}
+
+void AxiSlave::sample() {
+  reported_read_ = reported_write_ = false;
+
+  // Accept a read burst
+  AddressPayload ar;
+  ar.valid = top_.m_axi_arvalid_o;
+  ar.id = top_.m_axi_arid_o;
+  ar.address = top_.m_axi_araddr_o;
+  ar.length = top_.m_axi_arlen_o;
+  ar.size = top_.m_axi_arsize_o;
+  ar.burst = top_.m_axi_arburst_o;
+  ar.cache = top_.m_axi_arcache_o;
+  ar.prot = top_.m_axi_arprot_o;
+  if (last_ar_.valid && (!ar.valid || ar != last_ar_)) fail("AR changed before it was accepted");
+  if (ar.valid && top_.m_axi_arready_i) {
+    if (verbose_)
+      std::printf("[tb] cycle %llu: AR id %u at 0x%llx, %u beats of %u bytes\n", static_cast<unsigned long long>(cycle),
+                  ar.id, static_cast<unsigned long long>(ar.address), ar.length + 1, 1u << ar.size);
+    check_address(ar, false);
+    ReadBurst burst;
+    burst.id = ar.id;
+    burst.address = ar.address;
+    burst.length = ar.length;
+    burst.size = std::min(ar.size, 4u);
+    burst.privileged = ar.prot & 1;
+    burst.ready_at = cycle + latency();
+    bool error = paired_ || std::uniform_real_distribution<double>(0, 1)(random_) < error_rate_;
+    if (error) {
+      burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
+      burst.error_resp = pick_error();
+    }
+    for (unsigned beat = 0; beat <= burst.length; ++beat) {
+      for (uint64_t pa = beat_address(burst.address, burst.size, beat); pa < beat_end(burst.address, burst.size, beat); ++pa) {
+        if (writing_.count(pa))
+          fail("read of byte 0x%llx before the write of it has its B response", static_cast<unsigned long long>(pa));
+        ++reading_[pa];
+      }
+    }
+    reads_.push_back(burst);
+  }
+  last_ar_ = ar;
+  last_ar_.valid = ar.valid && !top_.m_axi_arready_i;
+
+  // Check the write address
+  AddressPayload aw;
+  aw.valid = top_.m_axi_awvalid_o;
+  aw.id = top_.m_axi_awid_o;
+  aw.address = top_.m_axi_awaddr_o;
+  aw.length = top_.m_axi_awlen_o;
+  aw.size = top_.m_axi_awsize_o;
+  aw.burst = top_.m_axi_awburst_o;
+  aw.cache = top_.m_axi_awcache_o;
+  aw.prot = top_.m_axi_awprot_o;
+  if (last_aw_.valid && (!aw.valid || aw != last_aw_)) fail("AW changed before it was accepted");
+  bool aw_handshake = aw.valid && top_.m_axi_awready_i;
+  last_aw_ = aw;
+  last_aw_.valid = aw.valid && !top_.m_axi_awready_i;
+
+  // Accept write data
+  bool w_valid = top_.m_axi_wvalid_o;
+  if (last_w_valid_) {
+    bool same = w_valid && last_wstrb_ == top_.m_axi_wstrb_o && last_wlast_ == top_.m_axi_wlast_o;
+    for (unsigned word = 0; word < 4; ++word) same = same && last_wdata_[word] == top_.m_axi_wdata_o[word];
+    if (!same) fail("W changed before it was accepted");
+  }
+  if (w_valid && top_.m_axi_wready_i) write_beat();
+  last_w_valid_ = w_valid && !top_.m_axi_wready_i;
+  for (unsigned word = 0; word < 4; ++word) last_wdata_[word] = top_.m_axi_wdata_o[word];
+  last_wstrb_ = top_.m_axi_wstrb_o;
+  last_wlast_ = top_.m_axi_wlast_o;
+
+  // Register the burst after its data so that W cannot match a later AW
+  if (aw_handshake) {
+    if (verbose_)
+      std::printf("[tb] cycle %llu: AW at 0x%llx, %u beats\n", static_cast<unsigned long long>(cycle),
+                  static_cast<unsigned long long>(aw.address), aw.length + 1);
+    check_address(aw, true);
+    WriteBurst burst;
+    burst.address = aw.address;
+    burst.length = aw.length;
+    burst.privileged = aw.prot & 1;
+    writes_.push_back(burst);
+  }
+
+  // Complete read beats and write responses
+  if (top_.m_axi_rvalid_i && top_.m_axi_rready_o) read_beat();
+  if (top_.m_axi_bvalid_i && top_.m_axi_bready_o) write_response();
+  if (reported_read_ && reported_write_) ++paired_cycles_;
+}
+
+void AxiSlave::check_reports() {
+  if (top_.berr_valid_o) {
+    uint64_t address = top_.berr_addr_o;
+    bool write = top_.berr_write_o;
+    auto found = std::find_if(reports_.begin(), reports_.end(), [&](const ErrorReport& report) {
+      return report.address == address && report.write == write;
+    });
+    if (found == reports_.end())
+      fail("bus error report for %s at 0x%llx was not injected", write ? "B" : "R",
+           static_cast<unsigned long long>(address));
+    else
+      reports_.erase(found);
+  }
+
+  // Reports left from earlier cycles must stall their channel
+  size_t fresh = (reported_read_ ? 1 : 0) + (reported_write_ ? 1 : 0);
+  for (size_t index = 0; index + fresh < reports_.size(); ++index) {
+    const ErrorReport& report = reports_[index];
+    if (report.write ? top_.m_axi_bready_o : top_.m_axi_rready_o)
+      fail("%s ready is high while its bus error report waits", report.write ? "B" : "R");
+  }
+}
+
+// Walker
+
+void Walker::drive() {
+  top_.ptw_req_ready_i = !busy_ && (fixed_ || random_() % 10 < 6);
+  top_.ptw_rsp_valid_i = 0;
+  responding_ = busy_ && cycle >= ready_at_;
+  if (!responding_) return;
+
+  kdy::WalkResult walk = table_.walk(vpn_);
+  top_.ptw_rsp_valid_i = 1;
+  top_.ptw_rsp_ppn_i = static_cast<uint32_t>(walk.ppn);
+  top_.ptw_rsp_size_i = walk.size;
+  top_.ptw_rsp_r_i = walk.r;
+  top_.ptw_rsp_w_i = walk.w;
+  top_.ptw_rsp_x_i = walk.x;
+  top_.ptw_rsp_u_i = walk.u;
+  top_.ptw_rsp_a_i = walk.a;
+  top_.ptw_rsp_d_i = walk.d;
+  top_.ptw_rsp_pf_i = walk.page_fault;
+  top_.ptw_rsp_af_i = walk.access_fault;
+}
+
+void Walker::sample() {
+  bool valid = top_.ptw_req_valid_o;
+  uint64_t vpn = top_.ptw_req_vpn_o;
+  if (last_valid_ && (!valid || vpn != last_vpn_)) fail("walk request changed before it was accepted");
+  if (responding_) busy_ = false;
+  if (valid && top_.ptw_req_ready_i) {
+    busy_ = true;
+    vpn_ = vpn;
+    ready_at_ = cycle + (fixed_ ? 6 : 1 + random_() % 30);
+    ++walks_;
+  }
+  last_valid_ = valid && !top_.ptw_req_ready_i;
+  last_vpn_ = vpn;
+}
+
+}  // namespace tb

@@ -1,0 +1,168 @@
+// Testbench bus and walker models
+#ifndef TB_ENV_H
+#define TB_ENV_H
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <unordered_map>
+#include <vector>
+
+#include "Vkdy_vpu.h"
+#include "kdy_model.h"
+#include "tb_program.h"
+
+namespace tb {
+
+extern uint64_t cycle;
+void fail(const char* format, ...);
+int error_count();
+
+constexpr uint64_t LINE_BYTES = 64;
+
+// Bytes that the model expects on the bus
+struct ByteExpect {
+  uint64_t serial = 0;
+  bool privileged = false;
+  uint8_t value = 0;
+};
+
+class Expectations {
+ public:
+  void add(const kdy::MemAccess& access, uint64_t serial, bool privileged);
+  bool take(uint64_t pa, bool write, ByteExpect& expect);
+  void release_line(uint64_t pa);
+  bool line_busy(uint64_t pa) const;
+  bool empty() const { return pending_ == 0 && busy_lines_.empty(); }
+  size_t pending() const { return pending_; }
+  const std::unordered_map<uint64_t, int>& busy_lines() const { return busy_lines_; }
+  void clear();
+
+ private:
+  std::unordered_map<uint64_t, std::deque<ByteExpect>> reads_, writes_;
+  std::unordered_map<uint64_t, int> busy_lines_;
+  size_t pending_ = 0;
+};
+
+struct ErrorReport {
+  uint64_t address = 0;
+  bool write = false;
+};
+
+class AxiSlave {
+ public:
+  AxiSlave(Vkdy_vpu& top, kdy::Memory& memory, Expectations& expect, Random& random, bool fixed);
+  void configure(double error_rate, bool paired, bool verbose) {
+    error_rate_ = error_rate;
+    paired_ = paired;
+    verbose_ = verbose;
+  }
+  void reset();
+  void drive();
+  void sample();
+  void check_reports();
+  bool idle() const { return reads_.empty() && writes_.empty() && reports_.empty(); }
+  bool bursts_outstanding() const { return !reads_.empty() || !writes_.empty(); }
+  size_t errors_injected() const { return errors_injected_; }
+  size_t paired_cycles() const { return paired_cycles_; }
+  size_t reports_pending() const { return reports_.size(); }
+
+ private:
+  struct ReadBurst {
+    unsigned id = 0;
+    uint64_t address = 0;
+    unsigned length = 0;
+    unsigned size = 0;
+    bool privileged = false;
+    uint64_t ready_at = 0;
+    unsigned beat = 0;
+    int error_beat = -1;
+    uint8_t error_resp = 0;
+  };
+  struct WriteBurst {
+    uint64_t address = 0;
+    unsigned length = 0;
+    bool privileged = false;
+    unsigned beats = 0;
+    uint64_t ready_at = 0;
+    uint8_t resp = 0;
+    std::vector<uint64_t> bytes;
+  };
+  struct AddressPayload {
+    bool valid = false;
+    unsigned id = 0;
+    uint64_t address = 0;
+    unsigned length = 0, size = 0, burst = 0, cache = 0, prot = 0;
+    bool operator!=(const AddressPayload& other) const {
+      return id != other.id || address != other.address || length != other.length || size != other.size ||
+             burst != other.burst || cache != other.cache || prot != other.prot;
+    }
+  };
+
+  void check_address(const AddressPayload& payload, bool write);
+  void read_beat();
+  void write_beat();
+  void write_response();
+  uint8_t pick_error();
+  bool ready_chance();
+  unsigned latency();
+
+  Vkdy_vpu& top_;
+  kdy::Memory& memory_;
+  Expectations& expect_;
+  Random& random_;
+  bool fixed_;
+  double error_rate_ = 0.0;
+  bool paired_ = false;
+  bool verbose_ = false;
+
+  std::deque<ReadBurst> reads_;
+  std::deque<WriteBurst> writes_;
+  std::deque<ErrorReport> reports_;
+  std::unordered_map<uint64_t, int> reading_, writing_;
+  int presenting_ = -1;
+  bool b_presenting_ = false;
+  uint64_t b_waiting_since_ = 0;
+  bool reported_read_ = false, reported_write_ = false;
+
+  AddressPayload last_ar_, last_aw_;
+  bool last_w_valid_ = false;
+  uint32_t last_wdata_[4] = {};
+  unsigned last_wstrb_ = 0;
+  bool last_wlast_ = false;
+
+  size_t errors_injected_ = 0;
+  size_t paired_cycles_ = 0;
+};
+
+class Walker {
+ public:
+  Walker(Vkdy_vpu& top, const kdy::PageTable& table, Random& random, bool fixed)
+      : top_(top), table_(table), random_(random), fixed_(fixed) {}
+  void reset() {
+    busy_ = false;
+    responding_ = false;
+    last_valid_ = false;
+  }
+  void drive();
+  void sample();
+  bool idle() const { return !busy_; }
+  size_t walks() const { return walks_; }
+
+ private:
+  Vkdy_vpu& top_;
+  const kdy::PageTable& table_;
+  Random& random_;
+  bool fixed_;
+  bool busy_ = false;
+  bool responding_ = false;
+  uint64_t vpn_ = 0;
+  uint64_t ready_at_ = 0;
+  bool last_valid_ = false;
+  uint64_t last_vpn_ = 0;
+  size_t walks_ = 0;
+};
+
+}  // namespace tb
+
+#endif

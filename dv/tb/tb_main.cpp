@@ -1,0 +1,787 @@
+// Top-level testbench
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "Vkdy_vpu.h"
+#include "Vkdy_vpu__Dpi.h"
+#include "svdpi.h"
+#include "tb_env.h"
+#include "verilated.h"
+#include "verilated_vcd_c.h"
+
+namespace tb {
+
+uint64_t cycle = 0;
+
+namespace {
+
+int errors = 0;
+int max_errors = 10;
+
+}  // namespace
+
+void fail(const char* format, ...) {
+  ++errors;
+  if (errors > max_errors) return;
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  std::printf("[tb] ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), text);
+  std::fflush(stdout);
+}
+
+int error_count() {
+  return errors;
+}
+
+namespace {
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  bool fixed = false;
+  bool trace = false;
+  bool verbose = false;
+  uint64_t watchdog = 400000;
+};
+
+struct PendingResponse {
+  kdy::Response rsp;
+  uint32_t insn = 0;
+  bool prologue = false;
+  size_t index = 0;
+  bool memory = false;
+  std::string reason;
+};
+
+struct Query {
+  bool active = false;
+  uint64_t address = 0;
+  unsigned size = 0;
+  bool must_hit = false;
+  bool must_miss = false;
+};
+
+void apply(kdy::PageTable& table, const Mapping& mapping) {
+  switch (mapping.kind) {
+    case Mapping::MAP:
+      table.map(mapping.va, mapping.pa, mapping.size, mapping.r, mapping.w, mapping.x, mapping.u, mapping.a,
+                mapping.d);
+      break;
+    case Mapping::PAGE_FAULT:
+      table.map_fault(mapping.va, mapping.size, false);
+      break;
+    case Mapping::ACCESS_FAULT:
+      table.map_fault(mapping.va, mapping.size, true);
+      break;
+    case Mapping::UNMAP:
+      table.unmap(mapping.va);
+      break;
+  }
+}
+
+uint64_t page_bytes(kdy::PageSize size) {
+  return size == kdy::PAGE_4K ? 0x1000ull : size == kdy::PAGE_2M ? 0x200000ull : 0x40000000ull;
+}
+
+class Bench;
+Bench* bench = nullptr;
+
+class Bench {
+ public:
+  Bench(const Options& options, Program program)
+      : options_(options),
+        program_(std::move(program)),
+        random_(options.seed * 0x9E3779B97F4A7C15ull + 17),
+        axi_(top_, slave_memory_, expect_, random_, options.fixed),
+        walker_(top_, table_, random_, options.fixed) {
+    slave_memory_.set_fill_seed(options.seed);
+    model_memory_.set_fill_seed(options.seed);
+    for (const Mapping& mapping : program_.table) apply(table_, mapping);
+    axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
+    model_.reset(new kdy::Model(model_memory_, table_));
+    model_->reset();
+
+    // Spread the resets over the program
+    for (int index = 0; index < program_.resets; ++index)
+      reset_points_.push_back(program_.steps.empty() ? 0 : random_() % program_.steps.size());
+    std::sort(reset_points_.begin(), reset_points_.end());
+  }
+
+  int run();
+  void register_scope() { vrf_scope_ = svGetScope(); }
+  void register_write(int eg, const svBitVecVal* data, const svBitVecVal* enables);
+
+ private:
+  void tick();
+  void drive();
+  void sample();
+  void reset_sequence(unsigned length);
+  void clear_state();
+  void drive_idle();
+  void check_reset_outputs();
+  const Step* next_step() const;
+  bool dispatch_allowed();
+  void accept_dispatch();
+  uint16_t active_mask_bytes(uint32_t insn, unsigned eg) const;
+  static bool is_mask_result(uint32_t insn);
+  void accept_response();
+  void start_kill();
+  void check_idle();
+  void issue_query();
+  void check_query();
+  bool quiet() const;
+  bool finished() const;
+  bool everything_done() const;
+  void report_hang() const;
+
+  Options options_;
+  Program program_;
+  Random random_;
+  Vkdy_vpu top_;
+  std::unique_ptr<VerilatedVcdC> trace_;
+  kdy::Memory slave_memory_, model_memory_;
+  kdy::PageTable table_;
+  std::unique_ptr<kdy::Model> model_;
+  Expectations expect_;
+  AxiSlave axi_;
+  Walker walker_;
+  svScope vrf_scope_ = nullptr;
+
+  // Core state
+  bool in_prologue_ = true;
+  size_t pc_ = 0;
+  bool offering_ = false;
+  bool first_after_reset_ = false;
+  unsigned gap_ = 0;
+  bool applied_table_ = false;
+  std::deque<PendingResponse> responses_;
+  struct QueuedWrite {
+    kdy::EgWrite write;
+    uint32_t insn = 0;
+    size_t index = 0;
+    bool mask_result = false;
+    uint16_t required = 0;
+  };
+  std::deque<QueuedWrite> eg_queues_[64];
+  size_t memory_pending_ = 0;
+  size_t memory_flushed_ = 0;
+  bool memory_accepted_now_ = false;
+  bool trapped_ = false;
+  unsigned kill_wait_ = 0;
+  bool kill_now_ = false;
+  bool restart_prologue_ = false;
+  size_t restart_pc_ = 0;
+  bool last_rsp_valid_ = false;
+  kdy::Response last_rsp_;
+  unsigned rsp_kind_last_ = 0;
+  Query query_;
+  std::vector<size_t> reset_points_;
+  int reset_delay_ = -1;
+  size_t resume_pc_ = 0;
+  uint64_t first_difference_ = 0;
+  Query next_query_;
+
+  // Counters
+  uint64_t serial_ = 0;
+  size_t responses_checked_ = 0, writes_checked_ = 0, traps_ = 0, kills_ = 0;
+  size_t empty_writes_ = 0;
+  size_t restarts_ = 0;
+  size_t busy_queries_ = 0, quiet_queries_ = 0, resets_done_ = 0;
+};
+
+// Register-file writes seen through DPI
+void Bench::register_write(int eg, const svBitVecVal* data, const svBitVecVal* enables) {
+  if (eg < 0 || eg >= 64) {
+    fail("register-file write to EG %d", eg);
+    return;
+  }
+  uint8_t seen[16];
+  for (unsigned byte = 0; byte < 16; ++byte) seen[byte] = static_cast<uint8_t>(data[byte / 4] >> (8 * (byte % 4)));
+  uint16_t be = static_cast<uint16_t>(enables[0] & 0xFFFF);
+  auto& queue = eg_queues_[eg];
+
+  // Let an all-disabled write through when none is due, because it changes nothing
+  if (be == 0 && (queue.empty() || queue.front().write.be != 0)) {
+    ++empty_writes_;
+    return;
+  }
+  if (queue.empty()) {
+    fail("unexpected register-file write to EG %d (v%d) with enables 0x%04x", eg, eg / 2, be);
+    return;
+  }
+  QueuedWrite queue_entry = queue.front();
+  const kdy::EgWrite& expected = queue_entry.write;
+  uint32_t insn = queue_entry.insn;
+  size_t index = queue_entry.index;
+  queue.pop_front();
+  ++writes_checked_;
+  // A mask result may leave out bytes whose bits are all inactive
+  bool enables_match = expected.be == be;
+  if (queue_entry.mask_result) enables_match = (be & ~expected.be) == 0 && (queue_entry.required & ~be) == 0;
+  if (!enables_match) {
+    fail("EG %d write enables 0x%04x, expected 0x%04x (insn 0x%08x, step %zu)", eg, be, expected.be, insn, index);
+    return;
+  }
+  for (unsigned byte = 0; byte < 16; ++byte) {
+    if (!(be >> byte & 1)) continue;
+    if ((seen[byte] ^ expected.data[byte]) & expected.known[byte]) {
+      fail("EG %d byte %u is 0x%02x, expected 0x%02x (known 0x%02x, insn 0x%08x, step %zu)", eg, byte, seen[byte],
+           expected.data[byte], expected.known[byte], insn, index);
+      return;
+    }
+  }
+}
+
+void Bench::tick() {
+  drive();
+  top_.clk_i = 0;
+  top_.eval();
+  if (trace_) trace_->dump(cycle * 10);
+  sample();
+  top_.clk_i = 1;
+  top_.eval();
+  if (trace_) trace_->dump(cycle * 10 + 5);
+  ++cycle;
+}
+
+void Bench::drive_idle() {
+  top_.dsp_valid_i = 0;
+  top_.dsp_insn_i = 0;
+  top_.dsp_rs1_i = 0;
+  top_.dsp_rs2_i = 0;
+  top_.kill_i = 0;
+  top_.rsp_ready_i = 0;
+  top_.qry_valid_i = 0;
+  top_.ptw_req_ready_i = 0;
+  top_.ptw_rsp_valid_i = 0;
+  top_.m_axi_arready_i = 0;
+  top_.m_axi_awready_i = 0;
+  top_.m_axi_wready_i = 0;
+  top_.m_axi_rvalid_i = 0;
+  top_.m_axi_bvalid_i = 0;
+}
+
+void Bench::check_reset_outputs() {
+  if (top_.dsp_ready_o || top_.rsp_valid_o || top_.ptw_req_valid_o || top_.m_axi_awvalid_o ||
+      top_.m_axi_wvalid_o || top_.m_axi_bready_o || top_.m_axi_arvalid_o || top_.m_axi_rready_o ||
+      top_.berr_valid_o)
+    fail("a valid or ready output is high during reset");
+}
+
+void Bench::clear_state() {
+  axi_.reset();
+  walker_.reset();
+  expect_.clear();
+  for (auto& queue : eg_queues_) queue.clear();
+  responses_.clear();
+  memory_pending_ = 0;
+  memory_flushed_ = 0;
+  offering_ = false;
+  trapped_ = false;
+  kill_now_ = false;
+  last_rsp_valid_ = false;
+  query_ = Query();
+  in_prologue_ = !program_.prologue.empty();
+  gap_ = 0;
+
+  // The model restarts from the memory that the bus left behind
+  model_memory_ = slave_memory_;
+  model_.reset(new kdy::Model(model_memory_, table_));
+  model_->reset();
+}
+
+void Bench::reset_sequence(unsigned length) {
+  std::printf("[tb] reset for %u cycles at cycle %llu\n", length, static_cast<unsigned long long>(cycle));
+  for (unsigned index = 0; index < length; ++index) {
+    drive_idle();
+    top_.rst_ni = 0;
+    top_.clk_i = 0;
+    top_.eval();
+    check_reset_outputs();
+    if (trace_) trace_->dump(cycle * 10);
+    top_.clk_i = 1;
+    top_.eval();
+    check_reset_outputs();
+    if (trace_) trace_->dump(cycle * 10 + 5);
+    ++cycle;
+  }
+  clear_state();
+  top_.rst_ni = 1;
+  first_after_reset_ = true;
+}
+
+const Step* Bench::next_step() const {
+  const auto& list = in_prologue_ ? program_.prologue : program_.steps;
+  return pc_ < list.size() ? &list[pc_] : nullptr;
+}
+
+bool Bench::dispatch_allowed() {
+  const Step* step = next_step();
+  if (!step || trapped_) return false;
+  if (first_after_reset_) return program_.dispatch_after_reset;
+  if (gap_ > 0) {
+    --gap_;
+    return false;
+  }
+  if (!top_.dsp_ready_o) return false;
+  if (step->drain && !responses_.empty()) return false;
+
+  // Change the page table only once older translations are complete
+  if (step->drain && !applied_table_) {
+    for (const Mapping& mapping : step->table) apply(table_, mapping);
+    applied_table_ = true;
+  }
+  return true;
+}
+
+void Bench::drive() {
+  top_.kill_i = 0;
+  if (kill_now_) top_.kill_i = 1;
+
+  // Offer the next instruction only while the queue has room
+  if (!offering_ && !kill_now_ && dispatch_allowed()) offering_ = true;
+  top_.dsp_valid_i = offering_;
+  if (offering_) {
+    const kdy::Dispatch& dispatch = next_step()->dispatch;
+    top_.dsp_insn_i = dispatch.insn;
+    top_.dsp_rs1_i = dispatch.rs1;
+    top_.dsp_rs2_i = dispatch.rs2;
+    top_.dsp_priv_i = dispatch.priv;
+    top_.dsp_xlate_i = dispatch.xlate;
+    top_.dsp_asid_i = dispatch.asid;
+    top_.dsp_sum_i = dispatch.sum;
+    top_.dsp_mxr_i = dispatch.mxr;
+    top_.dsp_frm_i = dispatch.frm;
+  }
+
+  top_.rsp_ready_i = options_.fixed || random_() % 10 < 7;
+  issue_query();
+  axi_.drive();
+  walker_.drive();
+}
+
+// Bytes of a mask result that hold an active element
+uint16_t Bench::active_mask_bytes(uint32_t insn, unsigned eg) const {
+  unsigned funct6 = insn >> 26;
+  bool carry = funct6 == 0x11 || funct6 == 0x13;
+  bool masked = !(insn >> 25 & 1) && !carry;
+  unsigned half = eg & 1;
+  uint16_t required = 0;
+  for (unsigned byte = 0; byte < 16; ++byte) {
+    for (unsigned bit = 0; bit < 8; ++bit) {
+      uint64_t element = (half * 16 + byte) * 8 + bit;
+      if (element < model_->vstart() || element >= model_->vl()) continue;
+      unsigned mask_byte = static_cast<unsigned>(element / 8);
+      bool known = model_->vreg_known(0)[mask_byte] >> bit & 1;
+      bool enabled = model_->vreg(0)[mask_byte] >> bit & 1;
+      if (!masked || (known && enabled)) required |= static_cast<uint16_t>(1u << byte);
+    }
+  }
+  return required;
+}
+
+bool Bench::is_mask_result(uint32_t insn) {
+  unsigned funct3 = insn >> 12 & 7;
+  unsigned funct6 = insn >> 26;
+  bool integer = (insn & 0x7F) == 0x57 && (funct3 == 0 || funct3 == 3 || funct3 == 4);
+  return integer && (funct6 == 0x11 || funct6 == 0x13 || (funct6 >= 0x18 && funct6 <= 0x1F));
+}
+
+void Bench::accept_dispatch() {
+  const Step& step = *next_step();
+  bool mask_result = is_mask_result(step.dispatch.insn);
+  std::vector<uint16_t> required(64, 0);
+  if (mask_result)
+    for (unsigned eg = 0; eg < 64; ++eg) required[eg] = active_mask_bytes(step.dispatch.insn, eg);
+  kdy::Outcome outcome = model_->dispatch(step.dispatch);
+  ++serial_;
+  bool memory = is_vector_memory(step.dispatch.insn);
+  if (!outcome.flushed) {
+    PendingResponse pending;
+    pending.rsp = outcome.rsp;
+    pending.insn = step.dispatch.insn;
+    pending.prologue = in_prologue_;
+    pending.index = pc_;
+    pending.memory = memory;
+    if (outcome.rsp.kind == kdy::RSP_TRAP && outcome.rsp.cause == 2) pending.reason = model_->illegal_reason();
+    responses_.push_back(pending);
+    if (memory) ++memory_pending_;
+    for (const kdy::EgWrite& write : outcome.writes)
+      eg_queues_[write.eg & 63].push_back({write, step.dispatch.insn, pc_, mask_result, required[write.eg & 63]});
+    for (const kdy::MemAccess& access : outcome.accesses) expect_.add(access, serial_, step.dispatch.priv != 0);
+    if (memory && !outcome.accesses.empty()) memory_accepted_now_ = true;
+  } else if (memory) {
+    // A flushed access waits for translation in the queue until the kill
+    ++memory_flushed_;
+  }
+  if (options_.verbose)
+    std::printf("[tb] cycle %llu: dispatch step %zu%s insn 0x%08x%s\n", static_cast<unsigned long long>(cycle), pc_,
+                in_prologue_ ? " of the prologue" : "", step.dispatch.insn, outcome.flushed ? " (flushed)" : "");
+  offering_ = false;
+  applied_table_ = false;
+  gap_ = options_.fixed ? 0 : (random_() % 4 == 0 ? random_() % 12 : 0);
+  ++pc_;
+  if (in_prologue_ && pc_ >= program_.prologue.size()) {
+    in_prologue_ = false;
+    pc_ = resume_pc_;
+  }
+  if (!in_prologue_ && pc_ > 0 && pc_ % 100 == 0)
+    std::printf("[tb] dispatched step %zu of %zu at cycle %llu\n", pc_, program_.steps.size(),
+                static_cast<unsigned long long>(cycle));
+}
+
+void Bench::accept_response() {
+  kdy::Response seen;
+  seen.kind = static_cast<kdy::RspKind>(top_.rsp_kind_o);
+  seen.scalar = top_.rsp_scalar_o;
+  seen.fflags = top_.rsp_fflags_o;
+  seen.vxsat = top_.rsp_vxsat_o;
+  seen.cause = top_.rsp_cause_o;
+  seen.tval = top_.rsp_tval_o;
+  seen.vstart = top_.rsp_vstart_o;
+  if (responses_.empty()) {
+    fail("response with no instruction outstanding (kind %u)", seen.kind);
+    return;
+  }
+  PendingResponse pending = responses_.front();
+  responses_.pop_front();
+  if (pending.memory) --memory_pending_;
+  ++responses_checked_;
+  const kdy::Response& want = pending.rsp;
+  if (options_.verbose)
+    std::printf("[tb] cycle %llu: response kind %u to insn 0x%08x\n", static_cast<unsigned long long>(cycle),
+                seen.kind, pending.insn);
+
+  bool match = seen.kind == want.kind && seen.fflags == want.fflags && seen.vxsat == want.vxsat;
+  if (want.kind == kdy::RSP_SCALAR) match = match && seen.scalar == want.scalar;
+  if (want.kind == kdy::RSP_TRAP)
+    match = match && seen.cause == want.cause && seen.tval == want.tval && seen.vstart == want.vstart;
+  if (!match)
+    fail("response to 0x%08x (step %zu): kind %u scalar 0x%llx cause %u tval 0x%llx vstart %u vxsat %u, expected "
+         "kind %u scalar 0x%llx cause %u tval 0x%llx vstart %u vxsat %u",
+         pending.insn, pending.index, seen.kind, static_cast<unsigned long long>(seen.scalar), seen.cause,
+         static_cast<unsigned long long>(seen.tval), seen.vstart, seen.vxsat, want.kind,
+         static_cast<unsigned long long>(want.scalar), want.cause, static_cast<unsigned long long>(want.tval),
+         want.vstart, want.vxsat);
+  if (!match && !pending.reason.empty()) std::printf("[tb] the model finds it illegal: %s\n", pending.reason.c_str());
+  if (want.kind != kdy::RSP_TRAP) return;
+
+  // Plan the kill and where the program resumes
+  ++traps_;
+  trapped_ = true;
+  kill_wait_ = 1 + random_() % 20;
+  restart_prologue_ = pending.prologue;
+  restart_pc_ = pending.index + 1;
+  if (want.cause == 13 || want.cause == 15) {
+    for (auto fix = program_.fixes.begin(); fix != program_.fixes.end(); ++fix) {
+      if (want.tval < fix->va || want.tval >= fix->va + page_bytes(fix->size)) continue;
+      apply(table_, *fix);
+      program_.fixes.erase(fix);
+      restart_pc_ = pending.index;
+      ++restarts_;
+      break;
+    }
+  }
+}
+
+bool Bench::quiet() const {
+  return memory_pending_ == 0 && memory_flushed_ == 0 && expect_.empty() && !axi_.bursts_outstanding() && walker_.idle();
+}
+
+void Bench::issue_query() {
+  top_.qry_valid_i = 0;
+  next_query_ = Query();
+  if (std::uniform_real_distribution<double>(0, 1)(random_) >= program_.query_rate) return;
+
+  // Aim at a busy line half of the time
+  uint64_t address;
+  const auto& lines = expect_.busy_lines();
+  if (!lines.empty() && random_() % 2) {
+    auto line = lines.begin();
+    std::advance(line, random_() % lines.size());
+    address = line->first * LINE_BYTES + random_() % LINE_BYTES;
+  } else {
+    address = random_() % 2 ? PLAIN_BASE + random_() % PLAIN_SIZE : 0x2000000000ull + random_() % 0x100000;
+  }
+  next_query_.size = static_cast<unsigned>(random_() % 4);
+  next_query_.address = address & ~((1ull << next_query_.size) - 1);
+  next_query_.active = true;
+  top_.qry_valid_i = 1;
+  top_.qry_addr_i = next_query_.address;
+  top_.qry_size_i = next_query_.size;
+  top_.qry_store_i = random_() % 2;
+}
+
+void Bench::check_idle() {
+  bool outstanding = !responses_.empty() || !expect_.empty() || axi_.bursts_outstanding() || !walker_.idle();
+  for (const auto& queue : eg_queues_) outstanding = outstanding || !queue.empty();
+  if (top_.idle_o && outstanding) fail("idle_o is high while work is outstanding");
+}
+
+bool Bench::everything_done() const {
+  if (!responses_.empty() || !expect_.empty() || axi_.bursts_outstanding() || !walker_.idle() || offering_ ||
+      trapped_)
+    return false;
+  for (const auto& queue : eg_queues_)
+    if (!queue.empty()) return false;
+  return true;
+}
+
+void Bench::report_hang() const {
+  if (!responses_.empty())
+    std::printf("[tb] oldest response due: insn 0x%08x, step %zu%s\n", responses_.front().insn,
+                responses_.front().index, responses_.front().prologue ? " of the prologue" : "");
+  std::printf("[tb] %zu bus bytes expected, %zu busy lines, bursts %s, walker %s, dsp_ready_o %u, idle_o %u\n",
+              expect_.pending(), expect_.busy_lines().size(), axi_.bursts_outstanding() ? "outstanding" : "none",
+              walker_.idle() ? "idle" : "busy", top_.dsp_ready_o, top_.idle_o);
+  for (unsigned eg = 0; eg < 64; ++eg)
+    if (!eg_queues_[eg].empty())
+      std::printf("[tb] EG %u waits for %zu writes, the first from insn 0x%08x, step %zu\n", eg,
+                  eg_queues_[eg].size(), eg_queues_[eg].front().insn, eg_queues_[eg].front().index);
+}
+
+bool Bench::finished() const {
+  return !in_prologue_ && pc_ >= program_.steps.size() && reset_points_.empty() && everything_done();
+}
+
+void Bench::sample() {
+  if (first_after_reset_ && !top_.dsp_ready_o) fail("dsp_ready_o is low in the first cycle after reset");
+  check_idle();
+  bool quiet_before = quiet();
+  memory_accepted_now_ = false;
+
+  // Check the answer to the previous query
+  if (query_.active) {
+    bool hit = top_.qry_hit_o;
+    if (query_.must_hit && !hit)
+      fail("query of 0x%llx size %u missed a busy line", static_cast<unsigned long long>(query_.address), query_.size);
+    if (query_.must_miss && hit)
+      fail("query of 0x%llx size %u hit with no vector memory instruction pending",
+           static_cast<unsigned long long>(query_.address), query_.size);
+  }
+
+  // Check that a stalled response holds
+  kdy::Response rsp;
+  rsp.kind = static_cast<kdy::RspKind>(top_.rsp_kind_o);
+  rsp.scalar = top_.rsp_scalar_o;
+  rsp.cause = top_.rsp_cause_o;
+  rsp.tval = top_.rsp_tval_o;
+  rsp.vstart = top_.rsp_vstart_o;
+  rsp.fflags = top_.rsp_fflags_o;
+  rsp.vxsat = top_.rsp_vxsat_o;
+
+  // Compare only the fields that the kind gives a meaning to
+  bool changed = rsp.kind != last_rsp_.kind || rsp.fflags != last_rsp_.fflags || rsp.vxsat != last_rsp_.vxsat;
+  if (rsp.kind == kdy::RSP_SCALAR) changed = changed || rsp.scalar != last_rsp_.scalar;
+  if (rsp.kind == kdy::RSP_TRAP)
+    changed = changed || rsp.cause != last_rsp_.cause || rsp.tval != last_rsp_.tval || rsp.vstart != last_rsp_.vstart;
+  if (last_rsp_valid_ && (!top_.rsp_valid_o || changed))
+    fail("response changed before it was accepted: valid %u kind %u->%u scalar 0x%llx->0x%llx cause %u->%u",
+         top_.rsp_valid_o, last_rsp_.kind, rsp.kind, static_cast<unsigned long long>(last_rsp_.scalar),
+         static_cast<unsigned long long>(rsp.scalar), last_rsp_.cause, rsp.cause);
+  last_rsp_valid_ = top_.rsp_valid_o && !top_.rsp_ready_i;
+  last_rsp_ = rsp;
+
+  // Collect the register-file writes of this edge
+  if (vrf_scope_) {
+    svSetScope(vrf_scope_);
+    kdy_tb_vrf_sample();
+  }
+
+  axi_.sample();
+  walker_.sample();
+  axi_.check_reports();
+
+  if (top_.dsp_valid_i && top_.dsp_ready_o) accept_dispatch();
+  if (top_.rsp_valid_o && top_.rsp_ready_i) accept_response();
+
+  if (top_.kill_i) {
+    model_->kill();
+    memory_flushed_ = 0;
+    ++kills_;
+    if (options_.verbose) std::printf("[tb] cycle %llu: kill\n", static_cast<unsigned long long>(cycle));
+    kill_now_ = false;
+    trapped_ = false;
+    in_prologue_ = restart_prologue_;
+    pc_ = restart_pc_;
+    if (in_prologue_ && pc_ >= program_.prologue.size()) {
+      in_prologue_ = false;
+      pc_ = resume_pc_;
+    }
+  } else if (trapped_ && !offering_ && kill_wait_ > 0 && --kill_wait_ == 0) {
+    kill_now_ = true;
+  }
+
+  // Decide what the next query answer must be
+  query_ = next_query_;
+  if (query_.active) {
+    query_.must_hit = memory_accepted_now_ || expect_.line_busy(query_.address);
+    query_.must_miss = quiet_before && quiet() && !memory_accepted_now_ && !top_.dsp_valid_i;
+    if (query_.must_hit) ++busy_queries_;
+    if (query_.must_miss) ++quiet_queries_;
+  }
+  first_after_reset_ = false;
+}
+
+int Bench::run() {
+  if (options_.trace) {
+    Verilated::traceEverOn(true);
+    trace_.reset(new VerilatedVcdC);
+    top_.trace(trace_.get(), 99);
+    std::string name = options_.test + "_" + std::to_string(options_.seed) + ".vcd";
+    trace_->open(name.c_str());
+  }
+
+  std::printf("[tb] test %s seed %llu memory %s: %zu steps, %zu in the prologue\n", options_.test.c_str(),
+              static_cast<unsigned long long>(options_.seed), options_.fixed ? "fixed" : "random",
+              program_.steps.size(), program_.prologue.size());
+  // Give the asynchronous reset a falling edge to act on
+  top_.clk_i = 1;
+  drive_idle();
+  top_.rst_ni = 1;
+  top_.eval();
+  top_.rst_ni = 0;
+  top_.eval();
+  reset_sequence(4);
+
+  unsigned idle_wait = 0;
+  while (error_count() < max_errors) {
+    tick();
+    if (Verilated::gotFinish()) {
+      fail("the design called $finish or $stop");
+      break;
+    }
+    if (cycle > options_.watchdog) {
+      fail("watchdog expired at step %zu with %zu responses outstanding", pc_, responses_.size());
+      report_hang();
+      break;
+    }
+
+    // Reset at the planned steps
+    if (!reset_points_.empty() && !in_prologue_ && pc_ >= reset_points_.front()) {
+      if (reset_delay_ < 0) reset_delay_ = static_cast<int>(random_() % 40);
+      bool ready = program_.reset_when_idle ? everything_done() && top_.idle_o : reset_delay_-- == 0;
+      if (ready && !offering_) {
+        reset_points_.erase(reset_points_.begin());
+        reset_delay_ = -1;
+        resume_pc_ = trapped_ && !restart_prologue_ ? restart_pc_ : pc_;
+        ++resets_done_;
+        reset_sequence(2 + random_() % 5);
+        pc_ = in_prologue_ ? 0 : resume_pc_;
+      }
+    }
+
+    if (finished()) {
+      if (top_.idle_o) break;
+      if (++idle_wait > 200) {
+        fail("idle_o did not rise at the end");
+        break;
+      }
+    }
+  }
+
+  // Give late bus error reports time to arrive
+  for (unsigned wait = 0; wait < 20 && error_count() < max_errors; ++wait) tick();
+
+  // Check the end state
+  if (!model_memory_.equal(slave_memory_, &first_difference_))
+    fail("memory differs from the model at 0x%llx", static_cast<unsigned long long>(first_difference_));
+  if (axi_.reports_pending()) fail("%zu bus error reports are missing", axi_.reports_pending());
+  if (program_.paired_errors && axi_.paired_cycles() == 0) fail("no R and B error met in one cycle");
+  if (quiet_queries_ < static_cast<size_t>(program_.min_quiet_queries))
+    fail("only %zu queries were made while quiet", quiet_queries_);
+  if (busy_queries_ < static_cast<size_t>(program_.min_busy_queries))
+    fail("only %zu queries were made to busy lines", busy_queries_);
+  if (restarts_ < static_cast<size_t>(program_.min_restarts))
+    fail("only %zu faults were restarted from vstart", restarts_);
+  if (!vrf_scope_) fail("the register-file monitor is not bound");
+  if (trace_) trace_->close();
+
+  std::printf("[tb] %zu responses, %zu register writes (%zu more with no byte enabled), %zu traps, %zu kills, %zu walks, %zu bus errors, "
+              "%zu resets, %zu busy and %zu quiet queries in %llu cycles\n",
+              responses_checked_, writes_checked_, empty_writes_, traps_, kills_, walker_.walks(), axi_.errors_injected(),
+              resets_done_, busy_queries_, quiet_queries_, static_cast<unsigned long long>(cycle));
+  int total = error_count();
+  std::printf("[tb] %s %s seed %llu (%d errors)\n", total ? "FAIL" : "PASS", options_.test.c_str(),
+              static_cast<unsigned long long>(options_.seed), total);
+  return total ? 1 : 0;
+}
+
+Options parse(int argc, char** argv) {
+  Options options;
+  for (int index = 1; index < argc; ++index) {
+    std::string argument = argv[index];
+    auto value = [&]() -> std::string {
+      if (index + 1 >= argc) {
+        std::fprintf(stderr, "missing value after %s\n", argument.c_str());
+        std::exit(2);
+      }
+      return argv[++index];
+    };
+    if (argument == "--test") {
+      options.test = value();
+    } else if (argument == "--seed") {
+      options.seed = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (argument == "--mem") {
+      std::string mode = value();
+      if (mode != "fixed" && mode != "random") {
+        std::fprintf(stderr, "--mem takes fixed or random\n");
+        std::exit(2);
+      }
+      options.fixed = mode == "fixed";
+    } else if (argument == "--verbose") {
+      options.verbose = true;
+    } else if (argument == "--trace") {
+      options.trace = true;
+    } else if (argument == "--cycles") {
+      options.watchdog = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (argument == "--list") {
+      for (const auto& entry : tests()) std::printf("%s\n", entry.first.c_str());
+      std::exit(0);
+    } else if (argument.rfind("+", 0) != 0) {
+      std::fprintf(stderr, "unknown option %s\n", argument.c_str());
+      std::exit(2);
+    }
+  }
+  return options;
+}
+
+}  // namespace
+}  // namespace tb
+
+// DPI entry points of the register-file monitor
+extern "C" void kdy_tb_vrf_register() {
+  if (tb::bench) tb::bench->register_scope();
+}
+
+extern "C" void kdy_tb_vrf_write(int eg, const svBitVecVal* data, const svBitVecVal* enables) {
+  if (tb::bench) tb::bench->register_write(eg, data, enables);
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  tb::Options options = tb::parse(argc, argv);
+  auto entry = tb::tests().find(options.test);
+  if (entry == tb::tests().end()) {
+    std::fprintf(stderr, "unknown test '%s' (--list shows the tests)\n", options.test.c_str());
+    return 2;
+  }
+
+  // Build the program from the seed
+  tb::Random random(options.seed);
+  tb::Builder builder(random);
+  builder.init_registers();
+  entry->second(builder);
+
+  tb::Bench bench_instance(options, builder.program);
+  tb::bench = &bench_instance;
+  int status = bench_instance.run();
+  tb::bench = nullptr;
+  return status;
+}

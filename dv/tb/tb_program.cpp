@@ -1,0 +1,940 @@
+// Test programs and generator
+#include "tb_program.h"
+
+#include <algorithm>
+
+namespace tb {
+
+namespace enc {
+
+uint32_t vtype(unsigned sew_code, unsigned lmul_code, bool ta, bool ma) {
+  return (ma ? 0x80u : 0u) | (ta ? 0x40u : 0u) | ((sew_code & 7) << 3) | (lmul_code & 7);
+}
+
+uint32_t op(unsigned funct6, bool masked, unsigned vs2, unsigned vs1, unsigned funct3, unsigned vd) {
+  return (funct6 & 0x3F) << 26 | (masked ? 0u : 1u) << 25 | (vs2 & 31) << 20 | (vs1 & 31) << 15 |
+         (funct3 & 7) << 12 | (vd & 31) << 7 | 0x57;
+}
+
+uint32_t vsetvli(unsigned rd, unsigned rs1, uint32_t zimm11) {
+  return (zimm11 & 0x7FF) << 20 | (rs1 & 31) << 15 | 7u << 12 | (rd & 31) << 7 | 0x57;
+}
+
+uint32_t vsetivli(unsigned rd, unsigned uimm5, uint32_t zimm10) {
+  return 3u << 30 | (zimm10 & 0x3FF) << 20 | (uimm5 & 31) << 15 | 7u << 12 | (rd & 31) << 7 | 0x57;
+}
+
+uint32_t vsetvl(unsigned rd, unsigned rs1, unsigned rs2) {
+  return 1u << 31 | (rs2 & 31) << 20 | (rs1 & 31) << 15 | 7u << 12 | (rd & 31) << 7 | 0x57;
+}
+
+uint32_t width_code(unsigned eew) {
+  switch (eew) {
+    case 8: return 0;
+    case 16: return 5;
+    case 32: return 6;
+    default: return 7;
+  }
+}
+
+uint32_t load(unsigned nf, bool mew, unsigned lumop, bool masked, unsigned rs1, unsigned width, unsigned vd) {
+  return (nf & 7) << 29 | (mew ? 1u : 0u) << 28 | (masked ? 0u : 1u) << 25 | (lumop & 31) << 20 |
+         (rs1 & 31) << 15 | (width & 7) << 12 | (vd & 31) << 7 | 0x07;
+}
+
+uint32_t store(unsigned nf, bool mew, unsigned sumop, bool masked, unsigned rs1, unsigned width, unsigned vs3) {
+  return (nf & 7) << 29 | (mew ? 1u : 0u) << 28 | (masked ? 0u : 1u) << 25 | (sumop & 31) << 20 |
+         (rs1 & 31) << 15 | (width & 7) << 12 | (vs3 & 31) << 7 | 0x27;
+}
+
+uint32_t csr(unsigned number, unsigned funct3, unsigned rs1, unsigned rd) {
+  return (number & 0xFFF) << 20 | (rs1 & 31) << 15 | (funct3 & 7) << 12 | (rd & 31) << 7 | 0x73;
+}
+
+uint32_t sfence_vma(unsigned rs1, unsigned rs2) {
+  return 0x09u << 25 | (rs2 & 31) << 20 | (rs1 & 31) << 15 | 0x73;
+}
+
+}  // namespace enc
+
+bool is_vector_memory(uint32_t insn) {
+  unsigned opcode = insn & 0x7F;
+  unsigned width = (insn >> 12) & 7;
+  return (opcode == 0x07 || opcode == 0x27) && (width == 0 || width >= 5);
+}
+
+namespace {
+
+const unsigned int_funct6[INT_OP_COUNT] = {
+    0x00, 0x02, 0x03, 0x09, 0x0A, 0x0B, 0x25, 0x28, 0x29, 0x04, 0x05, 0x06, 0x07,
+    0x17, 0x17, 0x10, 0x12, 0x11, 0x13, 0x18, 0x19, 0x1A, 0x1B, 0x1C, 0x1D, 0x1E, 0x1F};
+
+unsigned sew_code_of(unsigned sew) {
+  return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
+}
+
+}  // namespace
+
+// Builder
+
+Step& Builder::emit(uint32_t insn, uint64_t rs1, uint64_t rs2) {
+  Step step;
+  step.dispatch.insn = insn;
+  step.dispatch.rs1 = rs1;
+  step.dispatch.rs2 = rs2;
+  step.dispatch.priv = context.priv;
+  step.dispatch.xlate = context.xlate;
+  step.dispatch.asid = context.asid;
+  step.dispatch.sum = context.sum;
+  step.dispatch.mxr = context.mxr;
+  step.dispatch.frm = context.frm;
+  step.drain = drain_pending_ || !remap_pending_.empty();
+  step.table = remap_pending_;
+  drain_pending_ = false;
+  remap_pending_.clear();
+  program.steps.push_back(step);
+  return program.steps.back();
+}
+
+void Builder::vsetvli(unsigned rd, unsigned rs1, uint64_t avl, uint32_t vtype) {
+  emit(enc::vsetvli(rd, rs1, vtype), rs1 ? avl : 0);
+}
+
+void Builder::vsetivli(unsigned rd, unsigned avl, uint32_t vtype) {
+  emit(enc::vsetivli(rd, avl, vtype));
+}
+
+void Builder::vsetvl(unsigned rd, unsigned rs1, uint64_t avl, uint64_t vtype) {
+  emit(enc::vsetvl(rd, rs1, 12), rs1 ? avl : 0, vtype);
+}
+
+void Builder::set(unsigned sew, unsigned lmul_code, uint64_t avl) {
+  vsetvli(5, 10, avl, enc::vtype(sew_code_of(sew), lmul_code));
+}
+
+void Builder::csr(unsigned number, unsigned funct3, unsigned rs1, uint64_t value, unsigned rd) {
+  bool immediate = funct3 >= 5;
+  emit(enc::csr(number, funct3, rs1, rd), (immediate || rs1 == 0) ? 0 : value);
+}
+
+void Builder::int_op(IntOp operation, Form form, unsigned vd, unsigned vs2, unsigned vs1, uint64_t scalar,
+                     bool masked) {
+  unsigned funct3 = form == VV ? enc::OPIVV : form == VX ? enc::OPIVX : enc::OPIVI;
+  bool use_mask = masked;
+  unsigned source2 = vs2;
+
+  // Select the carry and merge forms
+  if (operation == VADC || operation == VSBC || operation == VMERGE) use_mask = true;
+  if (operation == VMV) {
+    use_mask = false;
+    source2 = 0;
+  }
+
+  unsigned field = form == VX ? 11 : vs1;
+  emit(enc::op(int_funct6[operation], use_mask, source2, field, funct3, vd), form == VX ? scalar : 0);
+}
+
+void Builder::extend(bool sign, unsigned factor, unsigned vd, unsigned vs2, bool masked) {
+  unsigned code = factor == 8 ? 2 : factor == 4 ? 4 : 6;
+  emit(enc::op(0x12, masked, vs2, code + (sign ? 1 : 0), enc::OPMVV, vd));
+}
+
+void Builder::unit_load(unsigned eew, unsigned vd, uint64_t base, bool masked, bool fault_first) {
+  emit(enc::load(0, false, fault_first ? 0x10 : 0, masked, 12, enc::width_code(eew), vd), base);
+}
+
+void Builder::unit_store(unsigned eew, unsigned vs3, uint64_t base, bool masked) {
+  emit(enc::store(0, false, 0, masked, 12, enc::width_code(eew), vs3), base);
+}
+
+void Builder::whole_load(unsigned nf, unsigned eew, unsigned vd, uint64_t base) {
+  emit(enc::load(nf - 1, false, 0x08, false, 12, enc::width_code(eew), vd), base);
+}
+
+void Builder::whole_store(unsigned nf, unsigned vs3, uint64_t base) {
+  emit(enc::store(nf - 1, false, 0x08, false, 12, 0, vs3), base);
+}
+
+void Builder::mask_load(unsigned vd, uint64_t base) {
+  emit(enc::load(0, false, 0x0B, false, 12, 0, vd), base);
+}
+
+void Builder::mask_store(unsigned vs3, uint64_t base) {
+  emit(enc::store(0, false, 0x0B, false, 12, 0, vs3), base);
+}
+
+void Builder::sfence() {
+  emit(enc::sfence_vma(0, 0));
+}
+
+// Sv39 layout shared by the translated tests
+void Builder::map_plain_table() {
+  auto add = [this](uint64_t va, uint64_t pa, kdy::PageSize size) {
+    Mapping mapping;
+    mapping.va = va;
+    mapping.pa = pa;
+    mapping.size = size;
+    program.table.push_back(mapping);
+  };
+
+  // Scatter the 4 KB pages so that a crossing changes the frame
+  for (unsigned page = 0; page < PAGE4K_COUNT; ++page)
+    add(PAGE4K_VA + page * 0x1000ull, 0x80800000ull + (PAGE4K_COUNT - 1 - page) * 0x3000ull, kdy::PAGE_4K);
+  add(PAGE2M_VA, 0x81600000ull, kdy::PAGE_2M);
+  add(PAGE2M_VA + 0x200000ull, 0x81200000ull, kdy::PAGE_2M);
+  add(PAGE1G_VA, 0x140000000ull, kdy::PAGE_1G);
+  add(PAGE1G_VA + 0x40000000ull, 0x100000000ull, kdy::PAGE_1G);
+
+  // Add a restartable fault, an access fault, a read-only page and a user page
+  uint64_t fault_va = PAGE4K_VA + PAGE4K_COUNT * 0x1000ull;
+  Mapping fault;
+  fault.kind = Mapping::PAGE_FAULT;
+  fault.va = fault_va;
+  program.table.push_back(fault);
+  Mapping fix;
+  fix.va = fault_va;
+  fix.pa = 0x80900000ull;
+  program.fixes.push_back(fix);
+
+  Mapping access = fault;
+  access.kind = Mapping::ACCESS_FAULT;
+  access.va = fault_va + 0x1000;
+  program.table.push_back(access);
+
+  Mapping read_only;
+  read_only.va = fault_va + 0x2000;
+  read_only.pa = 0x80902000ull;
+  read_only.w = false;
+  read_only.d = false;
+  program.table.push_back(read_only);
+
+  Mapping user = read_only;
+  user.va = fault_va + 0x3000;
+  user.pa = 0x80903000ull;
+  user.w = true;
+  user.d = true;
+  user.u = true;
+  program.table.push_back(user);
+}
+
+// Fill every register from memory before any test reads it
+void Builder::load_registers() {
+  Context saved = context;
+  context = Context();
+  set(8, 3, 256);
+  for (unsigned group = 0; group < 4; ++group) unit_load(8, group * 8, PLAIN_BASE + 0xF0000 + group * 0x100, false);
+  context = saved;
+}
+
+void Builder::init_registers() {
+  std::vector<Step> body;
+  body.swap(program.steps);
+  load_registers();
+  program.prologue = program.steps;
+  program.steps.swap(body);
+}
+
+// Random generator
+
+namespace {
+
+struct GeneratorState {
+  unsigned sew = 8;
+  unsigned lmul_code = 3;
+};
+
+unsigned group_size(unsigned lmul_code) {
+  return lmul_code >= 4 ? 1 : 1u << lmul_code;
+}
+
+unsigned aligned_register(Builder& builder, unsigned group) {
+  return static_cast<unsigned>(builder.pick(32 / group)) * group;
+}
+
+uint64_t random_base(Builder& builder, bool translate, unsigned eew) {
+  uint64_t base;
+  if (!translate) {
+    base = PLAIN_BASE + builder.pick(PLAIN_SIZE - 0x1000);
+  } else {
+    switch (builder.pick(4)) {
+      case 0: base = PAGE4K_VA + builder.pick((PAGE4K_COUNT + 4) * 0x1000ull - 0x200); break;
+      case 1: base = PAGE4K_VA + (1 + builder.pick(PAGE4K_COUNT + 3)) * 0x1000ull - 0x100 + builder.pick(0x200); break;
+      case 2: base = PAGE2M_VA + 0x200000ull - 0x180 + builder.pick(0x300); break;
+      default: base = PAGE1G_VA + 0x40000000ull - 0x180 + builder.pick(0x300); break;
+    }
+  }
+  if (!builder.chance(0.03)) base &= ~static_cast<uint64_t>(eew / 8 - 1);
+  return base;
+}
+
+void random_vset(Builder& builder, GeneratorState& state) {
+  const unsigned lmul_codes[] = {5, 6, 7, 0, 1, 2, 3};
+  unsigned lmul_code = lmul_codes[builder.pick(7)];
+  unsigned max_sew_code = lmul_code >= 5 ? lmul_code - 5 : 3;
+  unsigned sew_code = static_cast<unsigned>(builder.pick(max_sew_code + 1));
+
+  // Now and then ask for an illegal type
+  if (builder.chance(0.05)) {
+    sew_code = static_cast<unsigned>(builder.pick(8));
+    lmul_code = static_cast<unsigned>(builder.pick(8));
+  }
+  uint32_t vtype = enc::vtype(sew_code, lmul_code, builder.chance(0.5), builder.chance(0.5));
+  uint64_t avl;
+  switch (builder.pick(5)) {
+    case 0: avl = 0; break;
+    case 1: avl = 1 + builder.pick(8); break;
+    case 2: avl = 1000; break;
+    default: avl = builder.pick(300); break;
+  }
+  unsigned rs1 = builder.chance(0.1) ? 0 : 10;
+  unsigned rd = builder.chance(0.2) ? 0 : 5;
+  switch (builder.pick(3)) {
+    case 0: builder.vsetvli(rd, rs1, avl, vtype); break;
+    case 1: builder.vsetivli(rd, static_cast<unsigned>(avl & 31), vtype); break;
+    default: {
+      uint64_t wide = vtype;
+      if (builder.chance(0.05)) wide |= 1ull << (8 + builder.pick(55));
+      builder.vsetvl(rd, rs1, avl, wide);
+      break;
+    }
+  }
+  state.sew = 8u << (sew_code & 3);
+  state.lmul_code = lmul_code;
+}
+
+void random_csr(Builder& builder) {
+  static const unsigned numbers[] = {csr_number::VSTART, csr_number::VXSAT, csr_number::VXRM, csr_number::VCSR,
+                                     csr_number::VL, csr_number::VTYPE, csr_number::VLENB};
+  unsigned number = numbers[builder.pick(7)];
+  unsigned funct3 = static_cast<unsigned>(builder.pick(3)) + 1 + (builder.chance(0.4) ? 4 : 0);
+  bool read_only = number >= csr_number::VL;
+
+  // Keep most read-only accesses non-writing
+  unsigned rs1 = builder.chance(read_only ? 0.8 : 0.2) ? 0 : 11 + static_cast<unsigned>(builder.pick(20));
+  if (read_only && rs1 == 0 && (funct3 & 3) == 1) funct3 += 1;
+  builder.csr(number, funct3, funct3 >= 5 ? rs1 & 31 : rs1 ? 11 : 0, builder.random()() & 0xFFFF, builder.chance(0.1) ? 0 : 5);
+}
+
+void random_int(Builder& builder, const GeneratorState& state) {
+  unsigned group = group_size(state.lmul_code);
+  auto operation = static_cast<IntOp>(builder.pick(INT_OP_COUNT));
+  auto form = static_cast<Form>(builder.pick(3));
+  bool shift = operation == VSLL || operation == VSRL || operation == VSRA;
+  bool no_immediate = operation == VSUB || operation == VMINU || operation == VMIN || operation == VMAXU ||
+                      operation == VMAX || operation == VSBC || operation == VMSBC || operation == VMSLTU ||
+                      operation == VMSLT;
+  bool no_vector = operation == VRSUB || operation == VMSGTU || operation == VMSGT;
+  if (form == VI && no_immediate) form = VV;
+  if (form == VV && no_vector) form = VX;
+  bool mask_result = operation == VMADC || operation == VMSBC || operation >= VMSEQ;
+  bool masked = builder.chance(0.3) && operation != VMV;
+
+  // Mostly legal registers, with an occasional misaligned group
+  unsigned vd = mask_result ? static_cast<unsigned>(builder.pick(32)) : aligned_register(builder, group);
+  unsigned vs2 = aligned_register(builder, group);
+  unsigned vs1 = aligned_register(builder, group);
+  if (builder.chance(0.03)) vd = static_cast<unsigned>(builder.pick(32));
+  if (masked && vd == 0 && !mask_result && builder.chance(0.9)) vd = group;
+  if ((operation == VADC || operation == VSBC) && vd == 0 && builder.chance(0.9)) vd = group;
+  if (mask_result && builder.chance(0.8)) {
+    // Move a mask destination off the sources
+    for (unsigned attempt = 0; attempt < 8; ++attempt) {
+      bool overlap = (vd >= vs2 && vd < vs2 + group && vd != vs2) || (form == VV && vd >= vs1 && vd < vs1 + group && vd != vs1);
+      if (!overlap) break;
+      vd = static_cast<unsigned>(builder.pick(32));
+    }
+  }
+  uint64_t scalar = builder.random()();
+  if (form == VI) vs1 = static_cast<unsigned>(builder.pick(32));
+  if (shift && form == VX) scalar &= 0x7F;
+  builder.int_op(operation, form, vd, vs2, vs1, scalar, masked);
+}
+
+void random_extend(Builder& builder, const GeneratorState& state) {
+  unsigned group = group_size(state.lmul_code);
+  unsigned factor = 2u << builder.pick(3);
+  builder.extend(builder.chance(0.5), factor, aligned_register(builder, group), aligned_register(builder, group),
+                 builder.chance(0.3));
+}
+
+void random_memory(Builder& builder, const GeneratorState& state, bool translate) {
+  // Prefer an EEW whose EMUL is legal under the current type
+  int lmul_log = state.lmul_code < 4 ? static_cast<int>(state.lmul_code) : static_cast<int>(state.lmul_code) - 8;
+  int sew_log = static_cast<int>(sew_code_of(state.sew));
+  std::vector<unsigned> legal;
+  for (int eew_log = 0; eew_log < 4; ++eew_log)
+    if (eew_log - sew_log + lmul_log >= -3 && eew_log - sew_log + lmul_log <= 3) legal.push_back(8u << eew_log);
+  unsigned eew = legal.empty() || builder.chance(0.05) ? 8u << builder.pick(4) : legal[builder.pick(legal.size())];
+  unsigned kind = static_cast<unsigned>(builder.pick(10));
+  bool masked = builder.chance(0.3);
+
+  // Pick a register group that fits the memory EMUL when one exists
+  int emul_log = static_cast<int>(eew == 8 ? 0 : eew == 16 ? 1 : eew == 32 ? 2 : 3) -
+                 static_cast<int>(state.sew == 8 ? 0 : state.sew == 16 ? 1 : state.sew == 32 ? 2 : 3) +
+                 (state.lmul_code < 4 ? static_cast<int>(state.lmul_code) : static_cast<int>(state.lmul_code) - 8);
+  unsigned group = emul_log > 0 ? 1u << std::min(emul_log, 3) : 1;
+  unsigned vd = aligned_register(builder, group);
+  if (masked && vd == 0) vd = group % 32;
+
+  uint64_t base = random_base(builder, translate, eew);
+  if (kind < 4) {
+    builder.unit_load(eew, vd, base, masked);
+  } else if (kind < 7) {
+    builder.unit_store(eew, vd, base, masked);
+  } else if (kind == 7) {
+    builder.unit_load(eew, vd, base, masked, true);
+  } else if (kind == 8) {
+    unsigned nf = 1u << builder.pick(4);
+    unsigned reg = static_cast<unsigned>(builder.pick(32 / nf)) * nf;
+    if (builder.chance(0.5))
+      builder.whole_load(nf, eew, reg, base);
+    else
+      builder.whole_store(nf, reg, base & ~7ull);
+  } else {
+    if (builder.chance(0.5))
+      builder.mask_load(vd, base);
+    else
+      builder.mask_store(vd, base);
+  }
+}
+
+}  // namespace
+
+void random_program(Builder& builder, unsigned length, bool translate) {
+  GeneratorState state;
+  builder.set(state.sew, state.lmul_code, 256);
+  for (unsigned index = 0; index < length; ++index) {
+    unsigned roll = static_cast<unsigned>(builder.pick(100));
+    if (roll < 8) {
+      random_vset(builder, state);
+    } else if (roll < 14) {
+      random_csr(builder);
+    } else if (roll < 18) {
+      builder.write_vstart(builder.pick(48));
+    } else if (roll < 50) {
+      random_int(builder, state);
+    } else if (roll < 54) {
+      random_extend(builder, state);
+    } else if (roll < 97) {
+      random_memory(builder, state, translate);
+    } else {
+      builder.sfence();
+    }
+  }
+}
+
+// Directed tests
+
+namespace {
+
+Context translated_context() {
+  Context context;
+  context.priv = 1;
+  context.xlate = true;
+  context.asid = 1;
+  return context;
+}
+
+void test_vset(Builder& b) {
+  const uint64_t avls[] = {0, 1, 3, 17, 31, 32, 64, 128, 255, 256, 257, 100000};
+  for (unsigned sew_code = 0; sew_code < 8; ++sew_code) {
+    for (unsigned lmul_code = 0; lmul_code < 8; ++lmul_code) {
+      uint32_t vtype = enc::vtype(sew_code, lmul_code, sew_code & 1, lmul_code & 1);
+      uint64_t avl = avls[b.pick(12)];
+      b.vsetvli(5, 10, avl, vtype);
+      b.vsetivli(5, static_cast<unsigned>(avl & 31), vtype);
+      b.vsetvl(5, 10, avl, vtype);
+      b.vsetvli(5, 0, 0, vtype);
+      b.vsetvli(0, 0, 0, vtype);
+      b.csr_read(csr_number::VL);
+      b.csr_read(csr_number::VTYPE);
+    }
+  }
+
+  // Cover every AVL against one legal and one fractional type
+  for (uint64_t avl : avls) {
+    b.vsetvli(5, 10, avl, enc::vtype(0, 3));
+    b.vsetvl(6, 10, avl, enc::vtype(3, 7));
+    b.vsetivli(7, static_cast<unsigned>(avl & 31), enc::vtype(1, 6));
+  }
+
+  // Set each reserved vtype bit through vsetvl
+  for (unsigned bit = 8; bit < 64; ++bit) {
+    b.vsetvl(5, 10, 100, (1ull << bit) | enc::vtype(1, 1));
+    b.csr_read(csr_number::VTYPE);
+  }
+
+  // Keep vl across a type change with rs1 = rd = x0
+  b.vsetvli(5, 10, 37, enc::vtype(0, 1));
+  b.vsetvli(0, 0, 0, enc::vtype(1, 0));
+  b.vsetvli(0, 0, 0, enc::vtype(3, 3));
+  b.csr_read(csr_number::VL);
+}
+
+void test_csr(Builder& b) {
+  const unsigned numbers[] = {csr_number::VSTART, csr_number::VXSAT, csr_number::VXRM, csr_number::VCSR,
+                              csr_number::VL, csr_number::VTYPE, csr_number::VLENB};
+  for (unsigned number : numbers) {
+    for (unsigned funct3 : {1u, 2u, 3u, 5u, 6u, 7u}) {
+      uint64_t value = b.random()();
+      b.csr(number, funct3, funct3 >= 5 ? static_cast<unsigned>(value & 31) : 11, value);
+      b.csr_read(number);
+      b.csr(number, funct3, 0, 0);
+      b.csr_read(number);
+    }
+  }
+
+  // Check that vstart is cleared by an instruction and kept by other CSRs
+  b.set(32, 0, 8);
+  b.write_vstart(5);
+  b.csr_read(csr_number::VXRM);
+  b.csr_read(csr_number::VSTART);
+  b.int_op(VADD, VV, 2, 4, 6, 0, false);
+  b.csr_read(csr_number::VSTART);
+  b.write_vstart(0x1FF);
+  b.csr_read(csr_number::VSTART);
+  b.csr(csr_number::VCSR, 1, 11, 0x7);
+  b.csr_read(csr_number::VXRM);
+  b.csr_read(csr_number::VXSAT);
+  b.csr(csr_number::VXRM, 5, 2, 0);
+  b.csr_read(csr_number::VCSR);
+}
+
+void test_illegal(Builder& b) {
+  // Depend on vtype while vill is set after reset
+  b.program.prologue.clear();
+  b.int_op(VADD, VV, 2, 4, 6, 0, false);
+  b.unit_load(32, 2, PLAIN_BASE, false);
+  b.load_registers();
+  b.set(32, 1, 16);
+
+  // Reserved and unimplemented encodings
+  b.emit(enc::op(0x01, false, 4, 6, enc::OPIVV, 2));
+  b.emit(enc::op(0x25, false, 4, 6, enc::OPMVV, 2));
+  b.emit(enc::op(0x00, false, 4, 6, enc::OPFVV, 2));
+  b.emit(enc::load(0, false, 0, false, 12, 1, 2), PLAIN_BASE);
+
+  // Misaligned groups and EMUL out of range
+  b.int_op(VADD, VV, 3, 4, 6, 0, false);
+  b.int_op(VADD, VV, 2, 5, 6, 0, false);
+  b.set(8, 3, 64);
+  b.unit_load(64, 0, PLAIN_BASE, false);
+  b.set(64, 0, 4);
+  b.extend(false, 8, 8, 16, false);
+  b.set(32, 1, 16);
+
+  // Overlaps that section 5.2 forbids
+  b.int_op(VMSEQ, VV, 5, 4, 8, 0, false);
+  b.int_op(VMSEQ, VV, 4, 4, 8, 0, false);
+  b.set(32, 2, 16);
+  b.extend(false, 2, 8, 8, false);
+  b.extend(false, 2, 8, 10, false);
+
+  // Masked writes to v0 and carry ops into v0
+  b.int_op(VADD, VV, 0, 4, 8, 0, true);
+  b.int_op(VADC, VV, 0, 4, 8, 0, true);
+  b.int_op(VSBC, VV, 0, 4, 8, 0, true);
+  b.int_op(VMSEQ, VV, 0, 4, 8, 0, true);
+
+  // Whole-register encodings
+  b.whole_load(3, 8, 0, PLAIN_BASE);
+  b.whole_load(2, 8, 1, PLAIN_BASE);
+  b.whole_store(4, 2, PLAIN_BASE);
+  b.emit(enc::load(0, true, 0, false, 12, 0, 2), PLAIN_BASE);
+  b.emit(enc::store(0, true, 0, false, 12, 0, 2), PLAIN_BASE);
+
+  // Writes to read-only CSRs
+  b.csr(csr_number::VL, 1, 11, 3);
+  b.csr(csr_number::VTYPE, 5, 1, 0);
+  b.csr(csr_number::VLENB, 2, 11, 1);
+  b.csr_read(csr_number::VL);
+
+  // Floating-point width and rounding mode
+  b.set(16, 0, 8);
+  b.emit(enc::op(0x00, false, 4, 6, enc::OPFVV, 2));
+  b.set(32, 0, 8);
+  b.context.frm = 5;
+  b.emit(enc::op(0x00, false, 4, 6, enc::OPFVF, 2), 0xFFFFFFFF3F800000ull);
+  b.context.frm = 0;
+
+  // Trap on an illegal vset result
+  b.vsetvli(5, 10, 8, enc::vtype(3, 6));
+  b.int_op(VADD, VV, 2, 4, 6, 0, false);
+  b.csr_read(csr_number::VTYPE);
+}
+
+void test_chain(Builder& b) {
+  for (unsigned lmul_code : {0u, 1u, 2u, 3u, 7u}) {
+    unsigned group = group_size(lmul_code);
+    b.set(32, lmul_code, 256);
+    uint64_t base = PLAIN_BASE + 0x1000 + b.pick(0x800) * 4;
+    b.unit_load(32, 0 + 8, base, false);
+    b.int_op(VADD, VV, 16, 8, 8, 0, false);
+    b.int_op(VADD, VX, 24, 16, 0, b.random()(), false);
+    b.unit_store(32, 24, base + 0x2000, false);
+    b.unit_load(32, 8 + group % 8, base + 0x2000, false);
+  }
+}
+
+void test_integer(Builder& b) {
+  for (unsigned sew : {8u, 16u, 32u, 64u}) {
+    for (unsigned lmul_code : {5u, 6u, 7u, 0u, 1u, 2u, 3u}) {
+      int lmul_log = lmul_code < 4 ? static_cast<int>(lmul_code) : static_cast<int>(lmul_code) - 8;
+      if (lmul_log < 0 && sew > static_cast<unsigned>(64 >> -lmul_log)) continue;
+      unsigned group = group_size(lmul_code);
+      unsigned vlmax = lmul_log >= 0 ? (256u << lmul_log) / sew : (256u >> -lmul_log) / sew;
+      b.set(sew, lmul_code, 1 + b.pick(vlmax));
+      for (unsigned operation = 0; operation < INT_OP_COUNT; ++operation) {
+        for (Form form : {VV, VX, VI}) {
+          auto op = static_cast<IntOp>(operation);
+          bool no_immediate = op == VSUB || op == VMINU || op == VMIN || op == VMAXU || op == VMAX ||
+                              op == VSBC || op == VMSBC || op == VMSLTU || op == VMSLT;
+          bool no_vector = op == VRSUB || op == VMSGTU || op == VMSGT;
+          if ((form == VI && no_immediate) || (form == VV && no_vector)) continue;
+
+          // Keep the destination clear of the sources and of v0
+          bool masked = op != VMV && b.chance(0.5);
+          unsigned vd = group * 3 % 32 == 0 ? 8 : group * 3;
+          unsigned vs2 = group * 1;
+          unsigned vs1 = group * 2 % 32;
+          if (group == 8) {
+            vd = 24;
+            vs2 = 8;
+            vs1 = 16;
+          }
+          b.int_op(op, form, vd, vs2, form == VI ? static_cast<unsigned>(b.pick(32)) : vs1, b.random()(), masked);
+          if (b.chance(0.1)) b.write_vstart(b.pick(vlmax));
+        }
+      }
+      for (unsigned factor : {2u, 4u, 8u}) {
+        if (sew / factor < 8) continue;
+        b.extend(b.chance(0.5), factor, group == 8 ? 16 : group * 2 % 32, group == 8 ? 8 : group, b.chance(0.5));
+      }
+    }
+  }
+}
+
+void test_bank_conflict(Builder& b) {
+  for (unsigned sew : {8u, 16u, 32u, 64u}) {
+    b.set(sew, 3, 256);
+    b.int_op(VADD, VV, 16, 0, 8, 0, false);
+    b.int_op(VADD, VV, 24, 16, 8, 0, false);
+    b.int_op(VSUB, VV, 8, 24, 16, 0, false);
+    b.int_op(VMSLTU, VV, 1, 16, 24, 0, false);
+    b.int_op(VADC, VV, 16, 24, 8, 0, true);
+  }
+}
+
+void test_unit_stride(Builder& b) {
+  for (unsigned eew : {8u, 16u, 32u, 64u}) {
+    for (unsigned sew : {8u, 16u, 32u, 64u}) {
+      for (unsigned lmul_code : {5u, 6u, 7u, 0u, 1u, 2u, 3u}) {
+        unsigned sew_log = sew_code_of(sew);
+        int lmul_log = lmul_code < 4 ? static_cast<int>(lmul_code) : static_cast<int>(lmul_code) - 8;
+        if (lmul_log < 0 && sew > static_cast<unsigned>(64 >> -lmul_log)) continue;
+        int emul_log = static_cast<int>(sew_code_of(eew)) - static_cast<int>(sew_log) + lmul_log;
+        if (emul_log < -3 || emul_log > 3) continue;
+        unsigned group = emul_log > 0 ? 1u << emul_log : 1;
+        unsigned vlmax = lmul_log >= 0 ? (256u << lmul_log) / sew : (256u >> -lmul_log) / sew;
+        unsigned vls[] = {0, 1, vlmax / 2, vlmax - 1, vlmax, static_cast<unsigned>(b.pick(vlmax + 1))};
+        for (unsigned vl : vls) {
+          b.set(sew, lmul_code, vl);
+          uint64_t base = PLAIN_BASE + 0x4000 + b.pick(0x100) * 64 + b.pick(64 / (eew / 8)) * (eew / 8);
+          bool masked = b.chance(0.5);
+          unsigned vd = group * (1 + static_cast<unsigned>(b.pick(32 / group - 1)));
+          if (b.chance(0.25)) b.write_vstart(b.pick(vl + 2));
+          b.unit_load(eew, vd, base, masked);
+          if (b.chance(0.25)) b.write_vstart(b.pick(vl + 2));
+          b.unit_store(eew, vd, base + 0x40000, masked);
+        }
+      }
+    }
+  }
+}
+
+void test_offgrid(Builder& b) {
+  for (unsigned eew : {8u, 16u, 32u, 64u}) {
+    for (unsigned offset = 0; offset < 64; offset += eew / 8) {
+      b.set(eew, 1, 2 + b.pick(60));
+      uint64_t base = PLAIN_BASE + 0x8000 + offset;
+      b.unit_load(eew, 4, base, b.chance(0.3));
+      b.unit_store(eew, 4, base + 0x1000 + 64 * b.pick(4), b.chance(0.3));
+    }
+  }
+}
+
+void test_page_cross(Builder& b) {
+  b.map_plain_table();
+  b.context = translated_context();
+  const uint64_t boundaries[] = {PAGE4K_VA + 0x1000, PAGE4K_VA + 0x3000, PAGE2M_VA + 0x200000, PAGE1G_VA + 0x40000000};
+  for (uint64_t boundary : boundaries) {
+    for (unsigned eew : {8u, 16u, 32u, 64u}) {
+      b.set(eew, 3, 256);
+      for (unsigned trial = 0; trial < 4; ++trial) {
+        uint64_t base = boundary - (eew / 8) * (1 + b.pick(100));
+        bool masked = b.chance(0.3);
+        b.unit_store(eew, 8, base, masked);
+        b.unit_load(eew, 16, base - eew / 8 * b.pick(4), masked);
+      }
+    }
+    b.whole_load(8, 64, 0 + 8, boundary - 0x80);
+    b.whole_store(4, 16, boundary - 0x40);
+    b.set(8, 3, 256);
+    b.mask_store(24, boundary - 0x10);
+    b.mask_load(1, boundary - 0x11);
+  }
+}
+
+void test_fault_restart(Builder& b) {
+  b.program.min_restarts = 3;
+  b.map_plain_table();
+  b.context = translated_context();
+  uint64_t boundary = PAGE4K_VA + PAGE4K_COUNT * 0x1000ull;
+
+  // Fault at the boundary, restarted from vstart after the fix
+  b.set(32, 3, 256);
+  b.unit_store(32, 8, boundary - 0x40, false);
+  b.unit_load(32, 16, boundary - 0x80, true);
+  b.int_op(VADD, VV, 24, 16, 8, 0, false);
+
+  // Fault again on a fresh page of each size
+  Mapping fault;
+  fault.kind = Mapping::PAGE_FAULT;
+  fault.va = PAGE2M_VA + 0x400000ull;
+  fault.size = kdy::PAGE_2M;
+  b.program.table.push_back(fault);
+  Mapping fix = fault;
+  fix.kind = Mapping::MAP;
+  fix.pa = 0x81800000ull;
+  b.program.fixes.push_back(fix);
+  b.set(64, 3, 128);
+  b.unit_load(64, 8, fault.va - 0x80, false);
+  b.unit_store(64, 8, fault.va - 0x40, false);
+
+  fault.va = PAGE1G_VA + 0x80000000ull;
+  fault.size = kdy::PAGE_1G;
+  b.program.table.push_back(fault);
+  fix = fault;
+  fix.kind = Mapping::MAP;
+  fix.pa = 0x180000000ull;
+  b.program.fixes.push_back(fix);
+  b.set(16, 2, 64);
+  b.unit_store(16, 4, fault.va - 0x20, false);
+  b.unit_load(16, 12, fault.va - 0x40, false);
+
+  // Take the faults that are not fixed
+  b.set(8, 0, 32);
+  b.unit_load(8, 2, boundary + 0x1000 - 8, false);
+  b.unit_store(8, 2, boundary + 0x2000 - 8, false);
+  b.unit_load(8, 2, boundary + 0x3000 - 8, false);
+  b.context.sum = true;
+  b.unit_load(8, 2, boundary + 0x3000 - 8, false);
+  b.context.priv = 0;
+  b.unit_load(8, 2, boundary - 8, false);
+}
+
+void test_misaligned(Builder& b) {
+  b.set(32, 1, 16);
+  b.unit_load(32, 2, PLAIN_BASE + 0x10002, false);
+  b.unit_store(32, 2, PLAIN_BASE + 0x10001, false);
+  b.set(64, 1, 8);
+  b.unit_load(64, 2, PLAIN_BASE + 0x10004, true);
+  b.write_vstart(3);
+  b.unit_store(64, 2, PLAIN_BASE + 0x10004, false);
+  b.set(16, 0, 4);
+  b.unit_load(16, 2, PLAIN_BASE + 0x10001, false, true);
+  b.context.priv = 1;
+  b.unit_load(16, 2, 0x10000000001ull, false);
+  b.unit_store(16, 2, 0x10000000000ull, false);
+}
+
+void test_ordering(Builder& b) {
+  for (unsigned trial = 0; trial < 24; ++trial) {
+    unsigned eew = 8u << b.pick(4);
+    b.set(eew, 1 + b.pick(2), 256);
+    uint64_t base = PLAIN_BASE + 0x20000 + b.pick(0x40) * 16;
+
+    // Load after an older overlapping store
+    b.unit_store(eew, 8, base, b.chance(0.3));
+    b.unit_load(8, 16, base + b.pick(32), false);
+
+    // Store after an older load of its line
+    b.unit_load(eew, 24, base + 0x400, false);
+    b.unit_store(eew, 4, base + 0x400 + (eew / 8) * b.pick(4), b.chance(0.3));
+    b.unit_store(eew, 12, base + 0x400, false);
+    b.unit_load(eew, 20, base + 0x400, false);
+  }
+}
+
+void test_query(Builder& b) {
+  b.program.query_rate = 0.5;
+  b.program.min_quiet_queries = 5;
+  b.program.min_busy_queries = 20;
+  for (unsigned trial = 0; trial < 12; ++trial) {
+    b.set(32, 3, 64 + b.pick(192));
+    b.drain_next();
+    b.unit_load(32, 8, PLAIN_BASE + 0x30000 + b.pick(0x100) * 64, false);
+    b.unit_store(32, 16, PLAIN_BASE + 0x38000 + b.pick(0x100) * 64, b.chance(0.5));
+    b.int_op(VADD, VV, 24, 8, 16, 0, false);
+    for (unsigned wait = 0; wait < 6; ++wait) b.int_op(VXOR, VI, 24, 24, 3, 0, false);
+    b.drain_next();
+    b.csr_read(csr_number::VL);
+    for (unsigned wait = 0; wait < 20; ++wait) b.int_op(VOR, VI, 24, 24, 1, 0, false);
+  }
+}
+
+void test_berr_pair(Builder& b) {
+  b.program.paired_errors = true;
+  b.set(32, 3, 256);
+  for (unsigned trial = 0; trial < 16; ++trial) {
+    b.unit_store(32, 8, PLAIN_BASE + 0x50000 + trial * 0x800, false);
+    b.unit_load(32, 16, PLAIN_BASE + 0x60000 + trial * 0x800, false);
+  }
+}
+
+void test_ff_trim(Builder& b) {
+  b.map_plain_table();
+  b.context = translated_context();
+  uint64_t boundary = PAGE4K_VA + PAGE4K_COUNT * 0x1000ull;
+  for (unsigned eew : {8u, 16u, 32u, 64u}) {
+    b.set(eew, 3, 256);
+    b.unit_load(eew, 8, boundary - (eew / 8) * (1 + b.pick(20)), b.chance(0.3), true);
+    b.vsetvli(0, 0, 0, enc::vtype(sew_code_of(eew), 3));
+    b.int_op(VADD, VV, 16, 8, 24, 0, false);
+    b.vsetvli(5, 0, 0, enc::vtype(sew_code_of(eew), 3));
+    b.csr_read(csr_number::VL);
+  }
+
+  // Fault on element 0 traps
+  b.set(32, 0, 8);
+  b.unit_load(32, 8, boundary + 0x1000, false, true);
+  b.csr_read(csr_number::VL);
+}
+
+void test_sfence(Builder& b) {
+  b.map_plain_table();
+  b.context = translated_context();
+  b.set(64, 3, 128);
+  for (unsigned trial = 0; trial < 4; ++trial) {
+    uint64_t va = PAGE4K_VA + trial * 0x1000ull;
+    b.unit_load(64, 8, va, false);
+    b.unit_store(64, 16, va + 0x400, false);
+
+    // Move the page after the store, then fence
+    Mapping moved;
+    moved.va = va;
+    moved.pa = 0x80A00000ull + trial * 0x1000ull;
+    b.remap_next(moved);
+    b.sfence();
+    b.unit_load(64, 24, va, false);
+    b.unit_store(64, 8, va + 0x800, false);
+  }
+}
+
+void test_asid(Builder& b) {
+  b.map_plain_table();
+  b.context = translated_context();
+  b.set(32, 2, 128);
+  for (unsigned trial = 0; trial < 4; ++trial) {
+    uint64_t va = PAGE4K_VA + trial * 0x1000ull;
+    b.unit_load(32, 8, va, false);
+    b.unit_store(32, 8, va + 0x200, false);
+
+    // Switch ASID and its mapping without a fence
+    Mapping other;
+    other.va = va;
+    other.pa = 0x80B00000ull + trial * 0x2000ull;
+    b.remap_next(other);
+    b.context.asid = static_cast<uint16_t>(b.context.asid + 1);
+    b.unit_load(32, 16, va, false);
+    b.unit_store(32, 16, va + 0x600, false);
+  }
+}
+
+void test_whole_mask(Builder& b) {
+  for (unsigned nf : {1u, 2u, 4u, 8u}) {
+    for (unsigned eew : {8u, 16u, 32u, 64u}) {
+      uint64_t base = PLAIN_BASE + 0x70000 + b.pick(0x100) * 16;
+      b.whole_load(nf, eew, nf * static_cast<unsigned>(b.pick(32 / nf)), base);
+      b.whole_store(nf, nf * static_cast<unsigned>(b.pick(32 / nf)), base + 0x2000);
+    }
+  }
+  for (unsigned vl : {0u, 1u, 7u, 8u, 9u, 100u, 256u}) {
+    b.set(8, 3, vl);
+    if (b.chance(0.3)) b.write_vstart(1);
+    b.mask_load(static_cast<unsigned>(b.pick(32)), PLAIN_BASE + 0x74000 + b.pick(64));
+    b.mask_store(static_cast<unsigned>(b.pick(32)), PLAIN_BASE + 0x75000 + b.pick(64));
+  }
+}
+
+void test_reset_alone(Builder& b) {
+  b.program.prologue.clear();
+  b.program.resets = 2;
+  b.program.reset_when_idle = true;
+  b.csr_read(csr_number::VTYPE);
+  b.csr_read(csr_number::VL);
+}
+
+void test_reset_first(Builder& b) {
+  b.program.dispatch_after_reset = true;
+  b.program.resets = 3;
+  random_program(b, 200, false);
+}
+
+void test_reset_traffic(Builder& b) {
+  b.program.resets = 4;
+  b.map_plain_table();
+  b.context = translated_context();
+  random_program(b, 600, true);
+}
+
+void test_random(Builder& b) {
+  random_program(b, 800, false);
+}
+
+void test_random_xlate(Builder& b) {
+  b.map_plain_table();
+  b.context = translated_context();
+  random_program(b, 800, true);
+}
+
+void test_random_errors(Builder& b) {
+  b.program.error_rate = 0.1;
+  b.map_plain_table();
+  b.context = translated_context();
+  random_program(b, 600, true);
+}
+
+}  // namespace
+
+const std::map<std::string, TestBuilder>& tests() {
+  static const std::map<std::string, TestBuilder> table = {
+      {"vset", test_vset},
+      {"csr", test_csr},
+      {"illegal", test_illegal},
+      {"chain", test_chain},
+      {"integer", test_integer},
+      {"bank_conflict", test_bank_conflict},
+      {"unit_stride", test_unit_stride},
+      {"offgrid", test_offgrid},
+      {"page_cross", test_page_cross},
+      {"fault_restart", test_fault_restart},
+      {"misaligned", test_misaligned},
+      {"ordering", test_ordering},
+      {"query", test_query},
+      {"berr_pair", test_berr_pair},
+      {"ff_trim", test_ff_trim},
+      {"sfence", test_sfence},
+      {"asid", test_asid},
+      {"whole_mask", test_whole_mask},
+      {"reset_alone", test_reset_alone},
+      {"reset_first", test_reset_first},
+      {"reset_traffic", test_reset_traffic},
+      {"random", test_random},
+      {"random_xlate", test_random_xlate},
+      {"random_errors", test_random_errors},
+  };
+  return table;
+}
+
+}  // namespace tb

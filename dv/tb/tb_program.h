@@ -1,0 +1,145 @@
+// Test programs
+#ifndef TB_PROGRAM_H
+#define TB_PROGRAM_H
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "kdy_model.h"
+
+namespace tb {
+
+using Random = std::mt19937_64;
+
+struct Mapping {
+  enum Kind { MAP, PAGE_FAULT, ACCESS_FAULT, UNMAP };
+  Kind kind = MAP;
+  uint64_t va = 0;
+  uint64_t pa = 0;
+  kdy::PageSize size = kdy::PAGE_4K;
+  bool r = true, w = true, x = false, u = false, a = true, d = true;
+};
+
+struct Step {
+  kdy::Dispatch dispatch;
+  bool drain = false;
+  std::vector<Mapping> table;
+};
+
+struct Program {
+  std::vector<Step> prologue;
+  std::vector<Step> steps;
+  std::vector<Mapping> table;
+  std::vector<Mapping> fixes;
+
+  int resets = 0;
+  bool reset_when_idle = false;
+  bool dispatch_after_reset = false;
+  double error_rate = 0.0;
+  bool paired_errors = false;
+  double query_rate = 0.05;
+  int min_quiet_queries = 0;
+  int min_busy_queries = 0;
+  int min_restarts = 0;
+};
+
+struct Context {
+  uint8_t priv = 3;
+  bool xlate = false;
+  uint16_t asid = 0;
+  bool sum = false;
+  bool mxr = false;
+  uint8_t frm = 0;
+};
+
+// Encoders
+namespace enc {
+enum Funct3 { OPIVV = 0, OPFVV = 1, OPMVV = 2, OPIVI = 3, OPIVX = 4, OPFVF = 5, OPMVX = 6, OPCFG = 7 };
+uint32_t vtype(unsigned sew_code, unsigned lmul_code, bool ta = false, bool ma = false);
+uint32_t op(unsigned funct6, bool masked, unsigned vs2, unsigned vs1, unsigned funct3, unsigned vd);
+uint32_t vsetvli(unsigned rd, unsigned rs1, uint32_t zimm11);
+uint32_t vsetivli(unsigned rd, unsigned uimm5, uint32_t zimm10);
+uint32_t vsetvl(unsigned rd, unsigned rs1, unsigned rs2);
+uint32_t width_code(unsigned eew);
+uint32_t load(unsigned nf, bool mew, unsigned lumop, bool masked, unsigned rs1, unsigned width, unsigned vd);
+uint32_t store(unsigned nf, bool mew, unsigned sumop, bool masked, unsigned rs1, unsigned width, unsigned vs3);
+uint32_t csr(unsigned number, unsigned funct3, unsigned rs1, unsigned rd);
+uint32_t sfence_vma(unsigned rs1, unsigned rs2);
+}  // namespace enc
+
+namespace csr_number {
+constexpr unsigned VSTART = 0x008, VXSAT = 0x009, VXRM = 0x00A, VCSR = 0x00F;
+constexpr unsigned VL = 0xC20, VTYPE = 0xC21, VLENB = 0xC22;
+}  // namespace csr_number
+
+enum IntOp {
+  VADD, VSUB, VRSUB, VAND, VOR, VXOR, VSLL, VSRL, VSRA, VMINU, VMIN, VMAXU, VMAX,
+  VMERGE, VMV, VADC, VSBC, VMADC, VMSBC, VMSEQ, VMSNE, VMSLTU, VMSLT, VMSLEU,
+  VMSLE, VMSGTU, VMSGT, INT_OP_COUNT
+};
+
+enum Form { VV, VX, VI };
+
+// Fixed test regions
+constexpr uint64_t PLAIN_BASE = 0x80000000ull;
+constexpr uint64_t PLAIN_SIZE = 0x00100000ull;
+constexpr uint64_t PAGE4K_VA = 0x00100000ull;
+constexpr unsigned PAGE4K_COUNT = 8;
+constexpr uint64_t PAGE2M_VA = 0x00400000ull;
+constexpr uint64_t PAGE1G_VA = 0x80000000ull;
+
+class Builder {
+ public:
+  explicit Builder(Random& random) : random_(random) {}
+
+  Program program;
+  Context context;
+
+  Step& emit(uint32_t insn, uint64_t rs1 = 0, uint64_t rs2 = 0);
+  void drain_next() { drain_pending_ = true; }
+  void remap_next(const Mapping& mapping) { remap_pending_.push_back(mapping); }
+
+  void vsetvli(unsigned rd, unsigned rs1, uint64_t avl, uint32_t vtype);
+  void vsetivli(unsigned rd, unsigned avl, uint32_t vtype);
+  void vsetvl(unsigned rd, unsigned rs1, uint64_t avl, uint64_t vtype);
+  void set(unsigned sew, unsigned lmul_code, uint64_t avl);
+  void csr(unsigned number, unsigned funct3, unsigned rs1, uint64_t value, unsigned rd = 5);
+  void csr_read(unsigned number) { csr(number, 2, 0, 0); }
+  void write_vstart(uint64_t value) { csr(csr_number::VSTART, 1, 11, value, 0); }
+  void int_op(IntOp operation, Form form, unsigned vd, unsigned vs2, unsigned vs1, uint64_t scalar, bool masked);
+  void extend(bool sign, unsigned factor, unsigned vd, unsigned vs2, bool masked);
+  void unit_load(unsigned eew, unsigned vd, uint64_t base, bool masked, bool fault_first = false);
+  void unit_store(unsigned eew, unsigned vs3, uint64_t base, bool masked);
+  void whole_load(unsigned nf, unsigned eew, unsigned vd, uint64_t base);
+  void whole_store(unsigned nf, unsigned vs3, uint64_t base);
+  void mask_load(unsigned vd, uint64_t base);
+  void mask_store(unsigned vs3, uint64_t base);
+  void sfence();
+
+  void map_plain_table();
+  void load_registers();
+  void init_registers();
+
+  uint64_t pick(uint64_t bound) { return bound ? random_() % bound : 0; }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(random_) < p; }
+  Random& random() { return random_; }
+
+ private:
+  Random& random_;
+  bool drain_pending_ = false;
+  std::vector<Mapping> remap_pending_;
+};
+
+using TestBuilder = std::function<void(Builder&)>;
+const std::map<std::string, TestBuilder>& tests();
+void random_program(Builder& builder, unsigned length, bool translate);
+
+bool is_vector_memory(uint32_t insn);
+
+}  // namespace tb
+
+#endif
