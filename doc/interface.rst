@@ -231,7 +231,9 @@ satp write has not had its response.
        ``rlast_i``, ``rvalid_i``, ``rready_o``
      - read data
 
-Every AXI port name starts with ``m_axi_``. AxCACHE is 0011 (normal,
+Every AXI port name starts with ``m_axi_``. The unit offers W data of a
+burst only together with or after its AW, and it never waits for W to be
+accepted before offering AW. AxCACHE is 0011 (normal,
 non-cacheable, bufferable) and AxPROT is ``{1'b0, 1'b1, priv != U}``
 (data, non-secure, privileged).
 
@@ -276,7 +278,7 @@ are illegal on a read-only CSR even with rs1 = x0.
      - 0xC21
      - read only
      - vill in bit 63, vma bit 7, vta bit 6, vsew bits 5 to 3, vlmul bits
-       2 to 0
+       2 to 0; 0x8000000000000000 while vill is set
    * - vlenb
      - 0xC22
      - read only
@@ -335,7 +337,9 @@ Responses
 ---------
 
 Every instruction that the unit accepts gets exactly one response, unless it
-is flushed by kill before it issues. Responses are sent in program order. A
+is flushed by kill before it issues. Responses are sent in program order. While ``rsp_valid_o`` is high and
+``rsp_ready_i`` low, the kind and the fields that the kind uses stay
+stable; the other fields carry no meaning. A
 response is sent as soon as the outcome of its instruction is final, which
 can be long before the instruction has finished executing.
 
@@ -369,7 +373,9 @@ can be long before the instruction has finished executing.
      - trap, cause 2, tval = the instruction, vstart unchanged
      - at issue
 
-After a trap response the unit issues nothing until ``kill_i``. Kill flushes
+After a trap response the unit issues nothing until ``kill_i``. The core
+offers an instruction only in a cycle in which ``dsp_ready_o`` is high at
+the start, and never pulses kill in a cycle with ``dsp_valid_i`` high. Kill flushes
 every instruction still in the dispatch queue; they get no response. The
 core pulses kill only after it has taken the trap. An instruction
 dispatched in the same cycle as kill is flushed too. Instructions older than
@@ -472,8 +478,9 @@ no younger instruction has issued. A fault-only-first load traps only when
 the faulting element is element 0. A fault at any later element takes no
 trap: vl becomes that element's index, elements from it on are not accessed
 or written, and the response is done. Every younger instruction sees the trimmed vl. Kill does
-not undo performed elements. A load that traps or is trimmed writes only
-the body EGs that hold an element below the faulting one.
+not undo performed elements. A load that traps or is trimmed changes only
+the body EGs that hold an element below the faulting one. The EGs beyond
+it may still see a write with every byte enable low.
 
 Bus errors do not trap. A read beat with SLVERR or DECERR still delivers
 its data to the register file.
@@ -512,7 +519,8 @@ the query when any byte line (64 bytes) touched by the scalar access is the
 line of a vector store that has no B response yet, or of a vector load that
 has not returned its data, or when any vector load or store accepted by the
 dispatch port up to and including the query cycle has not yet had its
-translation response. Loads and stores query with the same rule.
+translation response. Loads and stores query with the same rule. An
+instruction that kill flushes counts as pending until the kill.
 
 The core's own duties. The core dispatches a vector load or store only once
 every older scalar store is visible to other agents and every older scalar

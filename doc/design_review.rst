@@ -1,0 +1,177 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, and a second
+review of the plan followed. Each finding below gives the case that broke
+the plan, how serious it was, what was changed, and the test or run that
+covers it now. Test names are those of ``dv/tb/tests.txt`` (run by
+``make test``) unless another target is named.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A compare that builds one mask EG from eight micro-ops advanced
+       destination progress on the first partial write, so a chained
+       ``vfirst.m`` or masked load read stale bits.
+     - high
+     - Every body EG is written once with its final value, and progress
+       advances on that write. Mask results are collected in the pipe.
+     - ``chain``, ``integer``, ``random_*``; the scoreboard testbench
+       (``make test``, unit ``seq``)
+   * - 2
+     - ``vmslt.vx v0,v8,a0`` at e32 m1: the second micro-op read v0 before
+       the first wrote it and wrote old bits back.
+     - high
+     - The mask collector reads the old destination EG once and writes the
+       merged EG once.
+     - ``integer``, ``random_*``
+   * - 3
+     - An FP reduction and a running ``vfmul`` fed the FMA together and
+       deadlocked in the next iteration.
+     - high
+     - Age decides access to the FP lanes. Not built yet: the FP pipe and
+       the permute pipe do not exist, so neither instruction class issues.
+     - not built yet (known issue)
+   * - 4
+     - A load writeback took bank 0 in the cycle a chained ``vadd`` needed
+       it, and the ``vadd`` missed the 4-cycle target.
+     - medium
+     - Execution pipes win a bank over load writeback, and a load write
+       that has waited ``KDY_VRF_WR_AGE`` cycles wins in turn.
+     - ``chain``, ``bank_conflict``
+   * - 5
+     - ``vle32.v`` at vl = 5 read whole beats, so tail bytes crossed the
+       bus; a masked ``vle8`` read 15 inactive bytes per beat.
+     - medium
+     - Reads carry only active bytes: full beats where all 16 bytes are
+       active, element-sized INCR bursts elsewhere.
+     - the harness's bus-byte monitor in every test, ``unit_stride``,
+       ``offgrid``
+   * - 6
+     - A younger ``vsetvli`` changed vtype while an older load was still
+       in translation, and a ``vle8ff.v`` trim raced younger instructions.
+     - high
+     - Every instruction waits at the issue gate while a memory instruction
+       is in translation; a trim reaches vl before the gate reopens.
+     - ``ff_trim``, ``fault_restart``, ``random_xlate_*``
+   * - 7
+     - A new ASID without ``sfence.vma`` hit a micro-TLB entry of the old
+       process.
+     - high
+     - The ASID travels with each instruction, and the micro-TLB is emptied
+       when it changes.
+     - ``asid``; the address-check testbench (unit ``adr``)
+   * - 8
+     - A scalar store committed while an older vector load waited on a
+       walk, so the load read the newer value.
+     - high
+     - The query port answers scalar stores and loads, and hits on
+       untranslated vector accesses and on outstanding vector lines.
+     - ``query``
+   * - 9
+     - An R error and a B error in one cycle: one bus-error report was
+       lost.
+     - medium
+     - One holding register per channel, whose ready drops while its report
+       waits.
+     - ``berr_pair``, ``random_errors``; the reorder-buffer testbench (unit
+       ``rob``)
+   * - 10
+     - ``vfirst.m`` at vl = 0 returned done and left the scalar register
+       stale.
+     - medium
+     - At vl = 0 only register and memory writes are suppressed; scalar
+       results are still returned. Not built yet for the scalar-result
+       instructions, which trap as not implemented.
+     - not built yet (known issue); the empty-body rule is covered by
+       ``integer`` and ``unit_stride``
+   * - 11
+     - Responses only at completion put ``vsetvli`` behind the previous
+       store, about 276 cycles for the a+b=c loop.
+     - high
+     - Responses leave in order as soon as they are final; load and store
+       queues hold four instructions each.
+     - ``random_*`` (order and timing of responses); the loop's cycle
+       target is not measured yet (known issue)
+   * - 12
+     - The reorder buffer in flops costs about 3,100 µm².
+     - none
+     - No change: the RAM wrapper maps the 64 x 128 buffer to two 1R1W
+       register-file macros.
+     - lint of the ``KDY_ASAP7`` build (``make lint``)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - ``vfwcvt.f.xu.v`` at e16 turns 16-bit integers into binary32, which
+       is legal, but a check of SEW against 32 and 64 trapped it.
+     - medium
+     - The FP rule checks the EEW of each floating-point operand. The
+       decoder and the model apply it; the FP pipe itself is not built, so
+       the conversions still trap as not implemented.
+     - not built yet (known issue)
+   * - S2
+     - ``vse32 A; lw A; vse32 B``: the held ``lw`` could read B's data, or
+       hang behind B's page fault.
+     - high
+     - The core dispatches a vector memory instruction only after older
+       scalar loads have their data and older scalar stores are visible
+       (interface specification, section Ordering).
+     - the harness's core model follows the rule in ``query`` and
+       ``random_xlate_*``
+   * - S3
+     - ``sfence.vma`` emptied the micro-TLB before an older store of a
+       page-table entry had its B, so a walk could cache the old entry.
+     - high
+     - ``sfence.vma`` waits until the store table is empty as well.
+     - ``sfence``
+   * - S4
+     - Two loads of one address could see a value from another agent out
+       of order: a younger scalar load ran past an older vector load, or
+       two vector loads returned on different IDs in either order.
+     - medium
+     - Scalar loads hit on outstanding vector loads of the same line, and
+       a vector load request waits for older outstanding reads of its line.
+     - ``query``; the ordering model (``make model``)
+
+Ordering models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - With a one-entry store table, a load recorded store S1, S1 was
+       freed, and S3 took the entry with S1's generation bit and recorded
+       the load. A wait that compares index and generation only at issue
+       matched S3, and the load and S3 waited on each other.
+     - high
+     - Each wait is a flag that clears in the first cycle the recorded
+       entry is gone and is never set again.
+     - the message model (``make model``), ``ordering``
