@@ -1,0 +1,665 @@
+// Integer pipe
+
+module kdy_alu (
+    input  wire         clk_i,
+    input  wire         rst_ni,
+    input  wire         seq_alu_valid_i,
+    input  wire [  3:0] seq_iss_id_i,
+    input  wire [303:0] dsp_iss_bus_i,
+    output wire         alu_room_o,
+    output wire [  4:0] alu_chk_valid_o,
+    output wire [ 19:0] alu_chk_id_o,
+    output wire [ 29:0] alu_chk_eg_o,
+    output wire [  4:0] alu_chk_write_o,
+    input  wire [  4:0] alu_chk_ok_i,
+    output wire [  2:0] alu_rd_req_o,
+    output wire [ 17:0] alu_rd_eg_o,
+    input  wire [  2:0] alu_rd_gnt_i,
+    input  wire [383:0] alu_rd_data_i,
+    output wire         alu_wr_req_o,
+    output wire [  5:0] alu_wr_eg_o,
+    output wire [127:0] alu_wr_data_o,
+    output wire [ 15:0] alu_wr_be_o,
+    input  wire         alu_wr_gnt_i,
+    input  wire [255:0] vrf_v0_i,
+    output wire         alu_dst_upd_valid_o,
+    output wire [  3:0] alu_dst_upd_id_o,
+    output wire [  4:0] alu_dst_upd_prog_o,
+    output wire [  3:0] alu_src_upd_valid_o,
+    output wire [  3:0] alu_src_upd_id_o,
+    output wire [ 19:0] alu_src_upd_prog_o,
+    output wire         alu_done_valid_o,
+    output wire [  3:0] alu_done_id_o,
+    output wire         alu_done_vxsat_o,
+    output wire         alu_idle_o
+);
+
+  // Shared tables define more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  `include "kdy_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IDX_W = 4;
+  localparam PROG_W = KDY_EGCNT_W;
+  localparam ID_W = KDY_IFT_ID_W;
+  localparam EG_W = KDY_EG_W;
+  localparam DATA_W = KDY_DLEN;
+  localparam OPQ_DEPTH = 3;
+
+  // Decode the issued instruction
+  wire [5:0] iss_op = dsp_iss_bus_i[KDY_ISS_OP+:KDY_ISS_OP_W];
+  wire [1:0] iss_opsrc = dsp_iss_bus_i[KDY_ISS_OPSRC+:KDY_ISS_OPSRC_W];
+  wire iss_vm = dsp_iss_bus_i[KDY_ISS_VM];
+  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
+  wire [7:0] iss_vl = dsp_iss_bus_i[KDY_ISS_VL+:8];
+  wire [KDY_VSTART_W-1:0] iss_vstart = dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
+  wire [63:0] iss_scalar = dsp_iss_bus_i[KDY_ISS_SCALAR+:64];
+  wire [EG_W-1:0] iss_dst_base = dsp_iss_bus_i[KDY_ISS_DST_BASE+:EG_W];
+  wire [EG_W-1:0] iss_s1_base = dsp_iss_bus_i[KDY_ISS_S1_BASE+:EG_W];
+  wire [EG_W-1:0] iss_s2_base = dsp_iss_bus_i[KDY_ISS_S2_BASE+:EG_W];
+
+  wire iss_ext2 = (iss_op == KDY_ALU_ZEXT2) | (iss_op == KDY_ALU_SEXT2);
+  wire iss_ext4 = (iss_op == KDY_ALU_ZEXT4) | (iss_op == KDY_ALU_SEXT4);
+  wire iss_ext8 = (iss_op == KDY_ALU_ZEXT8) | (iss_op == KDY_ALU_SEXT8);
+  wire [1:0] iss_ext_log = iss_ext8 ? 2'd3 : iss_ext4 ? 2'd2 : iss_ext2 ? 2'd1 : 2'd0;
+  wire iss_mask_dst = (iss_op == KDY_ALU_MADC) | (iss_op == KDY_ALU_MSBC) |
+                      ((iss_op >= KDY_ALU_MSEQ) & (iss_op <= KDY_ALU_MSGT));
+  wire iss_move = (iss_op == KDY_ALU_MV) | ((iss_op == KDY_ALU_MERGE) & iss_vm);
+
+  // Body in micro-op numbers, one micro-op per SEW element group
+  reg [IDX_W-1:0] iss_first;
+  reg [IDX_W-1:0] iss_last;
+
+  // A vl of 256 wraps to 255 here, which is still the last element
+  wire [7:0] iss_vl_m1 = iss_vl - 1'b1;
+
+  always @* begin
+    case (iss_sew)
+      2'd0: begin
+        iss_first = iss_vstart[7:4];
+        iss_last  = iss_vl_m1[7:4];
+      end
+      2'd1: begin
+        iss_first = iss_vstart[6:3];
+        iss_last  = iss_vl_m1[6:3];
+      end
+      2'd2: begin
+        iss_first = iss_vstart[5:2];
+        iss_last  = iss_vl_m1[5:2];
+      end
+      default: begin
+        iss_first = iss_vstart[4:1];
+        iss_last  = iss_vl_m1[4:1];
+      end
+    endcase
+  end
+
+  wire [      3:0] iss_low_mask = 4'hf >> iss_sew;
+
+  // Pipe queue
+  reg  [      1:0] pq_valid_q;
+  reg              pq_head_q;
+  reg              pq_tail_q;
+  reg  [ ID_W-1:0] pq_id_q                        [0:1];
+  reg  [      5:0] pq_op_q                        [0:1];
+  reg              pq_vv_q                        [0:1];
+  reg              pq_vm_q                        [0:1];
+  reg  [      1:0] pq_sew_q                       [0:1];
+  reg  [      1:0] pq_ext_log_q                   [0:1];
+  reg  [     63:0] pq_scalar_q                    [0:1];
+  reg  [ EG_W-1:0] pq_dst_base_q                  [0:1];
+  reg  [ EG_W-1:0] pq_s1_base_q                   [0:1];
+  reg  [ EG_W-1:0] pq_s2_base_q                   [0:1];
+  reg  [IDX_W-1:0] pq_first_q                     [0:1];
+  reg  [IDX_W-1:0] pq_last_q                      [0:1];
+  reg  [      3:0] pq_first_low_q                 [0:1];
+  reg  [      3:0] pq_last_low_q                  [0:1];
+  reg              pq_mfirst_q                    [0:1];
+  reg              pq_mlast_q                     [0:1];
+  reg  [      1:0] pq_need_a_q;
+  reg  [      1:0] pq_need_b_q;
+  reg  [      1:0] pq_need_c_q;
+  reg  [      1:0] pq_need_v0_q;
+
+  wire             done_fire;
+
+  assign alu_room_o = ~(pq_valid_q[0] & pq_valid_q[1]);
+  assign alu_idle_o = ~(pq_valid_q[0] | pq_valid_q[1]);
+
+  // Track occupancy
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pq_valid_q   <= 2'b00;
+      pq_head_q    <= 1'b0;
+      pq_tail_q    <= 1'b0;
+      pq_need_a_q  <= 2'b00;
+      pq_need_b_q  <= 2'b00;
+      pq_need_c_q  <= 2'b00;
+      pq_need_v0_q <= 2'b00;
+    end else begin
+      if (done_fire) begin
+        pq_valid_q[pq_head_q] <= 1'b0;
+        pq_head_q             <= ~pq_head_q;
+      end
+      if (seq_alu_valid_i) begin
+        pq_valid_q[pq_tail_q]   <= 1'b1;
+        pq_tail_q               <= ~pq_tail_q;
+        pq_need_a_q[pq_tail_q]  <= ~iss_move;
+        pq_need_b_q[pq_tail_q]  <= (iss_opsrc == KDY_OPSRC_VV) & (iss_ext_log == 2'd0);
+        pq_need_c_q[pq_tail_q]  <= iss_mask_dst;
+        pq_need_v0_q[pq_tail_q] <= ~iss_vm;
+      end
+    end
+  end
+
+  // Hold the instruction fields
+  always @(posedge clk_i) begin
+    if (seq_alu_valid_i) begin
+      pq_id_q[pq_tail_q]        <= seq_iss_id_i;
+      pq_op_q[pq_tail_q]        <= iss_op;
+      pq_vv_q[pq_tail_q]        <= (iss_opsrc == KDY_OPSRC_VV);
+      pq_vm_q[pq_tail_q]        <= iss_vm;
+      pq_sew_q[pq_tail_q]       <= iss_sew;
+      pq_ext_log_q[pq_tail_q]   <= iss_ext_log;
+      pq_scalar_q[pq_tail_q]    <= iss_scalar;
+      pq_dst_base_q[pq_tail_q]  <= iss_dst_base;
+      pq_s1_base_q[pq_tail_q]   <= iss_s1_base;
+      pq_s2_base_q[pq_tail_q]   <= iss_s2_base;
+      pq_first_q[pq_tail_q]     <= iss_first;
+      pq_last_q[pq_tail_q]      <= iss_last;
+      pq_first_low_q[pq_tail_q] <= iss_vstart[3:0] & iss_low_mask;
+      pq_last_low_q[pq_tail_q]  <= iss_vl_m1[3:0] & iss_low_mask;
+      pq_mfirst_q[pq_tail_q]    <= iss_vstart[7];
+      pq_mlast_q[pq_tail_q]     <= iss_vl_m1[7];
+    end
+  end
+
+  // Fetch
+  wire [2*EG_W-1:0] a_base = {pq_s2_base_q[1], pq_s2_base_q[0]};
+  wire [2*EG_W-1:0] b_base = {pq_s1_base_q[1], pq_s1_base_q[0]};
+  wire [2*EG_W-1:0] c_base = {pq_dst_base_q[1], pq_dst_base_q[0]};
+  wire [2*IDX_W-1:0] a_first = {pq_first_q[1] >> pq_ext_log_q[1], pq_first_q[0] >> pq_ext_log_q[0]};
+  wire [2*IDX_W-1:0] a_last = {pq_last_q[1] >> pq_ext_log_q[1], pq_last_q[0] >> pq_ext_log_q[0]};
+  wire [2*IDX_W-1:0] b_first = {pq_first_q[1], pq_first_q[0]};
+  wire [2*IDX_W-1:0] b_last = {pq_last_q[1], pq_last_q[0]};
+  wire [2*IDX_W-1:0] c_first = {3'd0, pq_mfirst_q[1], 3'd0, pq_mfirst_q[0]};
+  wire [2*IDX_W-1:0] c_last = {3'd0, pq_mlast_q[1], 3'd0, pq_mlast_q[0]};
+  wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
+
+  wire a_head_valid;
+  wire b_head_valid;
+  wire c_head_valid;
+  wire [DATA_W-1:0] a_head;
+  wire [DATA_W-1:0] b_head;
+  wire [DATA_W-1:0] c_head;
+  wire a_pop;
+  wire b_pop;
+  wire c_pop;
+  wire [2:0] fetch_prog_valid;
+  wire [2:0] fetch_prog_slot;
+  wire [3*PROG_W-1:0] fetch_prog;
+
+  kdy_alu_fetch #(
+      .DEPTH (OPQ_DEPTH),
+      .PTR_W (2),
+      .CNT_W (2),
+      .IDX_W (IDX_W),
+      .EG_W  (EG_W),
+      .ID_W  (ID_W),
+      .DATA_W(DATA_W)
+  ) u_fetch_a (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enq_valid_i (seq_alu_valid_i),
+      .enq_slot_i  (pq_tail_q),
+      .slot_valid_i(pq_valid_q),
+      .slot_need_i (pq_need_a_q),
+      .slot_base_i (a_base),
+      .slot_first_i(a_first),
+      .slot_last_i (a_last),
+      .slot_id_i   (slot_id),
+      .chk_valid_o (alu_chk_valid_o[KDY_SB_ALU_A]),
+      .chk_id_o    (alu_chk_id_o[KDY_SB_ALU_A*ID_W+:ID_W]),
+      .chk_eg_o    (alu_chk_eg_o[KDY_SB_ALU_A*EG_W+:EG_W]),
+      .chk_ok_i    (alu_chk_ok_i[KDY_SB_ALU_A]),
+      .rd_req_o    (alu_rd_req_o[KDY_VRF_RD_ALU_A]),
+      .rd_eg_o     (alu_rd_eg_o[KDY_VRF_RD_ALU_A*EG_W+:EG_W]),
+      .rd_gnt_i    (alu_rd_gnt_i[KDY_VRF_RD_ALU_A]),
+      .rd_data_i   (alu_rd_data_i[KDY_VRF_RD_ALU_A*DATA_W+:DATA_W]),
+      .head_valid_o(a_head_valid),
+      .head_data_o (a_head),
+      .pop_i       (a_pop),
+      .prog_valid_o(fetch_prog_valid[0]),
+      .prog_slot_o (fetch_prog_slot[0]),
+      .prog_o      (fetch_prog[0*PROG_W+:PROG_W])
+  );
+
+  kdy_alu_fetch #(
+      .DEPTH (OPQ_DEPTH),
+      .PTR_W (2),
+      .CNT_W (2),
+      .IDX_W (IDX_W),
+      .EG_W  (EG_W),
+      .ID_W  (ID_W),
+      .DATA_W(DATA_W)
+  ) u_fetch_b (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enq_valid_i (seq_alu_valid_i),
+      .enq_slot_i  (pq_tail_q),
+      .slot_valid_i(pq_valid_q),
+      .slot_need_i (pq_need_b_q),
+      .slot_base_i (b_base),
+      .slot_first_i(b_first),
+      .slot_last_i (b_last),
+      .slot_id_i   (slot_id),
+      .chk_valid_o (alu_chk_valid_o[KDY_SB_ALU_B]),
+      .chk_id_o    (alu_chk_id_o[KDY_SB_ALU_B*ID_W+:ID_W]),
+      .chk_eg_o    (alu_chk_eg_o[KDY_SB_ALU_B*EG_W+:EG_W]),
+      .chk_ok_i    (alu_chk_ok_i[KDY_SB_ALU_B]),
+      .rd_req_o    (alu_rd_req_o[KDY_VRF_RD_ALU_B]),
+      .rd_eg_o     (alu_rd_eg_o[KDY_VRF_RD_ALU_B*EG_W+:EG_W]),
+      .rd_gnt_i    (alu_rd_gnt_i[KDY_VRF_RD_ALU_B]),
+      .rd_data_i   (alu_rd_data_i[KDY_VRF_RD_ALU_B*DATA_W+:DATA_W]),
+      .head_valid_o(b_head_valid),
+      .head_data_o (b_head),
+      .pop_i       (b_pop),
+      .prog_valid_o(fetch_prog_valid[1]),
+      .prog_slot_o (fetch_prog_slot[1]),
+      .prog_o      (fetch_prog[1*PROG_W+:PROG_W])
+  );
+
+  // Old mask destination, one EG at a time
+  kdy_alu_fetch #(
+      .DEPTH (1),
+      .PTR_W (1),
+      .CNT_W (1),
+      .IDX_W (IDX_W),
+      .EG_W  (EG_W),
+      .ID_W  (ID_W),
+      .DATA_W(DATA_W)
+  ) u_fetch_c (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enq_valid_i (seq_alu_valid_i),
+      .enq_slot_i  (pq_tail_q),
+      .slot_valid_i(pq_valid_q),
+      .slot_need_i (pq_need_c_q),
+      .slot_base_i (c_base),
+      .slot_first_i(c_first),
+      .slot_last_i (c_last),
+      .slot_id_i   (slot_id),
+      .chk_valid_o (alu_chk_valid_o[KDY_SB_ALU_C]),
+      .chk_id_o    (alu_chk_id_o[KDY_SB_ALU_C*ID_W+:ID_W]),
+      .chk_eg_o    (alu_chk_eg_o[KDY_SB_ALU_C*EG_W+:EG_W]),
+      .chk_ok_i    (alu_chk_ok_i[KDY_SB_ALU_C]),
+      .rd_req_o    (alu_rd_req_o[KDY_VRF_RD_ALU_C]),
+      .rd_eg_o     (alu_rd_eg_o[KDY_VRF_RD_ALU_C*EG_W+:EG_W]),
+      .rd_gnt_i    (alu_rd_gnt_i[KDY_VRF_RD_ALU_C]),
+      .rd_data_i   (alu_rd_data_i[KDY_VRF_RD_ALU_C*DATA_W+:DATA_W]),
+      .head_valid_o(c_head_valid),
+      .head_data_o (c_head),
+      .pop_i       (c_pop),
+      .prog_valid_o(fetch_prog_valid[2]),
+      .prog_slot_o (fetch_prog_slot[2]),
+      .prog_o      (fetch_prog[2*PROG_W+:PROG_W])
+  );
+
+  // Execute stage position
+  reg x_slot_q;
+  reg [IDX_W-1:0] x_cnt_q;
+  reg [1:0] x_done_q;
+
+  wire x_live = pq_valid_q[x_slot_q] & ~x_done_q[x_slot_q];
+  wire [5:0] x_op = pq_op_q[x_slot_q];
+  wire [1:0] x_sew = pq_sew_q[x_slot_q];
+  wire x_vm = pq_vm_q[x_slot_q];
+  wire [1:0] x_ext_log = pq_ext_log_q[x_slot_q];
+  wire x_need_a = pq_need_a_q[x_slot_q];
+  wire x_need_b = pq_need_b_q[x_slot_q];
+  wire x_need_c = pq_need_c_q[x_slot_q];
+  wire x_need_v0 = pq_need_v0_q[x_slot_q];
+  wire [IDX_W-1:0] x_idx = pq_first_q[x_slot_q] + x_cnt_q;
+  wire x_first = (x_cnt_q == {IDX_W{1'b0}});
+  wire x_last = (x_idx == pq_last_q[x_slot_q]);
+  wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew};
+  wire [7:0] x_elem = {4'd0, x_idx} << x_epe_log;
+  wire [3:0] x_ext_mask = 4'hf >> (3'd4 - {1'b0, x_ext_log});
+  wire [3:0] x_part = x_idx & x_ext_mask;
+  wire x_mask_end = x_need_c & (x_last | ((x_sew == 2'd0) & (x_idx[2:0] == 3'b111)));
+  wire             x_carry_op = (x_op == KDY_ALU_ADC) | (x_op == KDY_ALU_SBC) |
+                                (x_op == KDY_ALU_MADC) | (x_op == KDY_ALU_MSBC) |
+                                (x_op == KDY_ALU_MERGE);
+
+  wire w_free;
+  wire             x_go = x_live &
+                          (~x_need_a | a_head_valid) &
+                          (~x_need_b | b_head_valid) &
+                          (~x_need_v0 | alu_chk_ok_i[KDY_SB_ALU_V0]) &
+                          (~x_mask_end | c_head_valid) &
+                          w_free;
+
+  assign a_pop = x_go & x_need_a & (x_last | (x_part == x_ext_mask));
+  assign b_pop = x_go & x_need_b;
+  assign c_pop = x_go & x_mask_end;
+
+  // Check v0 before reading its mask bits
+  assign alu_chk_valid_o[KDY_SB_ALU_V0] = x_live & x_need_v0;
+  assign alu_chk_id_o[KDY_SB_ALU_V0*ID_W+:ID_W] = pq_id_q[x_slot_q];
+  assign alu_chk_eg_o[KDY_SB_ALU_V0*EG_W+:EG_W] = {{(EG_W - 1) {1'b0}}, x_elem[7]};
+
+  // Step through the micro-ops of each instruction
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_slot_q <= 1'b0;
+      x_cnt_q  <= {IDX_W{1'b0}};
+      x_done_q <= 2'b00;
+    end else begin
+      if (x_go) begin
+        if (x_last) begin
+          x_done_q[x_slot_q] <= 1'b1;
+          x_slot_q           <= ~x_slot_q;
+          x_cnt_q            <= {IDX_W{1'b0}};
+        end else begin
+          x_cnt_q <= x_cnt_q + 1'b1;
+        end
+      end
+      if (seq_alu_valid_i) begin
+        x_done_q[pq_tail_q] <= 1'b0;
+      end
+    end
+  end
+
+  // Widen the source part for vzext and vsext
+  reg [63:0] ext_bits;
+  reg [127:0] ext_a;
+  wire ext_signed = (x_op == KDY_ALU_SEXT2) | (x_op == KDY_ALU_SEXT4) | (x_op == KDY_ALU_SEXT8);
+  integer lane;
+  integer elem;
+
+  always @* begin
+    case (x_ext_log)
+      2'd1: ext_bits = x_part[0] ? a_head[127:64] : a_head[63:0];
+      2'd2: ext_bits = {32'd0, a_head[32*x_part[1:0]+:32]};
+      default: ext_bits = {48'd0, a_head[16*x_part[2:0]+:16]};
+    endcase
+    ext_a = 128'd0;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      case ({
+        x_ext_log, x_sew
+      })
+        {
+          2'd1, 2'd1
+        } : begin
+          for (elem = 0; elem < 4; elem = elem + 1) begin
+            ext_a[64*lane+16*elem+:16] = {
+              {8{ext_signed & ext_bits[32*lane+8*elem+7]}}, ext_bits[32*lane+8*elem+:8]
+            };
+          end
+        end
+        {
+          2'd1, 2'd2
+        } : begin
+          for (elem = 0; elem < 2; elem = elem + 1) begin
+            ext_a[64*lane+32*elem+:32] = {
+              {16{ext_signed & ext_bits[32*lane+16*elem+15]}}, ext_bits[32*lane+16*elem+:16]
+            };
+          end
+        end
+        {
+          2'd1, 2'd3
+        } : begin
+          ext_a[64*lane+:64] = {{32{ext_signed & ext_bits[32*lane+31]}}, ext_bits[32*lane+:32]};
+        end
+        {
+          2'd2, 2'd2
+        } : begin
+          for (elem = 0; elem < 2; elem = elem + 1) begin
+            ext_a[64*lane+32*elem+:32] = {
+              {24{ext_signed & ext_bits[16*lane+8*elem+7]}}, ext_bits[16*lane+8*elem+:8]
+            };
+          end
+        end
+        {
+          2'd2, 2'd3
+        } : begin
+          ext_a[64*lane+:64] = {{48{ext_signed & ext_bits[16*lane+15]}}, ext_bits[16*lane+:16]};
+        end
+        {
+          2'd3, 2'd3
+        } : begin
+          ext_a[64*lane+:64] = {{56{ext_signed & ext_bits[8*lane+7]}}, ext_bits[8*lane+:8]};
+        end
+        default: ext_a[64*lane+:64] = 64'd0;
+      endcase
+    end
+  end
+
+  // Pick the operands
+  reg  [127:0] x_a;
+  reg  [127:0] x_b;
+  wire [ 63:0] x_scalar = pq_scalar_q[x_slot_q];
+
+  always @* begin
+    x_a = (x_ext_log != 2'd0) ? ext_a : a_head;
+    if (pq_vv_q[x_slot_q]) begin
+      x_b = b_head;
+    end else begin
+      case (x_sew)
+        2'd0: x_b = {16{x_scalar[7:0]}};
+        2'd1: x_b = {8{x_scalar[15:0]}};
+        2'd2: x_b = {4{x_scalar[31:0]}};
+        default: x_b = {2{x_scalar}};
+      endcase
+    end
+  end
+
+  // Take the mask bits of this micro-op
+  wire [15:0] v0_chunk = vrf_v0_i[{x_elem[7:4], 4'd0}+:16];
+  wire [15:0] v0_bits = v0_chunk >> x_elem[3:0];
+  reg [15:0] x_active;
+  reg [15:0] x_span;
+  reg [7:0] lane_v0[0:1];
+
+  always @* begin
+    for (elem = 0; elem < 16; elem = elem + 1) begin
+      x_span[elem] = (elem[4:0] < (5'd16 >> x_sew));
+      x_active[elem] = x_span[elem] &
+                       ~(x_first & (elem[3:0] < pq_first_low_q[x_slot_q])) &
+                       ~(x_last & (elem[3:0] > pq_last_low_q[x_slot_q])) &
+                       (x_vm | x_carry_op | v0_bits[elem]);
+    end
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      case (x_sew)
+        2'd0: lane_v0[lane] = v0_bits[8*lane+:8];
+        2'd1: lane_v0[lane] = {4'd0, v0_bits[4*lane+:4]};
+        2'd2: lane_v0[lane] = {6'd0, v0_bits[2*lane+:2]};
+        default: lane_v0[lane] = {7'd0, v0_bits[lane]};
+      endcase
+    end
+  end
+
+  // Lanes
+  wire [127:0] lane_res;
+  wire [ 15:0] lane_flag;
+
+  genvar lane_gen;
+  generate
+    for (lane_gen = 0; lane_gen < 2; lane_gen = lane_gen + 1) begin : g_lane
+      kdy_alu_lane u_lane (
+          .op_i  (x_op),
+          .sew_i (x_sew),
+          .vm_i  (x_vm),
+          .a_i   (x_a[64*lane_gen+:64]),
+          .b_i   (x_b[64*lane_gen+:64]),
+          .v0_i  (lane_v0[lane_gen]),
+          .res_o (lane_res[64*lane_gen+:64]),
+          .flag_o(lane_flag[8*lane_gen+:8])
+      );
+    end
+  endgenerate
+
+  // Gather mask bits in element order
+  reg [15:0] x_flags;
+
+  always @* begin
+    case (x_sew)
+      2'd0: x_flags = lane_flag;
+      2'd1: x_flags = {8'd0, lane_flag[11:8], lane_flag[3:0]};
+      2'd2: x_flags = {12'd0, lane_flag[9:8], lane_flag[1:0]};
+      default: x_flags = {14'd0, lane_flag[8], lane_flag[0]};
+    endcase
+  end
+
+  // Collect mask results
+  wire [127:0] mask_data;
+  wire [ 15:0] mask_be;
+
+  kdy_alu_mask u_mask (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .upd_i   (x_go & x_need_c),
+      .push_i  (x_mask_end),
+      .offset_i(x_elem[6:0]),
+      .bits_i  (x_flags),
+      .active_i(x_active),
+      .old_i   (c_head),
+      .data_o  (mask_data),
+      .be_o    (mask_be)
+  );
+
+  // Byte enables of element results
+  reg [15:0] elem_be;
+  integer byte_idx;
+
+  always @* begin
+    for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
+      elem_be[byte_idx] = x_active[byte_idx[3:0]>>x_sew];
+    end
+  end
+
+  // Write stage
+  reg               w_valid_q;
+  reg  [  EG_W-1:0] w_eg_q;
+  reg  [DATA_W-1:0] w_data_q;
+  reg  [      15:0] w_be_q;
+  reg  [  ID_W-1:0] w_id_q;
+  reg               w_last_q;
+  reg  [PROG_W-1:0] w_prog_q;
+
+  wire              w_fire = alu_wr_req_o & alu_wr_gnt_i;
+  wire              x_push = x_go & (~x_need_c | x_mask_end);
+  wire [ IDX_W-1:0] x_dst_idx = x_need_c ? {3'd0, x_elem[7]} : x_idx;
+
+  assign w_free = ~w_valid_q | w_fire;
+  assign done_fire = w_fire & w_last_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else if (x_push) begin
+      w_valid_q <= 1'b1;
+    end else if (w_fire) begin
+      w_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (x_push) begin
+      w_eg_q   <= pq_dst_base_q[x_slot_q] + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx};
+      w_data_q <= x_need_c ? mask_data : lane_res;
+      w_be_q   <= x_need_c ? mask_be : elem_be;
+      w_id_q   <= pq_id_q[x_slot_q];
+      w_last_q <= x_last;
+      w_prog_q <= {1'b0, x_dst_idx} + 1'b1;
+    end
+  end
+
+  assign alu_chk_valid_o[KDY_SB_ALU_W]         = w_valid_q;
+  assign alu_chk_id_o[KDY_SB_ALU_W*ID_W+:ID_W] = w_id_q;
+  assign alu_chk_eg_o[KDY_SB_ALU_W*EG_W+:EG_W] = w_eg_q;
+  assign alu_chk_write_o                       = 5'b10000;
+
+  assign alu_wr_req_o                          = w_valid_q & alu_chk_ok_i[KDY_SB_ALU_W];
+  assign alu_wr_eg_o                           = w_eg_q;
+  assign alu_wr_data_o                         = w_data_q;
+  assign alu_wr_be_o                           = w_be_q;
+
+  // Done replaces the progress update of the final write
+  assign alu_dst_upd_valid_o                   = w_fire & ~w_last_q;
+  assign alu_dst_upd_id_o                      = w_id_q;
+  assign alu_dst_upd_prog_o                    = w_prog_q;
+  assign alu_done_valid_o                      = done_fire;
+  assign alu_done_id_o                         = w_id_q;
+  assign alu_done_vxsat_o                      = 1'b0;
+
+  // Source progress, held per slot until the update port takes it
+  reg [PROG_W-1:0] src_prog_q[0:1][0:KDY_SRCS-1];
+  reg [KDY_SRCS-1:0] src_dirty_q[0:1];
+
+  // Only e8 finishes with v0 EG 0 before its last micro-op
+  wire [PROG_W-1:0] v0_prog = {{(PROG_W - 1) {1'b0}}, (x_sew == 2'd0) & (x_idx >= 4'd7)};
+  wire v0_prog_set = x_go & x_need_v0 & ~x_last & (v0_prog != {PROG_W{1'b0}});
+
+  wire src_sel = (|src_dirty_q[pq_head_q]) ? pq_head_q : ~pq_head_q;
+  wire src_blocked = done_fire & (src_sel == pq_head_q);
+  wire [KDY_SRCS-1:0] src_send = src_blocked ? {KDY_SRCS{1'b0}} : src_dirty_q[src_sel];
+
+  integer src;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_dirty_q[0] <= {KDY_SRCS{1'b0}};
+      src_dirty_q[1] <= {KDY_SRCS{1'b0}};
+    end else begin
+      src_dirty_q[src_sel] <= src_dirty_q[src_sel] & ~src_send;
+      if (fetch_prog_valid[0]) begin
+        src_dirty_q[fetch_prog_slot[0]][KDY_SRC_S2] <= 1'b1;
+      end
+      if (fetch_prog_valid[1]) begin
+        src_dirty_q[fetch_prog_slot[1]][KDY_SRC_S1] <= 1'b1;
+      end
+      if (fetch_prog_valid[2]) begin
+        src_dirty_q[fetch_prog_slot[2]][KDY_SRC_S3] <= 1'b1;
+      end
+      if (v0_prog_set) begin
+        src_dirty_q[x_slot_q][KDY_SRC_V0] <= 1'b1;
+      end
+      if (done_fire) begin
+        src_dirty_q[pq_head_q] <= {KDY_SRCS{1'b0}};
+      end
+      if (seq_alu_valid_i) begin
+        src_dirty_q[pq_tail_q] <= {KDY_SRCS{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (fetch_prog_valid[0]) begin
+      src_prog_q[fetch_prog_slot[0]][KDY_SRC_S2] <= fetch_prog[0*PROG_W+:PROG_W];
+    end
+    if (fetch_prog_valid[1]) begin
+      src_prog_q[fetch_prog_slot[1]][KDY_SRC_S1] <= fetch_prog[1*PROG_W+:PROG_W];
+    end
+    if (fetch_prog_valid[2]) begin
+      src_prog_q[fetch_prog_slot[2]][KDY_SRC_S3] <= fetch_prog[2*PROG_W+:PROG_W];
+    end
+    if (v0_prog_set) begin
+      src_prog_q[x_slot_q][KDY_SRC_V0] <= v0_prog;
+    end
+  end
+
+  reg [KDY_SRCS*PROG_W-1:0] src_prog_out;
+
+  always @* begin
+    for (src = 0; src < KDY_SRCS; src = src + 1) begin
+      src_prog_out[src*PROG_W+:PROG_W] = src_prog_q[src_sel][src];
+    end
+  end
+
+  assign alu_src_upd_valid_o = src_send;
+  assign alu_src_upd_id_o    = pq_id_q[src_sel];
+  assign alu_src_upd_prog_o  = src_prog_out;
+
+endmodule

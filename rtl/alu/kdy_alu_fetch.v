@@ -1,0 +1,164 @@
+// Integer pipe operand fetch
+
+module kdy_alu_fetch #(
+    parameter DEPTH  = 3,
+    parameter PTR_W  = 2,
+    parameter CNT_W  = 2,
+    parameter IDX_W  = 4,
+    parameter EG_W   = 6,
+    parameter ID_W   = 4,
+    parameter DATA_W = 128
+) (
+    input  wire               clk_i,
+    input  wire               rst_ni,
+    input  wire               enq_valid_i,
+    input  wire               enq_slot_i,
+    input  wire [        1:0] slot_valid_i,
+    input  wire [        1:0] slot_need_i,
+    input  wire [ 2*EG_W-1:0] slot_base_i,
+    input  wire [2*IDX_W-1:0] slot_first_i,
+    input  wire [2*IDX_W-1:0] slot_last_i,
+    input  wire [ 2*ID_W-1:0] slot_id_i,
+    output wire               chk_valid_o,
+    output wire [   ID_W-1:0] chk_id_o,
+    output wire [   EG_W-1:0] chk_eg_o,
+    input  wire               chk_ok_i,
+    output wire               rd_req_o,
+    output wire [   EG_W-1:0] rd_eg_o,
+    input  wire               rd_gnt_i,
+    input  wire [ DATA_W-1:0] rd_data_i,
+    output wire               head_valid_o,
+    output wire [ DATA_W-1:0] head_data_o,
+    input  wire               pop_i,
+    output wire               prog_valid_o,
+    output wire               prog_slot_o,
+    output wire [    IDX_W:0] prog_o
+);
+
+  // Walk state
+  reg               slot_q;
+  reg  [ IDX_W-1:0] cnt_q;
+  reg  [       1:0] done_q;
+
+  // Operand queue
+  reg  [DATA_W-1:0] mem                                           [0:DEPTH-1];
+  reg  [ DEPTH-1:0] landed_q;
+  reg  [ PTR_W-1:0] wr_ptr_q;
+  reg  [ PTR_W-1:0] rd_ptr_q;
+  reg  [ CNT_W-1:0] count_q;
+  reg               arrive_q;
+  reg  [ PTR_W-1:0] arrive_ptr_q;
+
+  wire [ IDX_W-1:0] first = slot_first_i[slot_q*IDX_W+:IDX_W];
+  wire [ IDX_W-1:0] last = slot_last_i[slot_q*IDX_W+:IDX_W];
+  wire [  EG_W-1:0] base = slot_base_i[slot_q*EG_W+:EG_W];
+  wire [ IDX_W-1:0] idx = first + cnt_q;
+  wire              live = slot_valid_i[slot_q] & ~done_q[slot_q];
+  wire              need = slot_need_i[slot_q];
+  wire              skip = live & ~need;
+  wire              room = (count_q != DEPTH[CNT_W-1:0]);
+  wire              grant = rd_req_o & rd_gnt_i;
+  wire              at_last = (idx == last);
+  wire              step = (grant & at_last) | skip;
+
+  assign chk_valid_o = live & need;
+  assign chk_id_o    = slot_id_i[slot_q*ID_W+:ID_W];
+  assign chk_eg_o    = base + {{(EG_W - IDX_W) {1'b0}}, idx};
+  assign rd_req_o    = chk_valid_o & chk_ok_i & room;
+  assign rd_eg_o     = chk_eg_o;
+
+  // Advance through the source EGs of each instruction
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= 1'b0;
+      cnt_q  <= {IDX_W{1'b0}};
+      done_q <= 2'b00;
+    end else begin
+      if (step) begin
+        done_q[slot_q] <= 1'b1;
+        slot_q         <= ~slot_q;
+        cnt_q          <= {IDX_W{1'b0}};
+      end else if (grant) begin
+        cnt_q <= cnt_q + 1'b1;
+      end
+      if (enq_valid_i) begin
+        done_q[enq_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  function [PTR_W-1:0] next_ptr;
+    input [PTR_W-1:0] ptr;
+    begin
+      if (ptr == DEPTH[PTR_W-1:0] - 1'b1) begin
+        next_ptr = {PTR_W{1'b0}};
+      end else begin
+        next_ptr = ptr + 1'b1;
+      end
+    end
+  endfunction
+
+  // Track allocated and landed entries
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q     <= {DEPTH{1'b0}};
+      wr_ptr_q     <= {PTR_W{1'b0}};
+      rd_ptr_q     <= {PTR_W{1'b0}};
+      count_q      <= {CNT_W{1'b0}};
+      arrive_q     <= 1'b0;
+      arrive_ptr_q <= {PTR_W{1'b0}};
+    end else begin
+      arrive_q <= grant;
+      if (grant) begin
+        arrive_ptr_q <= wr_ptr_q;
+        wr_ptr_q     <= next_ptr(wr_ptr_q);
+      end
+      if (arrive_q) begin
+        landed_q[arrive_ptr_q] <= 1'b1;
+      end
+      if (pop_i) begin
+        landed_q[rd_ptr_q] <= 1'b0;
+        rd_ptr_q           <= next_ptr(rd_ptr_q);
+      end
+      if (grant && !pop_i) begin
+        count_q <= count_q + 1'b1;
+      end else if (!grant && pop_i) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // Capture returning data
+  always @(posedge clk_i) begin
+    if (arrive_q) begin
+      mem[arrive_ptr_q] <= rd_data_i;
+    end
+  end
+
+  // Hand out the head, straight from the register file in its arrival cycle
+  wire                 head_arriving = arrive_q & (arrive_ptr_q == rd_ptr_q);
+
+  reg                  head_landed;
+  reg     [DATA_W-1:0] head_stored;
+  integer              entry;
+
+  always @* begin
+    head_landed = 1'b0;
+    head_stored = {DATA_W{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (rd_ptr_q == entry[PTR_W-1:0]) begin
+        head_landed = landed_q[entry];
+        head_stored = mem[entry];
+      end
+    end
+  end
+
+  assign head_valid_o = (count_q != {CNT_W{1'b0}}) & (head_landed | head_arriving);
+  assign head_data_o  = head_landed ? head_stored : rd_data_i;
+
+  // A source EG counts as read at its grant, because the bank captures it at that edge
+  assign prog_valid_o = grant;
+  assign prog_slot_o  = slot_q;
+  assign prog_o       = {1'b0, idx} + 1'b1;
+
+endmodule

@@ -1,0 +1,217 @@
+// Integer lane
+
+module kdy_alu_lane (
+    input  wire [ 5:0] op_i,
+    input  wire [ 1:0] sew_i,
+    input  wire        vm_i,
+    input  wire [63:0] a_i,
+    input  wire [63:0] b_i,
+    input  wire [ 7:0] v0_i,
+    output reg  [63:0] res_o,
+    output reg  [ 7:0] flag_o
+);
+
+  // Shared tables define more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BYTES = 8;
+
+  integer j;
+  integer k;
+  integer bit_idx;
+  integer stage;
+
+  // Element layout per byte
+  reg [2:0] elem_mask;
+  reg [BYTES-1:0] byte_start;
+  reg [2:0] top_of[0:BYTES-1];
+  reg [2:0] elem_of[0:BYTES-1];
+
+  always @* begin
+    elem_mask = (3'd1 << sew_i) - 3'd1;
+    for (j = 0; j < BYTES; j = j + 1) begin
+      byte_start[j] = ((j[2:0] & elem_mask) == 3'd0);
+      top_of[j]     = j[2:0] | elem_mask;
+      elem_of[j]    = j[2:0] >> sew_i;
+    end
+  end
+
+  // Decode
+  wire op_add = (op_i == KDY_ALU_ADD) | (op_i == KDY_ALU_ADC) | (op_i == KDY_ALU_MADC);
+  wire op_rsub = (op_i == KDY_ALU_RSUB);
+  wire op_sbc = (op_i == KDY_ALU_SBC) | (op_i == KDY_ALU_MSBC);
+  wire op_cin  = (op_i == KDY_ALU_ADC) | (op_i == KDY_ALU_SBC) |
+                 (op_i == KDY_ALU_MADC) | (op_i == KDY_ALU_MSBC);
+  wire op_signed = (op_i == KDY_ALU_MIN) | (op_i == KDY_ALU_MAX) |
+                   (op_i == KDY_ALU_MSLT) | (op_i == KDY_ALU_MSLE) |
+                   (op_i == KDY_ALU_MSGT);
+
+  // Build the spaced adder operands
+  reg [71:0] add_x;
+  reg [71:0] add_y;
+  reg [72:0] add_sum;
+  reg elem_cin;
+  reg [63:0] x_src;
+  reg [63:0] y_src;
+
+  always @* begin
+    x_src = op_rsub ? b_i : a_i;
+    y_src = op_rsub ? ~a_i : (op_add ? b_i : ~b_i);
+    for (j = 0; j < BYTES; j = j + 1) begin
+      // A spacer bit below each byte kills, injects or passes the carry
+      if (op_cin && !vm_i) begin
+        elem_cin = op_sbc ? ~v0_i[elem_of[j]] : v0_i[elem_of[j]];
+      end else begin
+        elem_cin = ~op_add;
+      end
+      add_x[9*j]      = byte_start[j] ? elem_cin : 1'b1;
+      add_y[9*j]      = byte_start[j] ? elem_cin : 1'b0;
+      add_x[9*j+1+:8] = x_src[8*j+:8];
+      add_y[9*j+1+:8] = y_src[8*j+:8];
+    end
+    add_sum = {1'b0, add_x} + {1'b0, add_y};
+  end
+
+  // Carry, equality and order per byte
+  reg [BYTES-1:0] carry_out;
+  reg [BYTES-1:0] eq_run;
+  reg [BYTES-1:0] ltu_top;
+  reg [BYTES-1:0] lt_top;
+  reg [BYTES-1:0] less_byte;
+  reg [     63:0] sum;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      sum[8*j+:8] = add_sum[9*j+1+:8];
+      if (j == BYTES - 1) begin
+        carry_out[j] = add_sum[72];
+      end else begin
+        carry_out[j] = add_sum[9*(j+1)];
+      end
+      if (j == 0) begin
+        eq_run[j] = (a_i[7:0] == b_i[7:0]);
+      end else begin
+        eq_run[j] = (a_i[8*j+:8] == b_i[8*j+:8]) & (byte_start[j] | eq_run[j-1]);
+      end
+      ltu_top[j] = ~carry_out[j];
+      lt_top[j]  = (a_i[8*j+7] ^ b_i[8*j+7]) ? a_i[8*j+7] : ltu_top[j];
+    end
+    for (j = 0; j < BYTES; j = j + 1) begin
+      less_byte[j] = op_signed ? lt_top[top_of[j]] : ltu_top[top_of[j]];
+    end
+  end
+
+  // Shift amount per byte, from the low bits of its element
+  reg [5:0] amount[0:BYTES-1];
+  reg [5:0] amount_mask;
+  reg [BYTES-1:0] sign_fill;
+  reg [2:0] base_byte;
+
+  always @* begin
+    amount_mask = {sew_i == 2'd3, sew_i >= 2'd2, sew_i >= 2'd1, 3'b111};
+    for (j = 0; j < BYTES; j = j + 1) begin
+      base_byte    = j[2:0] & ~elem_mask;
+      amount[j]    = b_i[{base_byte, 3'b000}+:6] & amount_mask;
+      sign_fill[j] = (op_i == KDY_ALU_SRA) & a_i[8*top_of[j]+7];
+    end
+  end
+
+  // Shift within elements, one power of two per stage
+  reg [63:0] shl;
+  reg [63:0] shr;
+  reg [63:0] shl_next;
+  reg [63:0] shr_next;
+  reg [ 5:0] bit_pos;
+  reg [ 5:0] elem_bits_m1;
+  reg [ 5:0] below;
+  reg [ 5:0] above;
+
+  always @* begin
+    shl = a_i;
+    shr = a_i;
+    elem_bits_m1 = {elem_mask, 3'b111};
+    for (stage = 0; stage < 6; stage = stage + 1) begin
+      for (bit_idx = 0; bit_idx < 64; bit_idx = bit_idx + 1) begin
+        bit_pos = bit_idx[5:0] & elem_bits_m1;
+        shl_next[bit_idx] = shl[bit_idx];
+        shr_next[bit_idx] = shr[bit_idx];
+        // Indices wrap only where the element edge already forces zero or fill
+        below = bit_idx[5:0] - (6'd1 << stage);
+        above = bit_idx[5:0] + (6'd1 << stage);
+        if (amount[bit_idx>>3][stage]) begin
+          if (bit_pos >= (6'd1 << stage)) begin
+            shl_next[bit_idx] = shl[below];
+          end else begin
+            shl_next[bit_idx] = 1'b0;
+          end
+          if ({1'b0, bit_pos} + (7'd1 << stage) <= {1'b0, elem_bits_m1}) begin
+            shr_next[bit_idx] = shr[above];
+          end else begin
+            shr_next[bit_idx] = sign_fill[bit_idx>>3];
+          end
+        end
+      end
+      shl = shl_next;
+      shr = shr_next;
+    end
+  end
+
+  // Select the element result
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      case (op_i)
+        KDY_ALU_AND: res_o[8*j+:8] = a_i[8*j+:8] & b_i[8*j+:8];
+        KDY_ALU_OR: res_o[8*j+:8] = a_i[8*j+:8] | b_i[8*j+:8];
+        KDY_ALU_XOR: res_o[8*j+:8] = a_i[8*j+:8] ^ b_i[8*j+:8];
+        KDY_ALU_SLL: res_o[8*j+:8] = shl[8*j+:8];
+        KDY_ALU_SRL, KDY_ALU_SRA: res_o[8*j+:8] = shr[8*j+:8];
+        KDY_ALU_MINU, KDY_ALU_MIN: res_o[8*j+:8] = less_byte[j] ? a_i[8*j+:8] : b_i[8*j+:8];
+        KDY_ALU_MAXU, KDY_ALU_MAX: res_o[8*j+:8] = less_byte[j] ? b_i[8*j+:8] : a_i[8*j+:8];
+        KDY_ALU_MERGE: res_o[8*j+:8] = (vm_i | v0_i[elem_of[j]]) ? b_i[8*j+:8] : a_i[8*j+:8];
+        KDY_ALU_MV: res_o[8*j+:8] = b_i[8*j+:8];
+        KDY_ALU_ZEXT2, KDY_ALU_ZEXT4, KDY_ALU_ZEXT8, KDY_ALU_SEXT2, KDY_ALU_SEXT4, KDY_ALU_SEXT8:
+        res_o[8*j+:8] = a_i[8*j+:8];
+        default: res_o[8*j+:8] = sum[8*j+:8];
+      endcase
+    end
+  end
+
+  // Mask bit per element, taken at its top byte
+  reg [BYTES-1:0] flag_byte;
+  reg             eq_top;
+  reg             ltu_e;
+  reg             lt_e;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      eq_top = eq_run[j];
+      ltu_e  = ltu_top[j];
+      lt_e   = lt_top[j];
+      case (op_i)
+        KDY_ALU_MSEQ: flag_byte[j] = eq_top;
+        KDY_ALU_MSNE: flag_byte[j] = ~eq_top;
+        KDY_ALU_MSLTU: flag_byte[j] = ltu_e;
+        KDY_ALU_MSLT: flag_byte[j] = lt_e;
+        KDY_ALU_MSLEU: flag_byte[j] = ltu_e | eq_top;
+        KDY_ALU_MSLE: flag_byte[j] = lt_e | eq_top;
+        KDY_ALU_MSGTU: flag_byte[j] = ~(ltu_e | eq_top);
+        KDY_ALU_MSGT: flag_byte[j] = ~(lt_e | eq_top);
+        KDY_ALU_MADC: flag_byte[j] = carry_out[j];
+        KDY_ALU_MSBC: flag_byte[j] = ~carry_out[j];
+        default: flag_byte[j] = 1'b0;
+      endcase
+    end
+    flag_o = 8'd0;
+    for (k = 0; k < BYTES; k = k + 1) begin
+      case (sew_i)
+        2'd0: flag_o[k] = flag_byte[k];
+        2'd1: if (k < 4) flag_o[k] = flag_byte[2*k+1];
+        2'd2: if (k < 2) flag_o[k] = flag_byte[4*k+3];
+        default: if (k < 1) flag_o[k] = flag_byte[7];
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,48 @@
+// Integer pipe mask collector
+
+module kdy_alu_mask (
+    input  wire         clk_i,
+    input  wire         rst_ni,
+    input  wire         upd_i,
+    input  wire         push_i,
+    input  wire [  6:0] offset_i,
+    input  wire [ 15:0] bits_i,
+    input  wire [ 15:0] active_i,
+    input  wire [127:0] old_i,
+    output reg  [127:0] data_o,
+    output reg  [ 15:0] be_o
+);
+
+  reg [127:0] bits_q;
+  reg [127:0] active_q;
+
+  wire [127:0] bits_next = bits_q | ({112'd0, bits_i & active_i} << offset_i);
+  wire [127:0] active_next = active_q | ({112'd0, active_i} << offset_i);
+
+  integer byte_idx;
+
+  // Merge the collected bits into the old destination
+  always @* begin
+    data_o = (old_i & ~active_next) | bits_next;
+    for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
+      be_o[byte_idx] = |active_next[8*byte_idx+:8];
+    end
+  end
+
+  // Collect one micro-op, and start empty after each write
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bits_q   <= 128'd0;
+      active_q <= 128'd0;
+    end else if (upd_i) begin
+      if (push_i) begin
+        bits_q   <= 128'd0;
+        active_q <= 128'd0;
+      end else begin
+        bits_q   <= bits_next;
+        active_q <= active_next;
+      end
+    end
+  end
+
+endmodule
