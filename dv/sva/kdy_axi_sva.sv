@@ -92,7 +92,6 @@ module kdy_axi_sva (
 
   // Track read bursts from the ports, in request order
   localparam int TRACK = 32;
-  localparam int HELD_MAX = SLOTS + 3;
 
   logic [4:0] ld_seq;
   logic [4:0] ar_seq;
@@ -284,9 +283,11 @@ module kdy_axi_sva (
   a_r_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_fire |-> m_axi_rlast_i == (slot_rcv[m_axi_rid_i] == {1'b0, entry_len[slot_entry[m_axi_rid_i]]}));
+  // The load unit keeps one entry per slot, so a burst counts until its last
+  // transfer is released to it, not only until its slot is read out.
   a_reads_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reads_out <= 5'(SLOTS) && bursts_held <= 5'(HELD_MAX));
+    reads_out <= 5'(SLOTS) && bursts_held <= 5'(SLOTS));
 
   // Check release order and last
   a_release_done :

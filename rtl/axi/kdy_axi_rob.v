@@ -66,6 +66,7 @@ module kdy_axi_rob (
   reg  [        SLOT_W-1:0] alloc_ptr_q;
   reg  [        SLOT_W-1:0] release_ptr_q;
   reg  [       COUNT_W-1:0] slot_count_q;
+  reg  [       COUNT_W-1:0] open_count_q;
   reg  [ KDY_ROB_SLOTS-1:0] slot_done_q;
   reg  [        BEAT_W-1:0] slot_beat_q    [0:KDY_ROB_SLOTS-1];
   reg  [        BEAT_W-1:0] slot_len_q     [0:KDY_ROB_SLOTS-1];
@@ -105,7 +106,10 @@ module kdy_axi_rob (
   wire [KDY_AXI_DATA_W-1:0] ram_rd_data;
 
   // Accept a request while a slot is free
-  assign slot_free      = slot_count_q != SLOTS_FULL;
+  // Keep a slot busy until the load unit takes its last transfer, because the
+  // load unit holds one entry per slot and up to three released transfers can
+  // still wait in the RAM read and the output queue.
+  assign slot_free      = open_count_q != SLOTS_FULL;
   assign axi_ar_ready_o = active_i & slot_free & (~ar_valid_q | m_axi_arready_i);
   assign ar_accept      = ldu_ar_valid_i & axi_ar_ready_o;
   assign ar_sent        = ar_valid_q & m_axi_arready_i;
@@ -164,6 +168,7 @@ module kdy_axi_rob (
       alloc_ptr_q    <= {SLOT_W{1'b0}};
       release_ptr_q  <= {SLOT_W{1'b0}};
       slot_count_q   <= {COUNT_W{1'b0}};
+      open_count_q   <= {COUNT_W{1'b0}};
       release_beat_q <= {BEAT_W{1'b0}};
     end else begin
       if (ar_accept) begin
@@ -179,6 +184,8 @@ module kdy_axi_rob (
       end
       slot_count_q <= slot_count_q + {{(COUNT_W-1){1'b0}}, ar_accept}
                       - {{(COUNT_W-1){1'b0}}, ram_rd_en & release_last};
+      open_count_q <= open_count_q + {{(COUNT_W-1){1'b0}}, ar_accept}
+                      - {{(COUNT_W-1){1'b0}}, out_pop & axi_rd_last_o};
     end
   end
 
@@ -277,7 +284,6 @@ module kdy_axi_rob (
   assign axi_rd_data_o = out_data_q[out_rd_ptr_q];
   assign axi_rd_last_o = out_last_q[out_rd_ptr_q];
 
-  assign rob_idle_o = (slot_count_q == {COUNT_W{1'b0}}) & ~ar_valid_q & ~land_valid_q
-                      & (out_count_q == 2'd0);
+  assign rob_idle_o = (open_count_q == {COUNT_W{1'b0}});
 
 endmodule
