@@ -86,9 +86,10 @@ module kdy_dsp_sva #(
   end
 
   // Reset
-  always_comb begin
-    if (!rst_ni) assert (!dsp_ready_o && !dsp_iss_valid_o && !dsp_sfence_o);
-  end
+  // Sample at the clock, because the outputs follow the asynchronous reset
+  // of their flops one delta after rst_ni falls.
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !dsp_ready_o && !dsp_iss_valid_o && !dsp_sfence_o);
 
   // Queue
   a_no_overflow :

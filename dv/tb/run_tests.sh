@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD_DIR:-$root/build/tb}
 filelist=${RTL_FILELIST:-$root/rtl/kdy_vpu.f}
 list=${TEST_LIST:-$root/dv/tb/tests.txt}
+known=${KNOWN_LIST:-$root/dv/tb/known_failures.txt}
 jobs=${JOBS:-2}
 verilate=${VERILATOR:-verilator}
 
@@ -29,7 +30,7 @@ cd "$root"
 if ! $verilate --cc --exe --build -j "$jobs" -O2 --assert -Wno-fatal --trace \
     --x-assign unique --x-initial unique \
     -Irtl/include -f "$filelist" \
-    "$root/dv/tb/kdy_tb_vrf_monitor.sv" \
+    "$root/dv/tb/kdy_tb_vrf_monitor.sv" "$root"/dv/sva/*.sv \
     "$root"/dv/tb/*.cpp "${model_sources[@]}" \
     -CFLAGS "-std=c++17 -I$root/dv/model -I$root/dv/tb" \
     --top-module kdy_vpu -Mdir "$build/obj" -o kdy_tb >"$build/logs/build.log" 2>&1; then
@@ -41,7 +42,17 @@ fi
 # Run every listed test, or only those named on the command line
 passed=0
 failed=0
+expected=0
 failures=()
+
+# Read the known failures: name, then the reason
+declare -A known_reason
+if [[ -f "$known" ]]; then
+  while read -r name reason; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    known_reason[$name]=$reason
+  done <"$known"
+fi
 while read -r name options; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   if [[ $# -gt 0 && ! " $* " =~ " $name " ]]; then
@@ -57,6 +68,10 @@ while read -r name options; do
   if [[ $status -eq 0 && "$summary" == *PASS* ]]; then
     passed=$((passed + 1))
     printf 'PASS  %-20s %4ss\n' "$name" "$seconds"
+    [[ -n "${known_reason[$name]:-}" ]] && echo "      $name passes but is listed as a known failure"
+  elif [[ -n "${known_reason[$name]:-}" ]]; then
+    expected=$((expected + 1))
+    printf 'KNOWN %-20s %4ss  %s\n' "$name" "$seconds" "${known_reason[$name]}"
   else
     failed=$((failed + 1))
     failures+=("$name")
@@ -64,5 +79,5 @@ while read -r name options; do
   fi
 done <"$list"
 
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $expected known failures"
 [[ $failed -eq 0 ]] || { echo "failed: ${failures[*]}"; exit 1; }
