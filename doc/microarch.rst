@@ -54,6 +54,18 @@ sequencer and by its pipe. Instructions that need no pipe (vset, CSR access,
 sfence.vma, illegal instructions and instructions with an empty body) carry
 their final response on ``dsp_iss_rsp_*``.
 
+Dispatch details:
+
+* An instruction takes two cycles from the dispatch port to the issue
+  stage. The instruction behind a vset is decoded against the new vtype
+  and issues in the next cycle.
+* PIPE_NONE instructions need room in the response queue only.
+* A trap response carries tval on ``dsp_iss_rsp_data``; the VSTART field
+  and ``dsp_iss_rsp_vstart`` carry vstart as it was before issue.
+* Kill does not clear the translation-busy flag. A memory instruction with
+  an empty body never reaches the address check.
+* vlm.v and vsm.v use EMUL 1 (two EGs) for their register group.
+
 The sequencer (``kdy_seq``) allocates a response-queue slot for every
 issued instruction and an in-flight entry (ID with wrap bit, ``seq_iss_id``)
 for every instruction with a pipe. It routes the fire to the pipe as
@@ -245,6 +257,11 @@ The per-bank write signals ``bank_wr_en[b]``, ``bank_wr_row[4b +: 4]``,
 ``kdy_vrf`` are the observation point for testbench monitors. Every write,
 including one with all byte enables low, appears there exactly once.
 
+A read granted in the cycle of a write to the same row returns the old
+data. A read waits at most three cycles for its bank, a pipe write at most
+one, and a load write at most ``KDY_VRF_WR_AGE`` cycles. The age count
+restarts when the load unit wins the bank or stops asking for it.
+
 Integer pipe
 ------------
 
@@ -261,6 +278,15 @@ dependent result is written within three cycles when there is no conflict.
 Mask destinations (compares, vmadc, vmsbc) collect result bits for one mask
 EG, fetch the old destination EG once through source C, merge, and write the
 EG once.
+
+The pipe takes its sources from OP, OPSRC and VM: vs2 except for vmv.v.*
+and vmerge with VM set, vs1 for .vv forms except vzext and vsext, and the
+old destination for mask results, reported as the S3 slot. vzext and vsext
+read each source EG once and use it for every destination EG it feeds. The
+operand queues hold three EGs for vs2 and vs1 and one for the old
+destination. The last write of an instruction raises ``alu_done`` instead
+of a destination update, and source progress is reported one cycle after
+each grant. Every instruction sent to the pipe has a non-empty body.
 
 Memory path
 -----------
@@ -299,6 +325,22 @@ After a trap no further line of the instruction is sent. The translation
 outcome (``adr_xlt_*``) is reported in the cycle the last request is
 accepted, which is when the instruction has cleared translation.
 
+Address check details:
+
+* Each request covers one line, and lines without an active byte are not
+  sent. A trap or trim after some lines were sent is followed by one
+  request with every byte enable low and ``last`` set; an empty request
+  carries line and ``dst_off`` 0.
+* An element is checked for alignment, then the canonical address (or the
+  2^40 limit), then the walker's page fault and access fault, then the
+  permissions.
+* The micro-TLB replaces entries in FIFO order and never caches a walker
+  fault. A cached entry with A clear, or D clear for a store, faults
+  without an update. M privilege with translation is checked as S.
+* ``seq_adr_valid`` comes only while ``adr_idle`` is high, and
+  ``dsp_sfence`` only while the unit is idle. ``adr_xlt_done`` depends
+  combinationally on the target's request ready.
+
 Load and store units record their hazards when they accept a request, so a
 request never waits for a younger one:
 
@@ -326,12 +368,31 @@ unit rotates the returned bytes into place, assembles each destination EG
 and writes it once, through check port 5, with byte enables on the returned
 bytes.
 
+The burst queue keeps one entry per reorder-buffer slot, which is why a
+slot is not reused before the load unit has taken its last transfer.
+Narrow bursts never leave their 16-byte beat. The unit issues one burst per
+cycle within an LRQ entry, with one idle cycle between entries, and buffers
+up to two returned transfers, so RREADY never waits for a register-file
+grant. The youngest store-table and LRQ entries are found from the
+generation bits, which requires both tables to allocate in index order from
+entry 0 after reset. The load-after-load wait looks only at entries of
+other instructions. ``ldu_done`` follows the last EG write by one cycle.
+After a cut-short instruction the remaining body EGs are written with every
+byte enable low.
+
 Store unit. ``kdy_stu`` holds the four-entry instruction queue and the
 16-entry store table, allocated in order at request acceptance and freed in
 order on B. It reads the data EGs of each entry through read port 3 and
 check port 6, builds the line's beats, and issues one AW burst over the
 beats that carry an active byte, with strobes on exactly the active bytes.
 It also holds the query port.
+
+The store unit offers AW and W together, and its request ready is low
+while the table is full. Store source progress is reported in the cycle
+after each read grant. A line's last EG counts as unread, because the next
+line may read it again. The query hit also counts a request with active
+bytes that is offered in the query cycle, load or store, and ignores
+``qry_store``.
 
 AXI master. ``kdy_axi`` gives each AR burst the next free reorder-buffer
 slot (its AXI ID) and writes each R beat into row ``4 x slot + beat``. It
@@ -347,7 +408,9 @@ register per channel.
    * - Between load unit and AXI master
      - Meaning
    * - ``ldu_ar_valid``, ``axi_ar_ready``
-     - one burst, accepted when a slot is free and AR is taken
+     - one burst, accepted when a slot is free and AR is taken. A slot
+       stays busy until the load unit takes the last transfer of its
+       burst, so at most 16 bursts are open between the two units
    * - ``ldu_ar_addr`` (40), ``ldu_ar_size`` (3), ``ldu_ar_len`` (2),
        ``ldu_ar_prot`` (3)
      - address, AXI size, transfers minus one, protection
@@ -368,6 +431,13 @@ register per channel.
      - write data in burst order
    * - ``axi_b_done``
      - the oldest outstanding write has its B
+
+AR, AW and W leave through one output register each. An error report goes
+out in the cycle after the error response, with the burst's start address.
+When both channels report together the read goes first, and after that the
+channels alternate. The readies towards the load and store units and RREADY
+and BREADY rise one cycle after reset ends. The reorder buffer never reads
+and writes one RAM row in the same cycle, which the RAM leaves undefined.
 
 Cross-unit views for hazards and the query port:
 
