@@ -19,6 +19,7 @@ module kdy_alu_sva (
     input logic [  3:0] head_first,
     input logic [  3:0] head_last,
     input logic [  3:0] head_id,
+    input logic         head_mask_dst,
     input logic         dst_upd_valid,
     input logic [  3:0] dst_upd_id,
     input logic         done_valid,
@@ -73,6 +74,15 @@ module kdy_alu_sva (
   ) && $stable(
       wr_be
   ));
+
+  // Require one unbroken run of body bytes on every mask write
+  wire [16:0] mask_be_fill = {1'b0, wr_be | (wr_be - 16'd1)};
+
+  a_mask_be_any :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req && head_mask_dst |-> wr_be != '0);
+  a_mask_be_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req && head_mask_dst |-> (mask_be_fill & (mask_be_fill + 17'd1)) == '0);
 
   // Progress, done and source updates never share a cycle for one entry
   a_upd_or_done :
@@ -129,6 +139,7 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} : pq_first_q[pq_head_q]),
     .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} : pq_last_q[pq_head_q]),
     .head_id(pq_id_q[pq_head_q]),
+    .head_mask_dst(pq_need_c_q[pq_head_q]),
     .dst_upd_valid(alu_dst_upd_valid_o),
     .dst_upd_id(alu_dst_upd_id_o),
     .done_valid(alu_done_valid_o),

@@ -459,16 +459,17 @@ module kdy_alu (
   wire [15:0] v0_chunk = vrf_v0_i[{x_elem[7:4], 4'd0}+:16];
   wire [15:0] v0_bits = v0_chunk >> x_elem[3:0];
   reg [15:0] x_active;
+  reg [15:0] x_body;
   reg [15:0] x_span;
   reg [7:0] lane_v0[0:1];
 
   always @* begin
     for (elem = 0; elem < 16; elem = elem + 1) begin
       x_span[elem] = (elem[4:0] < (5'd16 >> x_sew));
-      x_active[elem] = x_span[elem] &
-                       ~(x_first & (elem[3:0] < pq_first_low_q[x_slot_q])) &
-                       ~(x_last & (elem[3:0] > pq_last_low_q[x_slot_q])) &
-                       (x_vm | x_carry_op | v0_bits[elem]);
+      x_body[elem] = x_span[elem] &
+                     ~(x_first & (elem[3:0] < pq_first_low_q[x_slot_q])) &
+                     ~(x_last & (elem[3:0] > pq_last_low_q[x_slot_q]));
+      x_active[elem] = x_body[elem] & (x_vm | x_carry_op | v0_bits[elem]);
     end
     for (lane = 0; lane < 2; lane = lane + 1) begin
       case (x_sew)
@@ -524,6 +525,7 @@ module kdy_alu (
       .offset_i(x_elem[6:0]),
       .bits_i  (x_flags),
       .active_i(x_active),
+      .body_i  (x_body),
       .old_i   (c_head),
       .data_o  (mask_data),
       .be_o    (mask_be)

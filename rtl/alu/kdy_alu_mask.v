@@ -8,6 +8,7 @@ module kdy_alu_mask (
     input  wire [  6:0] offset_i,
     input  wire [ 15:0] bits_i,
     input  wire [ 15:0] active_i,
+    input  wire [ 15:0] body_i,
     input  wire [127:0] old_i,
     output reg  [127:0] data_o,
     output reg  [ 15:0] be_o
@@ -15,17 +16,25 @@ module kdy_alu_mask (
 
   reg [127:0] bits_q;
   reg [127:0] active_q;
+  reg [15:0] be_q;
 
   wire [127:0] bits_next = bits_q | ({112'd0, bits_i & active_i} << offset_i);
   wire [127:0] active_next = active_q | ({112'd0, active_i} << offset_i);
+  wire [127:0] body_bits = {112'd0, body_i} << offset_i;
 
   integer byte_idx;
 
   // Merge the collected bits into the old destination
   always @* begin
     data_o = (old_i & ~active_next) | bits_next;
+  end
+
+  // Enable every byte that holds a body bit. Bytes whose bits are all masked
+  // off are enabled too and get their old bits back, because a mask write
+  // must cover every body byte.
+  always @* begin
     for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
-      be_o[byte_idx] = |active_next[8*byte_idx+:8];
+      be_o[byte_idx] = be_q[byte_idx] | (|body_bits[8*byte_idx+:8]);
     end
   end
 
@@ -34,13 +43,16 @@ module kdy_alu_mask (
     if (!rst_ni) begin
       bits_q   <= 128'd0;
       active_q <= 128'd0;
+      be_q     <= 16'd0;
     end else if (upd_i) begin
       if (push_i) begin
         bits_q   <= 128'd0;
         active_q <= 128'd0;
+        be_q     <= 16'd0;
       end else begin
         bits_q   <= bits_next;
         active_q <= active_next;
+        be_q     <= be_o;
       end
     end
   end
