@@ -429,7 +429,8 @@ value.
 Each instruction writes each body EG of its destination exactly once (an EG
 is 128 bits, EG ``g`` being bits ``128(g mod 2)`` up of register ``g / 2``;
 a body EG holds at least one element of ``[vstart, evl)``). The write may
-have every byte enable low when all its elements are masked off. For
+have every byte enable low when all its elements are masked off, unless the
+destination is a mask. For
 testbench monitors, every register-file write appears once on the per-bank
 signals ``bank_wr_en[3:0]``, ``bank_wr_row[15:0]`` (four bits per bank),
 ``bank_wr_data[511:0]`` and ``bank_wr_be[63:0]`` of module ``kdy_vrf``,
@@ -479,8 +480,8 @@ the faulting element is element 0. A fault at any later element takes no
 trap: vl becomes that element's index, elements from it on are not accessed
 or written, and the response is done. Every younger instruction sees the trimmed vl. Kill does
 not undo performed elements. A load that traps or is trimmed changes only
-the body EGs that hold an element below the faulting one. The EGs beyond
-it may still see a write with every byte enable low.
+the body EGs that hold an element below the faulting one. The EGs of the
+original body beyond it are still written, with every byte enable low.
 
 Bus errors do not trap. A read beat with SLVERR or DECERR still delivers
 its data to the register file.

@@ -31,7 +31,9 @@ Write rule. A pipe writes each body EG of its destination exactly once, with
 its final value, through the register file's write port. The write carries
 byte enables on exactly the bytes that change (active body elements, and for
 mask destinations the body bits merged with the old value). A body EG whose
-elements are all masked off is still written, with every byte enable low.
+elements are all masked off is still written, with every byte enable low,
+except for a mask destination, whose write enables every byte that holds a
+body bit.
 Destination progress advances on that write. EGs outside the body are never
 written.
 

@@ -160,10 +160,10 @@ Outcome Model::execute_load(const Dispatch& d) {
     }
   }
 
-  // End the body at a fault or trim, so EGs that hold only later elements
-  // are not written at all.
+  // Keep the whole original body: EGs past a fault or trim are still written,
+  // with every byte enable low.
   vstart_ = out.rsp.kind == RSP_TRAP ? end : 0;
-  collect_writes(out, vd, element_size * 8, first, end, enabled);
+  collect_writes(out, vd, element_size * 8, first, evl, enabled);
   return out;
 }
 

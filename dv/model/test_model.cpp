@@ -10,6 +10,13 @@
 
 using namespace kdy;
 
+// Count the expected writes that enable a byte
+static size_t changing_writes(const kdy::Outcome& out) {
+  size_t count = 0;
+  for (const auto& write : out.writes) count += write.be != 0;
+  return count;
+}
+
 namespace {
 
 int checks = 0;
@@ -1032,7 +1039,7 @@ void test_faults() {
     check_eq(out.rsp.cause, c.cause, std::string(c.name) + " cause");
     check_eq(out.rsp.tval, c.va, std::string(c.name) + " tval");
     check_eq(out.rsp.vstart, 0, std::string(c.name) + " vstart");
-    check(out.accesses.empty() && out.writes.empty(), std::string(c.name) + " no effect");
+    check(out.accesses.empty() && changing_writes(out) == 0, std::string(c.name) + " no effect");
   }
 
   // Allow what SUM, MXR, D and privilege permit
@@ -1091,7 +1098,7 @@ void test_faults() {
         "load traps at element 16");
   check_eq(b.model.vstart(), 16, "vstart at the faulting element");
   check_eq(out.accesses.size(), 16, "elements 0 to 15 were read");
-  check(out.writes.size() == 1 && out.writes[0].eg == 16 && out.writes[0].be == 0xffff,
+  check(changing_writes(out) == 1 && out.writes[0].eg == 16 && out.writes[0].be == 0xffff,
         "only the EG of elements 0 to 15 is written");
   check_eq(b.byte(8, 16), 0xee, "element 16 not written");
   check(b.run(vsetvli(1, 2, vtype_code(8, 0)), 3).flushed, "younger vset flushed");
@@ -1123,7 +1130,7 @@ void test_faults() {
   check(out.rsp.kind == RSP_DONE, "ff fault at element 16 does not trap");
   check_eq(b.model.vl(), 16, "vl trimmed to 16");
   check_eq(out.accesses.size(), 16, "ff reads 16 bytes");
-  check(out.writes.size() == 1 && out.writes[0].eg == 20, "ff writes only EG 20");
+  check(changing_writes(out) == 1 && out.writes[0].eg == 20, "ff writes only EG 20");
   check_eq(b.byte(10, 16), 0xee, "element 16 untouched");
   out = b.run(csr_insn(kCsrrs, kVl, 0, 1));
   check_eq(out.rsp.scalar, 16, "younger instruction sees the trimmed vl");
@@ -1147,7 +1154,7 @@ void test_faults() {
   out = b.run(vleff(32, 10), 0x10001ff8);
   check(out.rsp.kind == RSP_DONE && b.model.vl() == 2 && b.model.vstart() == 0,
         "ff fault at vstart 2 trims vl to 2");
-  check(out.accesses.empty() && out.writes.empty(), "trim at vstart leaves an empty body");
+  check(out.accesses.empty() && changing_writes(out) == 0, "trim at vstart leaves an empty body");
   b.set_vtype(32, 0, 8);
   out = b.run(vleff(32, 10), 0x10001ffa);
   check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 4, "ff misaligned element 0 traps");

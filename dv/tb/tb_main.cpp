@@ -206,11 +206,7 @@ void Bench::register_write(int eg, const svBitVecVal* data, const svBitVecVal* e
   uint16_t be = static_cast<uint16_t>(enables[0] & 0xFFFF);
   auto& queue = eg_queues_[eg];
 
-  // Let an all-disabled write through when none is due, because it changes nothing
-  if (be == 0 && (queue.empty() || queue.front().write.be != 0)) {
-    ++empty_writes_;
-    return;
-  }
+  if (be == 0) ++empty_writes_;
   if (queue.empty()) {
     fail("unexpected register-file write to EG %d (v%d) with enables 0x%04x", eg, eg / 2, be);
     return;
