@@ -1,0 +1,4 @@
+rtl/seq/kdy_seq_chk.v
+rtl/seq/kdy_seq_ift.v
+rtl/seq/kdy_seq_rspq.v
+rtl/seq/kdy_seq.v
