@@ -1,0 +1,11 @@
++incdir+rtl/include
+-f rtl/dsp/dsp.f
+-f rtl/seq/seq.f
+-f rtl/vrf/vrf.f
+-f rtl/alu/alu.f
+-f rtl/adr/adr.f
+-f rtl/ldu/ldu.f
+-f rtl/stu/stu.f
+-f rtl/axi/axi.f
+-f rtl/ram/ram.f
+rtl/top/kdy_vpu.v
