@@ -1,0 +1,16 @@
+# Tool commands for synthesis, simulation and equivalence
+# The Makefile includes this file; it is the only place that names these tools.
+
+GATESYN ?= gatesyn
+POPPY   ?= poppy
+
+# Elaboration with the chip rules: no latch, loop, undriven or multiply driven net
+ELAB_CMD = set -o pipefail; \
+  $(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(FILELIST) \
+    2>&1 | tee $(BUILD)/elab/gatesyn_lint.log
+
+# Top-level harness built and run on the simulator
+SIM_TOP_TESTS = VERILATOR="$(POPPY) verilate" dv/tb/run_tests.sh $(BUILD)/tb-sim
+
+# Unit testbench on the simulator: $(call SIM_UNIT_TEST,name,seed)
+SIM_UNIT_TEST = $(POPPY) sim -f dv/unit/$(1)/tb.f --top tb_$(1) --seed $(2)
