@@ -1,0 +1,88 @@
+# Keady-VPU build and test
+
+SHELL       := /bin/bash
+BUILD       ?= build
+TOP         := kdy_vpu
+FILELIST    := rtl/kdy_vpu.f
+JOBS        ?= $(shell nproc)
+VERILATOR   ?= verilator
+SLANG       ?= slang
+
+# Tool-specific commands (synthesis, simulator, equivalence) live in tools/
+include tools/flow.mk
+
+UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
+
+.PHONY: all ci lint test elab model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+
+all: lint test elab
+
+# Everything CI runs
+ci: lint test elab
+
+# Flatten the nested file lists for tools that take one level only
+$(BUILD)/$(TOP).flat.f: $(FILELIST) $(wildcard rtl/*/*.f)
+	@mkdir -p $(BUILD)
+	@scripts/flatten_f.sh $(FILELIST) > $@
+
+flatlist: $(BUILD)/$(TOP).flat.f
+
+# Lint every shipped build: the behavioral RAM model and the ASAP7 macro mapping
+lint: $(BUILD)/$(TOP).flat.f
+	@echo "lint: verilator -Wall ($(TOP))"
+	$(VERILATOR) --lint-only -Wall -f $(FILELIST) --top-module $(TOP)
+	@echo "lint: verilator -Wall ($(TOP), KDY_ASAP7)"
+	$(VERILATOR) --lint-only -Wall -DKDY_ASAP7 -f $(FILELIST) rtl/ram/fakeregfile_64x64.v --top-module $(TOP)
+	@echo "lint: slang ($(TOP))"
+	$(SLANG) --quiet -Irtl/include -f $(BUILD)/$(TOP).flat.f --top $(TOP)
+	@echo "lint: slang ($(TOP), KDY_ASAP7)"
+	$(SLANG) --quiet -DKDY_ASAP7 -Irtl/include -f $(BUILD)/$(TOP).flat.f rtl/ram/fakeregfile_64x64.v --top $(TOP)
+	@echo "lint: PASS"
+
+# Elaborate the whole design with the chip rules
+elab: $(BUILD)/$(TOP).flat.f
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD)
+	@echo "elab: PASS"
+
+# Unit testbenches, model self-test, then the top-level tests, each also on
+# the simulator named in tools/
+test: unit-tests model-test top-tests unit-tests-sim top-tests-sim
+	@echo "test: PASS"
+
+unit-tests:
+	@mkdir -p $(BUILD)/unit
+	@set -e; for t in $(UNIT_TESTS); do \
+	  echo "unit test: $$t"; \
+	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    -f dv/unit/$$t/tb.f --top-module tb_$$t -Mdir $(BUILD)/unit/$$t -j $(JOBS) >$(BUILD)/unit_$$t.build.log 2>&1 \
+	    || { tail -40 $(BUILD)/unit_$$t.build.log; exit 1; }; \
+	  $(BUILD)/unit/$$t/Vtb_$$t | tee $(BUILD)/unit_$$t.log | tail -3; \
+	  grep -q PASS $(BUILD)/unit_$$t.log; \
+	done
+
+model-test:
+	@mkdir -p $(BUILD)/model
+	g++ -std=c++17 -O2 -Wall -Idv/model dv/model/*.cpp -o $(BUILD)/model/test_model
+	$(BUILD)/model/test_model
+
+top-tests:
+	dv/tb/run_tests.sh $(BUILD)/tb
+
+unit-tests-sim:
+	@set -e; for t in $(UNIT_TESTS); do \
+	  echo "unit test on the simulator: $$t"; \
+	  $(call SIM_UNIT_TEST,$$t,1) > $(BUILD)/unit_sim_$$t.log 2>&1 || { tail -20 $(BUILD)/unit_sim_$$t.log; exit 1; }; \
+	  grep -q PASS $(BUILD)/unit_sim_$$t.log; \
+	  tail -1 $(BUILD)/unit_sim_$$t.log; \
+	done
+
+top-tests-sim:
+	$(SIM_TOP_TESTS)
+
+# Ordering models (outside CI)
+model:
+	model/run.sh $(BUILD)/model-check
+
+clean:
+	rm -rf $(BUILD)
