@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Run mutants against their tests."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+# Test commands come from the Makefile, which takes them from the tool include
+UNIT_COMMAND = os.environ.get("MUTANT_UNIT_TEST", "")
+TOP_COMMAND = os.environ.get("MUTANT_TOP_TEST", "")
+LINT_COMMAND = ("verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
+                "-f rtl/kdy_vpu.f --top-module kdy_vpu")
+
+
+def read_table(path):
+    rows = []
+    for line in open(path):
+        if line.startswith("#") or not line.strip():
+            continue
+        ident, unit, kind, file, number, old, new, test = line.rstrip("\n").split("\t")
+        rows.append(dict(id=ident, unit=unit, kind=kind, file=file, line=int(number),
+                         old=old, new=new, test=test))
+    return rows
+
+
+def apply(row, root):
+    path = os.path.join(root, row["file"])
+    lines = open(path).read().split("\n")
+    # Find the drawn text nearest its recorded line, as the file may have moved
+    hits = [i for i, text in enumerate(lines) if text == row["old"]]
+    if not hits:
+        return False
+    index = min(hits, key=lambda i: abs(i + 1 - row["line"]))
+    lines[index] = row["new"]
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def run(row, build):
+    root = os.path.join(build, row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, os.path.join(root, folder))
+    if not apply(row, root):
+        return row, "line gone"
+    lint = subprocess.run(["bash", "-c", LINT_COMMAND], cwd=root, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "build error"
+    kind, name = row["test"].split(":")
+    command = UNIT_COMMAND.format(name=name) if kind == "unit" else TOP_COMMAND
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=root, capture_output=True,
+                                text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return row, "wall-clock time-out"
+    with open(os.path.join(root, "test.log"), "w") as log:
+        log.write(result.stdout + result.stderr)
+    if "FAIL build" in result.stdout:
+        return row, "build error"
+    if result.returncode != 0:
+        return row, "killed"
+    return row, "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("table")
+    parser.add_argument("--units", default="")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    units = set(args.units.split(",")) if args.units else None
+    rows = [r for r in read_table(args.table) if units is None or r["unit"] in units]
+    print(f"mutants: running {len(rows)} of the table's rows")
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(lambda r: run(r, args.build), rows):
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"({row['test']}): {outcome}")
+            if outcome != "killed":
+                failures += 1
+    print(f"mutants: {len(rows) - failures} killed, {failures} not killed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
