@@ -184,6 +184,8 @@ void AxiSlave::read_beat() {
       fail("read of byte 0x%llx that no active element needs", static_cast<unsigned long long>(pa));
     else if (expect.privileged != burst.privileged)
       fail("AR prot of byte 0x%llx does not match its privilege", static_cast<unsigned long long>(pa));
+    else
+      last_read_beat_[expect.serial] = cycle;
     if (--reading_[pa] == 0) reading_.erase(pa);
   }
   if (static_cast<int>(burst.beat) == burst.error_beat) {
@@ -229,6 +231,7 @@ void AxiSlave::write_beat() {
     memory_.write(pa, value);
     ++writing_[pa];
     burst->bytes.push_back(pa);
+    burst->serials.push_back(expect.serial);
   }
 
   if (++burst->beats > burst->length) {
@@ -244,6 +247,7 @@ void AxiSlave::write_response() {
     if (--writing_[pa] == 0) writing_.erase(pa);
     expect_.release_line(pa);
   }
+  for (uint64_t serial : burst.serials) last_write_response_[serial] = cycle;
   if (burst.resp != RESP_OKAY) {
     reports_.push_back({burst.address, true});
     ++errors_injected_;
@@ -285,10 +289,17 @@ void AxiSlave::sample() {
       burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
       burst.error_resp = pick_error();
     }
+    // A second read of a byte in flight could return on another ID ahead of the older one
+    bool overlap = false;
     for (unsigned beat = 0; beat <= burst.length; ++beat) {
       for (uint64_t pa = beat_address(burst.address, burst.size, beat); pa < beat_end(burst.address, burst.size, beat); ++pa) {
         if (writing_.count(pa))
           fail("read of byte 0x%llx before the write of it has its B response", static_cast<unsigned long long>(pa));
+        if (reading_.count(pa) && !overlap) {
+          fail("AR id %u at 0x%llx reads byte 0x%llx while an older read of it has not returned", ar.id,
+               static_cast<unsigned long long>(ar.address), static_cast<unsigned long long>(pa));
+          overlap = true;
+        }
         ++reading_[pa];
       }
     }

@@ -67,6 +67,10 @@ class AxiSlave {
   size_t paired_cycles() const { return paired_cycles_; }
   size_t reports_pending() const { return reports_.size(); }
 
+  // Cycle of the last R beat and the last B response that carried a byte of each instruction
+  const std::unordered_map<uint64_t, uint64_t>& last_read_beat() const { return last_read_beat_; }
+  const std::unordered_map<uint64_t, uint64_t>& last_write_response() const { return last_write_response_; }
+
  private:
   struct ReadBurst {
     unsigned id = 0;
@@ -87,6 +91,7 @@ class AxiSlave {
     uint64_t ready_at = 0;
     uint8_t resp = 0;
     std::vector<uint64_t> bytes;
+    std::vector<uint64_t> serials;
   };
   struct AddressPayload {
     bool valid = false;
@@ -133,6 +138,7 @@ class AxiSlave {
 
   size_t errors_injected_ = 0;
   size_t paired_cycles_ = 0;
+  std::unordered_map<uint64_t, uint64_t> last_read_beat_, last_write_response_;
 };
 
 class Walker {

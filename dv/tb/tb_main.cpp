@@ -139,6 +139,7 @@ class Bench {
   bool finished() const;
   bool everything_done() const;
   void report_hang() const;
+  void measure();
 
   Options options_;
   Program program_;
@@ -165,6 +166,7 @@ class Bench {
     kdy::EgWrite write;
     uint32_t insn = 0;
     size_t index = 0;
+    bool prologue = false;
     bool mask_result = false;
     uint16_t required = 0;
   };
@@ -186,6 +188,8 @@ class Bench {
   size_t resume_pc_ = 0;
   uint64_t first_difference_ = 0;
   Query next_query_;
+  std::unordered_map<uint64_t, size_t> step_of_serial_;
+  Timeline timeline_;
 
   // Counters
   uint64_t serial_ = 0;
@@ -217,6 +221,7 @@ void Bench::register_write(int eg, const svBitVecVal* data, const svBitVecVal* e
   size_t index = queue_entry.index;
   queue.pop_front();
   ++writes_checked_;
+  if (!queue_entry.prologue) timeline_.first_write.emplace(index, cycle);
   // A mask result may leave out bytes whose bits are all inactive
   bool enables_match = expected.be == be;
   if (queue_entry.mask_result) enables_match = (be & ~expected.be) == 0 && (queue_entry.required & ~be) == 0;
@@ -327,6 +332,7 @@ bool Bench::dispatch_allowed() {
   }
   if (!top_.dsp_ready_o) return false;
   if (step->drain && !responses_.empty()) return false;
+  if (step->settle && !(everything_done() && top_.idle_o)) return false;
 
   // Change the page table only once older translations are complete
   if (step->drain && !applied_table_) {
@@ -409,9 +415,11 @@ void Bench::accept_dispatch() {
     responses_.push_back(pending);
     if (memory) ++memory_pending_;
     for (const kdy::EgWrite& write : outcome.writes)
-      eg_queues_[write.eg & 63].push_back({write, step.dispatch.insn, pc_, mask_result, required[write.eg & 63]});
+      eg_queues_[write.eg & 63].push_back(
+          {write, step.dispatch.insn, pc_, in_prologue_, mask_result, required[write.eg & 63]});
     for (const kdy::MemAccess& access : outcome.accesses) expect_.add(access, serial_, step.dispatch.priv != 0);
     if (memory && !outcome.accesses.empty()) memory_accepted_now_ = true;
+    if (!in_prologue_) step_of_serial_[serial_] = pc_;
   } else if (memory) {
     // A flushed access waits for translation in the queue until the kill
     ++memory_flushed_;
@@ -449,6 +457,7 @@ void Bench::accept_response() {
   responses_.pop_front();
   if (pending.memory) --memory_pending_;
   ++responses_checked_;
+  if (!pending.prologue) timeline_.response.emplace(pending.index, cycle);
   const kdy::Response& want = pending.rsp;
   if (options_.verbose)
     std::printf("[tb] cycle %llu: response kind %u to insn 0x%08x\n", static_cast<unsigned long long>(cycle),
@@ -540,6 +549,20 @@ void Bench::report_hang() const {
     if (!eg_queues_[eg].empty())
       std::printf("[tb] EG %u waits for %zu writes, the first from insn 0x%08x, step %zu\n", eg,
                   eg_queues_[eg].size(), eg_queues_[eg].front().insn, eg_queues_[eg].front().index);
+}
+
+// Hand the cycles of each step to the test's measurement
+void Bench::measure() {
+  for (const auto& entry : axi_.last_read_beat()) {
+    auto step = step_of_serial_.find(entry.first);
+    if (step != step_of_serial_.end()) timeline_.last_read_beat[step->second] = entry.second;
+  }
+  for (const auto& entry : axi_.last_write_response()) {
+    auto step = step_of_serial_.find(entry.first);
+    if (step != step_of_serial_.end()) timeline_.last_write_response[step->second] = entry.second;
+  }
+  std::string problem = program_.measure(timeline_);
+  if (!problem.empty()) fail("%s", problem.c_str());
 }
 
 bool Bench::finished() const {
@@ -696,7 +719,9 @@ int Bench::run() {
     fail("only %zu queries were made to busy lines", busy_queries_);
   if (restarts_ < static_cast<size_t>(program_.min_restarts))
     fail("only %zu faults were restarted from vstart", restarts_);
+  if (walker_.walks() < static_cast<size_t>(program_.min_walks)) fail("only %zu walks were made", walker_.walks());
   if (!vrf_scope_) fail("the register-file monitor is not bound");
+  if (program_.measure) measure();
   if (trace_) trace_->close();
 
   std::printf("[tb] %zu responses, %zu register writes (%zu more with no byte enabled), %zu traps, %zu kills, %zu walks, %zu bus errors, "
@@ -774,6 +799,9 @@ int main(int argc, char** argv) {
   tb::Builder builder(random);
   builder.init_registers();
   entry->second(builder);
+
+  // Measure targets only against the fixed-latency memory
+  if (builder.program.fixed_memory) options.fixed = true;
 
   tb::Bench bench_instance(options, builder.program);
   tb::bench = &bench_instance;

@@ -2,6 +2,8 @@
 #include "tb_program.h"
 
 #include <algorithm>
+#include <cstdio>
+#include <string>
 
 namespace tb {
 
@@ -69,6 +71,15 @@ const unsigned int_funct6[INT_OP_COUNT] = {
     0x00, 0x02, 0x03, 0x09, 0x0A, 0x0B, 0x25, 0x28, 0x29, 0x04, 0x05, 0x06, 0x07,
     0x17, 0x17, 0x10, 0x12, 0x11, 0x13, 0x18, 0x19, 0x1A, 0x1B, 0x1C, 0x1D, 0x1E, 0x1F};
 
+constexpr uint64_t LINE_BYTES = 64;
+constexpr uint64_t CHAIN_LIMIT = 4;
+constexpr unsigned WRAP_ROUNDS = 3;
+constexpr unsigned STORE_TABLE_ENTRIES = 16;
+constexpr unsigned WRAP_STORES = 40;
+static_assert(WRAP_STORES > 2 * STORE_TABLE_ENTRIES, "every store-table entry must be reused");
+constexpr uint64_t WRAP_VA = 0x00200000ull;
+constexpr uint64_t WRAP_PA = 0x80A00000ull;
+
 unsigned sew_code_of(unsigned sew) {
   return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
 }
@@ -89,8 +100,10 @@ Step& Builder::emit(uint32_t insn, uint64_t rs1, uint64_t rs2) {
   step.dispatch.mxr = context.mxr;
   step.dispatch.frm = context.frm;
   step.drain = drain_pending_ || !remap_pending_.empty();
+  step.settle = settle_pending_;
   step.table = remap_pending_;
   drain_pending_ = false;
+  settle_pending_ = false;
   remap_pending_.clear();
   program.steps.push_back(step);
   return program.steps.back();
@@ -888,8 +901,153 @@ void test_reset_traffic(Builder& b) {
   random_program(b, 600, true);
 }
 
+void test_chain_timing(Builder& b) {
+  b.program.fixed_memory = true;
+  std::vector<std::pair<size_t, size_t>> pairs;
+  for (unsigned trial = 0; trial < 3; ++trial) {
+    b.settle_next();
+    b.set(32, 3, 64);
+    size_t load = b.next_step();
+    b.unit_load(32, 8, PLAIN_BASE + 0x40000 + trial * 0x1000, false);
+    size_t add = b.next_step();
+    b.int_op(VADD, VV, 16, 0, 8, 0, false);
+    pairs.emplace_back(load, add);
+  }
+
+  // Check the distance between the first EG writes of each pair
+  b.program.measure = [pairs](const Timeline& timeline) -> std::string {
+    uint64_t worst = 0;
+    for (const auto& pair : pairs) {
+      auto load = timeline.first_write.find(pair.first);
+      auto add = timeline.first_write.find(pair.second);
+      if (load == timeline.first_write.end() || add == timeline.first_write.end())
+        return "a chained pair has no register-file write";
+      if (add->second < load->second) return "the vadd wrote its first EG before the load";
+      uint64_t distance = add->second - load->second;
+      std::printf("[tb] load step %zu first write at cycle %llu, vadd step %zu at cycle %llu: %llu cycles\n",
+                  pair.first, static_cast<unsigned long long>(load->second), pair.second,
+                  static_cast<unsigned long long>(add->second), static_cast<unsigned long long>(distance));
+      worst = std::max(worst, distance);
+    }
+    std::printf("[tb] chain_timing: %llu cycles from the load's first EG write to the vadd's, limit %llu\n",
+                static_cast<unsigned long long>(worst), static_cast<unsigned long long>(CHAIN_LIMIT));
+    if (worst > CHAIN_LIMIT) return "chained vadd wrote its first EG " + std::to_string(worst) + " cycles after the load";
+    return "";
+  };
+}
+
+void test_early_response(Builder& b) {
+  b.program.fixed_memory = true;
+
+  // Follow a 256-byte store with a vset and an independent vadd
+  b.settle_next();
+  b.set(32, 3, 64);
+  size_t store = b.next_step();
+  b.unit_store(32, 8, PLAIN_BASE + 0x48000, false);
+  size_t vset = b.next_step();
+  b.set(32, 3, 64);
+  size_t store_add = b.next_step();
+  b.int_op(VADD, VV, 16, 0, 24, 0, false);
+
+  // Follow a 256-byte load with an independent vadd
+  b.settle_next();
+  size_t load = b.next_step();
+  b.unit_load(32, 8, PLAIN_BASE + 0x49000, false);
+  size_t load_add = b.next_step();
+  b.int_op(VADD, VV, 16, 0, 24, 0, false);
+
+  // Check that both responses beat the last bus transfer
+  b.program.measure = [=](const Timeline& timeline) -> std::string {
+    auto cycle_of = [](const std::map<size_t, uint64_t>& events, size_t step) -> int64_t {
+      auto found = events.find(step);
+      return found == events.end() ? -1 : static_cast<int64_t>(found->second);
+    };
+    int64_t last_b = cycle_of(timeline.last_write_response, store);
+    int64_t vset_rsp = cycle_of(timeline.response, vset);
+    int64_t store_add_rsp = cycle_of(timeline.response, store_add);
+    int64_t last_r = cycle_of(timeline.last_read_beat, load);
+    int64_t load_add_rsp = cycle_of(timeline.response, load_add);
+    if (last_b < 0 || vset_rsp < 0 || store_add_rsp < 0 || last_r < 0 || load_add_rsp < 0)
+      return "an event of the early-response program was not seen";
+
+    std::printf("[tb] store: last B at cycle %lld, vsetvli response %lld cycles earlier, vadd response %lld cycles "
+                "earlier\n",
+                static_cast<long long>(last_b), static_cast<long long>(last_b - vset_rsp),
+                static_cast<long long>(last_b - store_add_rsp));
+    std::printf("[tb] load: last R beat at cycle %lld, vadd response %lld cycles earlier\n",
+                static_cast<long long>(last_r), static_cast<long long>(last_r - load_add_rsp));
+    if (vset_rsp >= last_b) return "the vsetvli response waited for the store's last B";
+    if (store_add_rsp >= last_b) return "the vadd response waited for the store's last B";
+    if (load_add_rsp >= last_r) return "the vadd response waited for the load's last R beat";
+    return "";
+  };
+}
+
+// Store X, load X, wrap the store table with other lines, then store X and load X again
+void ordering_wrap_rounds(Builder& b, uint64_t line_base, uint64_t other_base, const std::vector<uint64_t>& load_bases) {
+  b.set(32, 1, 16);
+  for (size_t round = 0; round < load_bases.size() / 2; ++round) {
+    uint64_t line = LINE_BYTES * round;
+    b.unit_store(32, 8, line_base + line, false);
+    b.unit_load(32, 16, load_bases[2 * round] + line, false);
+    for (unsigned other = 0; other < WRAP_STORES; ++other)
+      b.unit_store(32, 10 + 2 * (other % 3), other_base + LINE_BYTES * ((other + 5 * round) % 64), b.chance(0.25));
+    b.int_op(VADD, VV, 8, 8, 16, 0, false);
+    b.unit_store(32, 8, line_base + line, false);
+    b.unit_load(32, 18, load_bases[2 * round + 1] + line, false);
+  }
+}
+
+void test_ordering_wrap(Builder& b) {
+  uint64_t line_base = PLAIN_BASE + 0x60000 + b.pick(0x40) * 0x100;
+  std::vector<uint64_t> load_bases(2 * WRAP_ROUNDS, line_base);
+  ordering_wrap_rounds(b, line_base, PLAIN_BASE + 0x68000, load_bases);
+}
+
+void test_ordering_wrap_xlate(Builder& b) {
+  auto add = [&b](uint64_t va, uint64_t pa) {
+    Mapping mapping;
+    mapping.va = va;
+    mapping.pa = pa;
+    b.program.table.push_back(mapping);
+  };
+
+  // Give every load of X a fresh alias page, so that each waits for a walk
+  std::vector<uint64_t> load_bases;
+  add(WRAP_VA, WRAP_PA);
+  add(WRAP_VA + 0x1000, WRAP_PA + 0x1000);
+  for (unsigned alias = 0; alias < 2 * WRAP_ROUNDS; ++alias) {
+    uint64_t va = WRAP_VA + (0x10 + alias) * 0x1000ull;
+    add(va, WRAP_PA);
+    load_bases.push_back(va);
+  }
+  b.context = translated_context();
+  b.program.min_walks = static_cast<int>(load_bases.size());
+  ordering_wrap_rounds(b, WRAP_VA, WRAP_VA + 0x1000, load_bases);
+}
+
+void test_load_load(Builder& b) {
+  for (unsigned trial = 0; trial < 32; ++trial) {
+    unsigned eew = 8u << b.pick(4);
+    unsigned lmul_code = static_cast<unsigned>(b.pick(4));
+    unsigned group = 1u << lmul_code;
+    b.set(eew, lmul_code, 256);
+    uint64_t base = PLAIN_BASE + 0x70000 + b.pick(0x100) * LINE_BYTES;
+
+    // Load the same bytes twice, then a shifted line
+    b.unit_load(eew, 8, base, b.chance(0.3));
+    b.unit_load(eew, 16, base, b.chance(0.3));
+    b.unit_load(8, 24, base + b.pick(LINE_BYTES), false);
+    if (b.chance(0.3)) b.unit_store(eew, 8 + group % 8, base + LINE_BYTES * group, false);
+  }
+}
+
 void test_random(Builder& b) {
   random_program(b, 800, false);
+}
+
+void test_random_long(Builder& b) {
+  random_program(b, 4000, false);
 }
 
 void test_random_xlate(Builder& b) {
@@ -933,6 +1091,12 @@ const std::map<std::string, TestBuilder>& tests() {
       {"random", test_random},
       {"random_xlate", test_random_xlate},
       {"random_errors", test_random_errors},
+      {"random_long", test_random_long},
+      {"chain_timing", test_chain_timing},
+      {"early_response", test_early_response},
+      {"ordering_wrap", test_ordering_wrap},
+      {"ordering_wrap_xlate", test_ordering_wrap_xlate},
+      {"load_load", test_load_load},
   };
   return table;
 }

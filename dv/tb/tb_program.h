@@ -27,8 +27,20 @@ struct Mapping {
 struct Step {
   kdy::Dispatch dispatch;
   bool drain = false;
+  bool settle = false;
   std::vector<Mapping> table;
 };
+
+// Cycles seen for each program step (prologue excluded)
+struct Timeline {
+  std::map<size_t, uint64_t> first_write;
+  std::map<size_t, uint64_t> response;
+  std::map<size_t, uint64_t> last_read_beat;
+  std::map<size_t, uint64_t> last_write_response;
+};
+
+// Returns an empty string when the measured figure meets its limit
+using Measure = std::function<std::string(const Timeline&)>;
 
 struct Program {
   std::vector<Step> prologue;
@@ -45,6 +57,9 @@ struct Program {
   int min_quiet_queries = 0;
   int min_busy_queries = 0;
   int min_restarts = 0;
+  int min_walks = 0;
+  bool fixed_memory = false;
+  Measure measure;
 };
 
 struct Context {
@@ -101,6 +116,8 @@ class Builder {
 
   Step& emit(uint32_t insn, uint64_t rs1 = 0, uint64_t rs2 = 0);
   void drain_next() { drain_pending_ = true; }
+  void settle_next() { settle_pending_ = true; }
+  size_t next_step() const { return program.steps.size(); }
   void remap_next(const Mapping& mapping) { remap_pending_.push_back(mapping); }
 
   void vsetvli(unsigned rd, unsigned rs1, uint64_t avl, uint32_t vtype);
@@ -131,6 +148,7 @@ class Builder {
  private:
   Random& random_;
   bool drain_pending_ = false;
+  bool settle_pending_ = false;
   std::vector<Mapping> remap_pending_;
 };
 
