@@ -48,7 +48,8 @@ Architecture review
      - medium
      - Execution pipes win a bank over load writeback, and a load write
        that has waited ``KDY_VRF_WR_AGE`` cycles wins in turn.
-     - ``chain``, ``bank_conflict``
+     - ``chain_timing`` (measures 3 cycles against the 4-cycle target),
+       ``chain``, ``bank_conflict``
    * - 5
      - ``vle32.v`` at vl = 5 read whole beats, so tail bytes crossed the
        bus; a masked ``vle8`` read 15 inactive bytes per beat.
@@ -101,8 +102,9 @@ Architecture review
      - high
      - Responses leave in order as soon as they are final; load and store
        queues hold four instructions each.
-     - ``random_*`` (order and timing of responses); the loop's cycle
-       target is not measured yet (known issue)
+     - ``early_response`` (the ``vsetvli`` and ``vadd`` responses come
+       before the older store's last B and the older load's last R beat);
+       the loop's cycle target is not measured yet (known issue)
    * - 12
      - The reorder buffer in flops costs about 3,100 µm².
      - none
@@ -152,7 +154,9 @@ Second review
      - medium
      - Scalar loads hit on outstanding vector loads of the same line, and
        a vector load request waits for older outstanding reads of its line.
-     - ``query``; the ordering model (``make model``)
+     - ``query``, ``load_load`` and the harness's bus-ordering check in
+       every test (no read of a byte while an older read of it is still
+       outstanding)
 
 Ordering models
 ---------------
@@ -174,4 +178,5 @@ Ordering models
      - high
      - Each wait is a flag that clears in the first cycle the recorded
        entry is gone and is never set again.
-     - the message model (``make model``), ``ordering``
+     - the message model (``make model``), ``ordering_wrap``,
+       ``ordering_wrap_xlate``
