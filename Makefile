@@ -18,7 +18,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 all: lint test elab
 
 # Everything CI runs
-ci: lint test elab
+ci: lint test elab mutants
 
 # Flatten the nested file lists for tools that take one level only
 $(BUILD)/$(TOP).flat.f: $(FILELIST) $(wildcard rtl/*/*.f)
@@ -79,6 +79,13 @@ unit-tests-sim:
 
 top-tests-sim:
 	$(SIM_TOP_TESTS)
+
+# Deliberate one-line faults, each on a copy of the tree
+MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf
+
+mutants:
+	MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
+	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants
 
 # Ordering models (outside CI)
 model:

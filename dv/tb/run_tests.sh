@@ -76,6 +76,8 @@ while read -r name options; do
     failed=$((failed + 1))
     failures+=("$name")
     printf 'FAIL  %-20s %4ss  %s\n' "$name" "$seconds" "$(grep -m1 -E 'ERROR|Error|Assertion' "$log" | cut -c1-150)"
+    # Stop at the first failure when asked, as a mutant run needs only one
+    [[ "${STOP_ON_FAIL:-0}" == 1 ]] && break
   fi
 done <"$list"
 
