@@ -93,8 +93,21 @@ bool AxiSlave::ready_chance() {
   return fixed_ || std::uniform_int_distribution<int>(0, 9)(random_) < 6;
 }
 
-unsigned AxiSlave::latency() {
+const SlowWindow* AxiSlave::window_of(uint64_t address) const {
+  for (const SlowWindow& window : windows_)
+    if (address >= window.begin && address < window.end) return &window;
+  return nullptr;
+}
+
+// Take a window's own latency with either memory mode
+unsigned AxiSlave::latency(uint64_t address) {
+  if (const SlowWindow* window = window_of(address))
+    return window->min_latency + static_cast<unsigned>(random_() % (window->max_latency - window->min_latency + 1));
   return fixed_ ? FIXED_LATENCY : 1 + static_cast<unsigned>(random_() % 40);
+}
+
+unsigned AxiSlave::data_gap(unsigned limit) {
+  return limit ? static_cast<unsigned>(random_() % (limit + 1)) : 0;
 }
 
 uint8_t AxiSlave::pick_error() {
@@ -104,8 +117,9 @@ uint8_t AxiSlave::pick_error() {
 void AxiSlave::drive() {
   top_.m_axi_arready_i = ready_chance();
   top_.m_axi_awready_i = ready_chance();
-  bool data_wanted = std::any_of(writes_.begin(), writes_.end(),
-                                 [](const WriteBurst& burst) { return burst.beats <= burst.length; });
+  auto open = std::find_if(writes_.begin(), writes_.end(),
+                           [](const WriteBurst& burst) { return burst.beats <= burst.length; });
+  bool data_wanted = open != writes_.end() && open->data_at <= cycle;
   top_.m_axi_wready_i = data_wanted && ready_chance();
 
   // Choose the next read beat, oldest burst of each ID only
@@ -234,8 +248,9 @@ void AxiSlave::write_beat() {
     burst->serials.push_back(expect.serial);
   }
 
+  burst->data_at = cycle + 1 + data_gap(burst->data_gap);
   if (++burst->beats > burst->length) {
-    burst->ready_at = cycle + latency();
+    burst->ready_at = cycle + latency(burst->address);
     bool error = paired_ || std::uniform_real_distribution<double>(0, 1)(random_) < error_rate_;
     burst->resp = error ? pick_error() : RESP_OKAY;
   }
@@ -283,7 +298,7 @@ void AxiSlave::sample() {
     burst.length = ar.length;
     burst.size = std::min(ar.size, 4u);
     burst.privileged = ar.prot & 1;
-    burst.ready_at = cycle + latency();
+    burst.ready_at = cycle + latency(ar.address);
     bool error = paired_ || std::uniform_real_distribution<double>(0, 1)(random_) < error_rate_;
     if (error) {
       burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
@@ -346,6 +361,12 @@ void AxiSlave::sample() {
     burst.address = aw.address;
     burst.length = aw.length;
     burst.privileged = aw.prot & 1;
+
+    // Hold W ready low for a while before each beat of a slow burst
+    if (const SlowWindow* window = window_of(aw.address)) {
+      burst.data_gap = window->max_data_gap;
+      burst.data_at = cycle + 1 + data_gap(burst.data_gap);
+    }
     writes_.push_back(burst);
   }
 

@@ -57,6 +57,7 @@ class AxiSlave {
     paired_ = paired;
     verbose_ = verbose;
   }
+  void set_slow_windows(const std::vector<SlowWindow>& windows) { windows_ = windows; }
   void reset();
   void drive();
   void sample();
@@ -89,6 +90,8 @@ class AxiSlave {
     bool privileged = false;
     unsigned beats = 0;
     uint64_t ready_at = 0;
+    uint64_t data_at = 0;
+    unsigned data_gap = 0;
     uint8_t resp = 0;
     std::vector<uint64_t> bytes;
     std::vector<uint64_t> serials;
@@ -110,7 +113,9 @@ class AxiSlave {
   void write_response();
   uint8_t pick_error();
   bool ready_chance();
-  unsigned latency();
+  const SlowWindow* window_of(uint64_t address) const;
+  unsigned latency(uint64_t address);
+  unsigned data_gap(unsigned limit);
 
   Vkdy_vpu& top_;
   kdy::Memory& memory_;
@@ -120,6 +125,7 @@ class AxiSlave {
   double error_rate_ = 0.0;
   bool paired_ = false;
   bool verbose_ = false;
+  std::vector<SlowWindow> windows_;
 
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> writes_;

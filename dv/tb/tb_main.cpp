@@ -104,6 +104,7 @@ class Bench {
     model_memory_.set_fill_seed(options.seed);
     for (const Mapping& mapping : program_.table) apply(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
+    axi_.set_slow_windows(program_.slow_windows);
     model_.reset(new kdy::Model(model_memory_, table_));
     model_->reset();
 
@@ -420,6 +421,7 @@ void Bench::accept_dispatch() {
     for (const kdy::MemAccess& access : outcome.accesses) expect_.add(access, serial_, step.dispatch.priv != 0);
     if (memory && !outcome.accesses.empty()) memory_accepted_now_ = true;
     if (!in_prologue_) step_of_serial_[serial_] = pc_;
+    if (!in_prologue_) timeline_.dispatch.emplace(pc_, cycle);
   } else if (memory) {
     // A flushed access waits for translation in the queue until the kill
     ++memory_flushed_;
@@ -435,6 +437,10 @@ void Bench::accept_dispatch() {
     in_prologue_ = false;
     pc_ = resume_pc_;
   }
+
+  // Replace the random gap when the next step asks for its own
+  const Step* following = next_step();
+  if (following && following->gap >= 0) gap_ = static_cast<unsigned>(following->gap);
   if (!in_prologue_ && pc_ > 0 && pc_ % 100 == 0)
     std::printf("[tb] dispatched step %zu of %zu at cycle %llu\n", pc_, program_.steps.size(),
                 static_cast<unsigned long long>(cycle));

@@ -79,6 +79,10 @@ constexpr unsigned WRAP_STORES = 40;
 static_assert(WRAP_STORES > 2 * STORE_TABLE_ENTRIES, "every store-table entry must be reused");
 constexpr uint64_t WRAP_VA = 0x00200000ull;
 constexpr uint64_t WRAP_PA = 0x80A00000ull;
+constexpr uint64_t STALL_BASE = PLAIN_BASE + 0x80000ull;
+constexpr uint64_t STALL_SPAN = 0x400;
+constexpr uint64_t STALL_COPY_BASE = PLAIN_BASE + 0xA0000ull;
+constexpr unsigned STALL_TRIALS_PER_KIND = 24;
 
 unsigned sew_code_of(unsigned sew) {
   return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
@@ -101,9 +105,11 @@ Step& Builder::emit(uint32_t insn, uint64_t rs1, uint64_t rs2) {
   step.dispatch.frm = context.frm;
   step.drain = drain_pending_ || !remap_pending_.empty();
   step.settle = settle_pending_;
+  step.gap = gap_pending_;
   step.table = remap_pending_;
   drain_pending_ = false;
   settle_pending_ = false;
+  gap_pending_ = -1;
   remap_pending_.clear();
   program.steps.push_back(step);
   return program.steps.back();
@@ -1042,6 +1048,248 @@ void test_load_load(Builder& b) {
   }
 }
 
+// Register-file writes stalled by WAW and WAR hazards
+enum class Stall { WAW, WAR };
+
+struct StallTrial {
+  Stall kind = Stall::WAW;
+  bool masked_access = false;
+  unsigned min_latency = 0;
+  size_t access = 0;
+  size_t add = 0;
+  std::vector<size_t> shorts;
+};
+
+// Pick register groups that no other part of the trial touches
+class RegisterPicker {
+ public:
+  explicit RegisterPicker(Builder& builder) : builder_(builder) { used_[0] = true; }
+
+  unsigned take(unsigned group) {
+    std::vector<unsigned> free = available(group);
+    unsigned reg = free[builder_.pick(free.size())];
+    for (unsigned offset = 0; offset < group; ++offset) used_[reg + offset] = true;
+    return reg;
+  }
+
+  std::vector<unsigned> available(unsigned group) const {
+    std::vector<unsigned> free;
+    for (unsigned reg = 0; reg < 32; reg += group) {
+      bool clear = true;
+      for (unsigned offset = 0; offset < group; ++offset) clear = clear && !used_[reg + offset];
+      if (clear) free.push_back(reg);
+    }
+    return free;
+  }
+
+ private:
+  Builder& builder_;
+  bool used_[32] = {};
+};
+
+Form legal_form(IntOp operation, Form form) {
+  bool no_immediate = operation == VSUB || operation == VMINU || operation == VMIN || operation == VMAXU ||
+                      operation == VMAX || operation == VSBC || operation == VMSBC || operation == VMSLTU ||
+                      operation == VMSLT;
+  bool no_vector = operation == VRSUB || operation == VMSGTU || operation == VMSGT;
+  if (form == VI && no_immediate) return VV;
+  if (form == VV && no_vector) return VX;
+  return form;
+}
+
+// Emit a vset whose body is one EG, then two or three ops back to back
+std::vector<size_t> short_ops(Builder& b, const RegisterPicker& picker, unsigned& short_group) {
+  unsigned sew, lmul_code, avl;
+  if (b.chance(0.6)) {
+    lmul_code = 5 + static_cast<unsigned>(b.pick(3));
+    sew = 8u << b.pick(lmul_code - 4);
+    avl = 1 + static_cast<unsigned>(b.pick(31));
+  } else {
+    lmul_code = static_cast<unsigned>(b.pick(2));
+    sew = 8u << b.pick(4);
+    avl = 1 + static_cast<unsigned>(b.pick(128 / sew));
+  }
+  short_group = group_size(lmul_code);
+  b.gap_next(0);
+  b.vsetivli(5, avl, enc::vtype(sew_code_of(sew), lmul_code, b.chance(0.5), b.chance(0.5)));
+
+  static const IntOp operations[] = {VADD, VSUB,  VRSUB, VAND,  VOR,   VXOR, VSLL,   VSRL,  VSRA,
+                                     VMINU, VMAX, VMERGE, VMV, VADC, VMSEQ, VMSLTU, VMADC};
+  std::vector<unsigned> free = picker.available(short_group);
+  std::vector<size_t> steps;
+  unsigned count = 2 + static_cast<unsigned>(b.pick(2));
+  for (unsigned index = 0; index < count; ++index) {
+    IntOp operation = operations[b.pick(sizeof(operations) / sizeof(operations[0]))];
+    Form form = legal_form(operation, static_cast<Form>(b.pick(3)));
+    unsigned vd = free[b.pick(free.size())];
+    unsigned vs2 = free[b.pick(free.size())];
+    unsigned vs1 = form == VI ? static_cast<unsigned>(b.pick(32)) : free[b.pick(free.size())];
+
+    // Keep a mask destination off its source groups
+    bool mask_result = operation == VMSEQ || operation == VMSLTU || operation == VMADC;
+    if (mask_result && (vd == vs2 || (form == VV && vd == vs1))) operation = VXOR;
+    uint64_t scalar = b.random()();
+    if (operation == VSLL || operation == VSRL || operation == VSRA) scalar &= 0x3F;
+    bool masked = operation != VMV && b.chance(0.25);
+    b.gap_next(0);
+    steps.push_back(b.next_step());
+    b.int_op(operation, form, vd, vs2, vs1, scalar, masked);
+  }
+  return steps;
+}
+
+void test_stalled_write(Builder& b) {
+  std::vector<Stall> kinds;
+  for (unsigned index = 0; index < STALL_TRIALS_PER_KIND; ++index) {
+    kinds.push_back(Stall::WAW);
+    kinds.push_back(Stall::WAR);
+  }
+  std::shuffle(kinds.begin(), kinds.end(), b.random());
+
+  std::vector<StallTrial> trials;
+  for (size_t trial_index = 0; trial_index < kinds.size(); ++trial_index) {
+    StallTrial trial;
+    trial.kind = kinds[trial_index];
+
+    // Give every trial its own slow window
+    SlowWindow window;
+    window.begin = STALL_BASE + trial_index * STALL_SPAN;
+    window.end = window.begin + STALL_SPAN;
+    window.min_latency = 60 + static_cast<unsigned>(b.pick(340));
+    window.max_latency = window.min_latency + static_cast<unsigned>(b.pick(200));
+    window.max_data_gap = trial.kind == Stall::WAR ? 8 + static_cast<unsigned>(b.pick(56)) : 0;
+    b.program.slow_windows.push_back(window);
+    trial.min_latency = window.min_latency;
+
+    // Choose the type of the long instruction
+    unsigned sew = 8u << b.pick(4);
+    unsigned lmul_code = static_cast<unsigned>(b.pick(2));
+    unsigned group = group_size(lmul_code);
+    unsigned vlmax = 256 * group / sew;
+    uint64_t avl = b.chance(0.6) ? vlmax : 1 + b.pick(vlmax);
+    uint64_t base = window.begin + b.pick(0x100 / (sew / 8)) * (sew / 8);
+    bool whole = b.chance(0.25);
+    trial.masked_access = !whole && b.chance(0.2);
+
+    RegisterPicker picker(b);
+    unsigned vx = picker.take(group);
+    unsigned va = picker.take(group);
+    unsigned vb = b.chance(0.3) ? va : picker.take(group);
+
+    b.settle_next();
+    b.set(sew, lmul_code, avl);
+
+    // Queue up to three older slow stores so that the store of vX waits for W
+    unsigned older_stores = trial.kind == Stall::WAR && b.chance(0.75) ? 1 + static_cast<unsigned>(b.pick(3)) : 0;
+    for (unsigned store = 0; store < older_stores; ++store) {
+      b.gap_next(0);
+      b.unit_store(sew, picker.take(group), window.begin + 0x180 + store * 0x80, false);
+    }
+
+    // Start the access whose register write or read is slow
+    trial.access = b.next_step();
+    if (trial.kind == Stall::WAW) {
+      if (whole)
+        b.whole_load(group, sew, vx, base);
+      else
+        b.unit_load(sew, vx, base, trial.masked_access);
+      b.gap_next(static_cast<int>(b.pick(window.min_latency / 2 + 1)));
+    } else {
+      if (whole)
+        b.whole_store(group, vx, base);
+      else
+        b.unit_store(sew, vx, base, trial.masked_access);
+      b.gap_next(static_cast<int>(b.pick(32)));
+    }
+
+    // Overwrite vX, then run the short ops at once
+    trial.add = b.next_step();
+    b.int_op(VADD, VV, vx, va, vb, 0, false);
+    unsigned short_group = 1;
+    trial.shorts = short_ops(b, picker, short_group);
+
+    // Read vX, or reload the stored bytes, after a varying gap
+    b.gap_next(b.chance(0.4) ? 0 : static_cast<int>(b.pick(window.max_latency)));
+    if (trial.kind == Stall::WAR) {
+      unsigned target = b.chance(0.3) ? vx : picker.take(group);
+      if (whole) {
+        b.whole_load(group, sew, target, base);
+      } else {
+        b.set(sew, lmul_code, avl);
+        b.gap_next(0);
+        b.unit_load(sew, target, base, false);
+      }
+    } else {
+      unsigned choice = static_cast<unsigned>(b.pick(3));
+      if (choice == 2 && short_group == 1) {
+        std::vector<unsigned> free = picker.available(1);
+        b.int_op(VADD, VV, free[b.pick(free.size())], vx, free[b.pick(free.size())], 0, false);
+      } else if (choice == 1) {
+        b.set(sew, lmul_code, avl);
+        b.gap_next(0);
+        b.unit_store(sew, vx, STALL_COPY_BASE + trial_index * 0x100, false);
+      } else {
+        b.set(sew, lmul_code, avl);
+        b.gap_next(0);
+        b.int_op(VXOR, VV, picker.take(group), vx, va, 0, false);
+      }
+    }
+    trials.push_back(trial);
+  }
+
+  // Report the stalls and check that each WAW vadd waited for the load's data
+  b.program.measure = [trials](const Timeline& timeline) -> std::string {
+    auto cycle_of = [](const std::map<size_t, uint64_t>& events, size_t step) -> int64_t {
+      auto found = events.find(step);
+      return found == events.end() ? -1 : static_cast<int64_t>(found->second);
+    };
+    struct Summary {
+      size_t trials = 0;
+      int64_t shortest = -1;
+      int64_t longest = 0;
+      size_t overtaken = 0;
+    } summaries[2];
+
+    for (const StallTrial& trial : trials) {
+      int64_t access_dispatch = cycle_of(timeline.dispatch, trial.access);
+      int64_t add_dispatch = cycle_of(timeline.dispatch, trial.add);
+      int64_t add_write = cycle_of(timeline.first_write, trial.add);
+      if (access_dispatch < 0 || add_dispatch < 0 || add_write < 0)
+        return "the vadd of step " + std::to_string(trial.add) + " was not dispatched or never wrote";
+      int64_t wait = add_write - add_dispatch;
+
+      size_t ahead = 0;
+      for (size_t step : trial.shorts) {
+        int64_t write = cycle_of(timeline.first_write, step);
+        if (write < 0) return "the short op of step " + std::to_string(step) + " never wrote";
+        if (write < add_write) ++ahead;
+      }
+      bool waw = trial.kind == Stall::WAW;
+      std::printf("[tb] %s step %zu: vadd dispatched at cycle %lld, first write %lld cycles later, %zu of %zu short "
+                  "ops wrote before it\n",
+                  waw ? "WAW" : "WAR", trial.add, static_cast<long long>(add_dispatch), static_cast<long long>(wait),
+                  ahead, trial.shorts.size());
+
+      // Data cannot arrive before the AR is accepted plus the window's shortest latency
+      if (waw && !trial.masked_access && add_write < access_dispatch + static_cast<int64_t>(trial.min_latency))
+        return "the vadd of step " + std::to_string(trial.add) + " wrote at cycle " + std::to_string(add_write) +
+               ", before the load of step " + std::to_string(trial.access) + " could have its data";
+
+      Summary& summary = summaries[waw ? 0 : 1];
+      ++summary.trials;
+      summary.shortest = summary.shortest < 0 ? wait : std::min(summary.shortest, wait);
+      summary.longest = std::max(summary.longest, wait);
+      if (ahead) ++summary.overtaken;
+    }
+    for (unsigned kind = 0; kind < 2; ++kind)
+      std::printf("[tb] stalled_write %s: %zu trials, vadd write %lld to %lld cycles after dispatch, short ops ahead "
+                  "of it in %zu trials\n",
+                  kind == 0 ? "WAW" : "WAR", summaries[kind].trials, static_cast<long long>(summaries[kind].shortest),
+                  static_cast<long long>(summaries[kind].longest), summaries[kind].overtaken);
+    return "";
+  };
+}
+
 void test_random(Builder& b) {
   random_program(b, 800, false);
 }
@@ -1097,6 +1345,7 @@ const std::map<std::string, TestBuilder>& tests() {
       {"ordering_wrap", test_ordering_wrap},
       {"ordering_wrap_xlate", test_ordering_wrap_xlate},
       {"load_load", test_load_load},
+      {"stalled_write", test_stalled_write},
   };
   return table;
 }

@@ -28,11 +28,22 @@ struct Step {
   kdy::Dispatch dispatch;
   bool drain = false;
   bool settle = false;
+  int gap = -1;
   std::vector<Mapping> table;
+};
+
+// Physical address window served with its own latency and W backpressure
+struct SlowWindow {
+  uint64_t begin = 0;
+  uint64_t end = 0;
+  unsigned min_latency = 0;
+  unsigned max_latency = 0;
+  unsigned max_data_gap = 0;
 };
 
 // Cycles seen for each program step (prologue excluded)
 struct Timeline {
+  std::map<size_t, uint64_t> dispatch;
   std::map<size_t, uint64_t> first_write;
   std::map<size_t, uint64_t> response;
   std::map<size_t, uint64_t> last_read_beat;
@@ -47,6 +58,7 @@ struct Program {
   std::vector<Step> steps;
   std::vector<Mapping> table;
   std::vector<Mapping> fixes;
+  std::vector<SlowWindow> slow_windows;
 
   int resets = 0;
   bool reset_when_idle = false;
@@ -117,6 +129,7 @@ class Builder {
   Step& emit(uint32_t insn, uint64_t rs1 = 0, uint64_t rs2 = 0);
   void drain_next() { drain_pending_ = true; }
   void settle_next() { settle_pending_ = true; }
+  void gap_next(int cycles) { gap_pending_ = cycles; }
   size_t next_step() const { return program.steps.size(); }
   void remap_next(const Mapping& mapping) { remap_pending_.push_back(mapping); }
 
@@ -149,6 +162,7 @@ class Builder {
   Random& random_;
   bool drain_pending_ = false;
   bool settle_pending_ = false;
+  int gap_pending_ = -1;
   std::vector<Mapping> remap_pending_;
 };
 
