@@ -309,9 +309,10 @@ module kdy_alu (
   // Execute stage position
   reg x_slot_q;
   reg [IDX_W-1:0] x_cnt_q;
-  reg [1:0] x_done_q;
 
-  wire x_live = pq_valid_q[x_slot_q] & ~x_done_q[x_slot_q];
+  // A slot is stepped again only after its last write retired it, because
+  // every micro-op waits for the write register to free
+  wire x_live = pq_valid_q[x_slot_q];
   wire [5:0] x_op = pq_op_q[x_slot_q];
   wire [1:0] x_sew = pq_sew_q[x_slot_q];
   wire x_vm = pq_vm_q[x_slot_q];
@@ -354,19 +355,14 @@ module kdy_alu (
     if (!rst_ni) begin
       x_slot_q <= 1'b0;
       x_cnt_q  <= {IDX_W{1'b0}};
-      x_done_q <= 2'b00;
     end else begin
       if (x_go) begin
         if (x_last) begin
-          x_done_q[x_slot_q] <= 1'b1;
-          x_slot_q           <= ~x_slot_q;
-          x_cnt_q            <= {IDX_W{1'b0}};
+          x_slot_q <= ~x_slot_q;
+          x_cnt_q  <= {IDX_W{1'b0}};
         end else begin
           x_cnt_q <= x_cnt_q + 1'b1;
         end
-      end
-      if (seq_alu_valid_i) begin
-        x_done_q[pq_tail_q] <= 1'b0;
       end
     end
   end
