@@ -147,6 +147,9 @@ Issue bus
    * - RSP_LATE
      - 1
      - the response waits for the pipe's done
+   * - FP_RED
+     - 1
+     - an FP reduction (permute pipe on the FP lanes)
    * - INSN
      - 32
      - the instruction

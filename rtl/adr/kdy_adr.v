@@ -9,7 +9,7 @@ module kdy_adr (
     input wire [  3:0] seq_iss_id_i,
     // The bus carries every issue field, most of which belong to other pipes.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [303:0] dsp_iss_bus_i,
+    input wire [304:0] dsp_iss_bus_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire         dsp_sfence_i,
 

@@ -5,7 +5,7 @@ module kdy_alu (
     input  wire         rst_ni,
     input  wire         seq_alu_valid_i,
     input  wire [  3:0] seq_iss_id_i,
-    input  wire [303:0] dsp_iss_bus_i,
+    input  wire [304:0] dsp_iss_bus_i,
     output wire         alu_room_o,
     output wire [  4:0] alu_chk_valid_o,
     output wire [ 19:0] alu_chk_id_o,

@@ -142,7 +142,8 @@ localparam KDY_ISS_MXR       = KDY_ISS_SUM + 1;
 localparam KDY_ISS_XLATE     = KDY_ISS_MXR + 1;
 localparam KDY_ISS_ASID      = KDY_ISS_XLATE + 1;
 localparam KDY_ISS_RSP_LATE  = KDY_ISS_ASID + 16;
-localparam KDY_ISS_INSN      = KDY_ISS_RSP_LATE + 1;
+localparam KDY_ISS_FP_RED    = KDY_ISS_RSP_LATE + 1;
+localparam KDY_ISS_INSN      = KDY_ISS_FP_RED + 1;
 localparam KDY_ISS_W         = KDY_ISS_INSN + 32;
 
 /* verilator lint_on UNUSEDPARAM */

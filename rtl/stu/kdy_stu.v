@@ -5,7 +5,7 @@ module kdy_stu (
     input  wire         rst_ni,
     input  wire         seq_stu_valid_i,
     input  wire [  3:0] seq_iss_id_i,
-    input  wire [303:0] dsp_iss_bus_i,
+    input  wire [304:0] dsp_iss_bus_i,
     output wire         stu_room_o,
     input  wire         adr_req_valid_i,
     input  wire         adr_req_store_i,

@@ -25,7 +25,7 @@ module tb_adr;
   logic          rst_n;
   logic          seq_adr_valid;
   logic [3:0]    seq_iss_id;
-  logic [303:0]  iss_bus;
+  logic [304:0]  iss_bus;
   logic          sfence;
   logic [1:0]    chk_valid;
   logic [7:0]    chk_id;
@@ -599,7 +599,7 @@ module tb_adr;
                          mode, store, eew, vstart, vl, evl, cur_masked, base, xlate, priv, sum, mxr);
 
     // Present the instruction for one cycle only
-    iss_bus = 304'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    iss_bus = 305'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     iss_bus[KDY_ISS_VM]                = vm;
     iss_bus[KDY_ISS_VL+:9]             = 9'(vl);
     iss_bus[KDY_ISS_VSTART+:8]         = 8'(vstart);
@@ -627,7 +627,7 @@ module tb_adr;
     v0_time[1]    = cycle + $urandom_range(12);
     @(negedge clk);
     seq_adr_valid = 1'b0;
-    iss_bus       = 304'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    iss_bus       = 305'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     seq_iss_id    = 4'($urandom);
 
     if (reset_inside) begin
