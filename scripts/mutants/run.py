@@ -11,8 +11,11 @@ import sys
 # Test commands come from the Makefile, which takes them from the tool include
 UNIT_COMMAND = os.environ.get("MUTANT_UNIT_TEST", "")
 TOP_COMMAND = os.environ.get("MUTANT_TOP_TEST", "")
+HERE = os.path.dirname(os.path.abspath(__file__))
 LINT_COMMAND = ("verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
-                "-f rtl/kdy_vpu.f --top-module kdy_vpu")
+                "-f rtl/kdy_vpu.f --top-module kdy_vpu && "
+                f"{HERE}/../flatten_f.sh rtl/kdy_vpu.f > flat.f && "
+                "slang --quiet -Irtl/include -f flat.f --top kdy_vpu")
 
 
 def read_table(path):
@@ -70,11 +73,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
     parser.add_argument("--units", default="")
+    parser.add_argument("--ids", default="")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     units = set(args.units.split(",")) if args.units else None
-    rows = [r for r in read_table(args.table) if units is None or r["unit"] in units]
+    ids = set(args.ids.split(",")) if args.ids else None
+    rows = [r for r in read_table(args.table)
+            if (units is None or r["unit"] in units) and (ids is None or r["id"] in ids)]
     print(f"mutants: running {len(rows)} of the table's rows")
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
