@@ -318,7 +318,6 @@ module kdy_dsp_dec (
             vs2_aux = vd_aux;
             whole_nf_bad = (vs1 != 5'd0) && (vs1 != 5'd1) && (vs1 != 5'd3) && (vs1 != 5'd7);
             need_vm1 = 1'b1;
-            vtype_dep = 1'b0;
           end
         end
         KDY_F6_VSSRL, KDY_F6_VSSRA: begin
