@@ -1,0 +1,1020 @@
+// Instruction decoder testbench
+
+module tb_dec;
+
+  `include "kdy_cfg.vh"
+  `include "kdy_isa.vh"
+  `include "kdy_uop.vh"
+
+  // Operand shapes
+  localparam [2:0] SHAPE_NONE = 3'd0;
+  localparam [2:0] SHAPE_SEW = 3'd1;
+  localparam [2:0] SHAPE_WIDE = 3'd2;
+  localparam [2:0] SHAPE_MASK = 3'd3;
+  localparam [2:0] SHAPE_ELEM = 3'd4;
+  localparam [2:0] SHAPE_EXT = 3'd5;
+  localparam [2:0] SHAPE_MEM = 3'd6;
+  localparam [2:0] SHAPE_WHOLE = 3'd7;
+
+  // FP operand width groups
+  localparam [1:0] FPOP_SEW = 2'd0;
+  localparam [1:0] FPOP_WIDE = 2'd1;
+  localparam [1:0] FPOP_BOTH = 2'd2;
+
+  // Reference groups
+  localparam [3:0] GRP_CFG = 4'd1;
+  localparam [3:0] GRP_CSR = 4'd2;
+  localparam [3:0] GRP_SFENCE = 4'd3;
+  localparam [3:0] GRP_INT = 4'd4;
+  localparam [3:0] GRP_FP = 4'd5;
+  localparam [3:0] GRP_PERM = 4'd6;
+  localparam [3:0] GRP_LOAD = 4'd7;
+  localparam [3:0] GRP_STORE = 4'd8;
+
+  localparam MAX_ERRORS = 20;
+
+  typedef struct packed {
+    logic       known;
+    logic       bad;
+    logic       bad_free;
+    logic       built;
+    logic [3:0] group;
+    logic       segment;
+    logic       vtype_dep;
+    logic       opv;
+    logic [1:0] opsrc;
+    logic       uimm;
+    logic       uimm_free;
+    logic       v0_v;
+    logic [2:0] vd_kind;
+    logic [1:0] vd_aux;
+    logic       vd_dst;
+    logic [2:0] vs1_kind;
+    logic       vs1_free;
+    logic [2:0] vs2_kind;
+    logic [1:0] vs2_aux;
+    logic       wide;
+    logic       fp;
+    logic [1:0] fp_width;
+    logic       forbid_vs1;
+    logic       forbid_vs2;
+    logic       forbid_v0;
+    logic       mem;
+    logic [1:0] mem_eew;
+    logic [2:0] mem_mode;
+    logic [2:0] mem_nf;
+    logic       mem_st;
+    logic       whole;
+    logic [8:0] whole_evl;
+    logic       csr_write;
+    logic       op_care;
+    logic [5:0] op;
+  } ref_t;
+
+  // Decoder ports
+  logic [31:0] insn;
+  logic        fixed_bad;
+  logic        vtype_dep;
+  logic        built;
+  logic [2:0]  pipe;
+  logic        cfg;
+  logic        csr;
+  logic        sfence;
+  logic        segment;
+  logic [5:0]  op;
+  logic [1:0]  opsrc;
+  logic        uimm;
+  logic        v0_v;
+  logic [2:0]  vd_kind;
+  logic [1:0]  vd_aux;
+  logic        vd_dst;
+  logic [2:0]  vs1_kind;
+  logic [1:0]  vs1_aux;
+  logic [2:0]  vs2_kind;
+  logic [1:0]  vs2_aux;
+  logic        wide;
+  logic        fp;
+  logic [1:0]  fp_width;
+  logic        forbid_vs1;
+  logic        forbid_vs2;
+  logic        forbid_v0;
+  logic [1:0]  mem_eew;
+  logic [2:0]  mem_mode;
+  logic [2:0]  mem_nf;
+  logic        mem_st;
+  logic [8:0]  whole_evl;
+  logic        csr_write;
+
+  kdy_dsp_dec dut (
+      .dec_insn_i      (insn),
+      .dec_fixed_bad_o (fixed_bad),
+      .dec_vtype_dep_o (vtype_dep),
+      .dec_built_o     (built),
+      .dec_pipe_o      (pipe),
+      .dec_cfg_o       (cfg),
+      .dec_csr_o       (csr),
+      .dec_sfence_o    (sfence),
+      .dec_segment_o   (segment),
+      .dec_op_o        (op),
+      .dec_opsrc_o     (opsrc),
+      .dec_uimm_o      (uimm),
+      .dec_v0_v_o      (v0_v),
+      .dec_vd_kind_o   (vd_kind),
+      .dec_vd_aux_o    (vd_aux),
+      .dec_vd_dst_o    (vd_dst),
+      .dec_vs1_kind_o  (vs1_kind),
+      .dec_vs1_aux_o   (vs1_aux),
+      .dec_vs2_kind_o  (vs2_kind),
+      .dec_vs2_aux_o   (vs2_aux),
+      .dec_wide_o      (wide),
+      .dec_fp_o        (fp),
+      .dec_fp_width_o  (fp_width),
+      .dec_forbid_vs1_o(forbid_vs1),
+      .dec_forbid_vs2_o(forbid_vs2),
+      .dec_forbid_v0_o (forbid_v0),
+      .dec_mem_eew_o   (mem_eew),
+      .dec_mem_mode_o  (mem_mode),
+      .dec_mem_nf_o    (mem_nf),
+      .dec_mem_st_o    (mem_st),
+      .dec_whole_evl_o (whole_evl),
+      .dec_csr_write_o (csr_write)
+  );
+
+  ref_t exp;
+  int   checks;
+  int   errors;
+  int   group_checks;
+  bit   reported[string];
+
+  // Reference state of one operand form
+  bit   form_vv;
+  bit   form_vi;
+
+  // Start a recognized instruction
+  task automatic accept(input [3:0] group, input bit is_built);
+    exp.known = 1'b1;
+    exp.bad = 1'b0;
+    exp.group = group;
+    exp.built = is_built;
+    exp.vtype_dep = (group != GRP_CFG) && (group != GRP_CSR) && (group != GRP_SFENCE);
+    exp.vd_dst = (group != GRP_STORE);
+  endtask
+
+  // Set the three operand shapes
+  task automatic shape(input [2:0] vd, input [2:0] vs1, input [2:0] vs2);
+    exp.vd_kind = vd;
+    exp.vs1_kind = form_vv ? vs1 : SHAPE_NONE;
+    exp.vs2_kind = vs2;
+    exp.wide = (vd == SHAPE_WIDE) || (vs2 == SHAPE_WIDE) || (form_vv && vs1 == SHAPE_WIDE);
+  endtask
+
+  // Mark an FP instruction with its operand widths
+  task automatic fp_op(input [1:0] width);
+    exp.fp = 1'b1;
+    exp.fp_width = width;
+  endtask
+
+  // Require a vm value, else the encoding is reserved
+  task automatic need_vm(input bit value, input bit vm);
+    if (vm != value) exp.bad = 1'b1;
+  endtask
+
+  // Mark the encoding reserved
+  task automatic reserve();
+    exp.known = 1'b0;
+    exp.bad = 1'b1;
+  endtask
+
+  // Integer pipe operation of a built OPI instruction
+  function automatic [5:0] opi_operation(input [5:0] f6, input bit vm);
+    case (f6)
+      6'b000000: opi_operation = KDY_ALU_ADD;
+      6'b000010: opi_operation = KDY_ALU_SUB;
+      6'b000011: opi_operation = KDY_ALU_RSUB;
+      6'b000100: opi_operation = KDY_ALU_MINU;
+      6'b000101: opi_operation = KDY_ALU_MIN;
+      6'b000110: opi_operation = KDY_ALU_MAXU;
+      6'b000111: opi_operation = KDY_ALU_MAX;
+      6'b001001: opi_operation = KDY_ALU_AND;
+      6'b001010: opi_operation = KDY_ALU_OR;
+      6'b001011: opi_operation = KDY_ALU_XOR;
+      6'b010000: opi_operation = KDY_ALU_ADC;
+      6'b010001: opi_operation = KDY_ALU_MADC;
+      6'b010010: opi_operation = KDY_ALU_SBC;
+      6'b010011: opi_operation = KDY_ALU_MSBC;
+      6'b010111: opi_operation = vm ? KDY_ALU_MV : KDY_ALU_MERGE;
+      6'b011000: opi_operation = KDY_ALU_MSEQ;
+      6'b011001: opi_operation = KDY_ALU_MSNE;
+      6'b011010: opi_operation = KDY_ALU_MSLTU;
+      6'b011011: opi_operation = KDY_ALU_MSLT;
+      6'b011100: opi_operation = KDY_ALU_MSLEU;
+      6'b011101: opi_operation = KDY_ALU_MSLE;
+      6'b011110: opi_operation = KDY_ALU_MSGTU;
+      6'b011111: opi_operation = KDY_ALU_MSGT;
+      6'b100101: opi_operation = KDY_ALU_SLL;
+      6'b101000: opi_operation = KDY_ALU_SRL;
+      default: opi_operation = KDY_ALU_SRA;
+    endcase
+  endfunction
+
+  // Integer OPIVV, OPIVX and OPIVI
+  task automatic model_opi(input [5:0] f6, input [4:0] vd, input [4:0] vs1, input [4:0] vs2, input bit vm);
+    case (f6)
+      6'b000000: begin accept(GRP_INT, 1); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
+      6'b000010, 6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
+        if (form_vi) reserve();
+        else begin accept(GRP_INT, 1); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
+      end
+      6'b000011: begin
+        if (form_vv) reserve();
+        else begin accept(GRP_INT, 1); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
+      end
+      6'b001001, 6'b001010, 6'b001011: begin
+        accept(GRP_INT, 1);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+      end
+      6'b001100: begin
+        accept(GRP_PERM, 0);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+        exp.forbid_vs1 = form_vv;
+        exp.forbid_vs2 = 1'b1;
+        exp.uimm = form_vi;
+      end
+      6'b001110: begin
+        accept(GRP_PERM, 0);
+        if (form_vv) begin
+          // vrgatherei16 takes a 16-bit index group whose shape has no code
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+          exp.vs1_free = 1'b1;
+          exp.forbid_vs1 = 1'b1;
+        end else begin
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+          exp.uimm = form_vi;
+        end
+        exp.forbid_vs2 = 1'b1;
+      end
+      6'b001111: begin
+        if (form_vv) reserve();
+        else begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+          exp.uimm = form_vi;
+        end
+      end
+      6'b010000, 6'b010010: begin
+        if (f6 == 6'b010010 && form_vi) reserve();
+        else begin
+          accept(GRP_INT, 1);
+          shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+          need_vm(0, vm);
+        end
+      end
+      6'b010001, 6'b010011: begin
+        if (f6 == 6'b010011 && form_vi) reserve();
+        else begin
+          accept(GRP_INT, 1);
+          shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW);
+        end
+      end
+      6'b010111: begin
+        if (vm && vs2 != 5'd0) reserve();
+        else begin
+          accept(GRP_INT, 1);
+          shape(SHAPE_SEW, SHAPE_SEW, vm ? SHAPE_NONE : SHAPE_SEW);
+        end
+      end
+      6'b011000, 6'b011001, 6'b011100, 6'b011101: begin
+        accept(GRP_INT, 1);
+        shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW);
+      end
+      6'b011010, 6'b011011: begin
+        if (form_vi) reserve();
+        else begin accept(GRP_INT, 1); shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW); end
+      end
+      6'b011110, 6'b011111: begin
+        if (form_vv) reserve();
+        else begin accept(GRP_INT, 1); shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW); end
+      end
+      6'b100000, 6'b100001: begin
+        accept(GRP_INT, 0);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+      end
+      6'b100010, 6'b100011: begin
+        if (form_vi) reserve();
+        else begin accept(GRP_INT, 0); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
+      end
+      6'b100101, 6'b101000, 6'b101001: begin
+        accept(GRP_INT, 1);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+        exp.uimm = form_vi;
+      end
+      6'b101010, 6'b101011: begin
+        accept(GRP_INT, 0);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+        exp.uimm = form_vi;
+      end
+      6'b100111: begin
+        if (form_vi) begin
+          if (vs1 != 5'd0 && vs1 != 5'd1 && vs1 != 5'd3 && vs1 != 5'd7) reserve();
+          else begin
+            accept(GRP_PERM, 0);
+            shape(SHAPE_WHOLE, SHAPE_NONE, SHAPE_WHOLE);
+            exp.vd_aux = (vs1 == 5'd0) ? 2'd0 : (vs1 == 5'd1) ? 2'd1 : (vs1 == 5'd3) ? 2'd2 : 2'd3;
+            exp.vs2_aux = exp.vd_aux;
+            exp.uimm_free = 1'b1;
+            need_vm(1, vm);
+            // Leave misaligned register numbers to the group check
+            if ((vd & vs1) != 5'd0 || (vs2 & vs1) != 5'd0) exp.bad_free = 1'b1;
+          end
+        end else begin
+          accept(GRP_INT, 0);
+          shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+        end
+      end
+      6'b101100, 6'b101101, 6'b101110, 6'b101111: begin
+        accept(GRP_INT, 0);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_WIDE);
+        exp.uimm = form_vi;
+      end
+      6'b110000, 6'b110001: begin
+        if (!form_vv) reserve();
+        else begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW);
+          exp.wide = 1'b1;
+        end
+      end
+      default: reserve();
+    endcase
+  endtask
+
+  // Integer OPMVV and OPMVX
+  task automatic model_opm(input [5:0] f6, input [4:0] vs1, input [4:0] vs2, input bit vm);
+    case (f6)
+      6'b000000, 6'b000001, 6'b000010, 6'b000011,
+      6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
+        if (!form_vv) reserve();
+        else begin accept(GRP_PERM, 0); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); end
+      end
+      6'b001000, 6'b001001, 6'b001010, 6'b001011: begin
+        accept(GRP_INT, 0);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+      end
+      6'b001110: begin
+        if (form_vv) reserve();
+        else begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+          exp.forbid_vs2 = 1'b1;
+        end
+      end
+      6'b001111: begin
+        if (form_vv) reserve();
+        else begin accept(GRP_PERM, 0); shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW); end
+      end
+      6'b010000: begin
+        if (form_vv) begin
+          if (vs1 == 5'b00000) begin
+            accept(GRP_PERM, 0);
+            shape(SHAPE_NONE, SHAPE_NONE, SHAPE_ELEM);
+            need_vm(1, vm);
+          end else if (vs1 == 5'b10000 || vs1 == 5'b10001) begin
+            accept(GRP_PERM, 0);
+            shape(SHAPE_NONE, SHAPE_NONE, SHAPE_MASK);
+          end else reserve();
+        end else begin
+          if (vs2 != 5'd0) reserve();
+          else begin
+            accept(GRP_PERM, 0);
+            shape(SHAPE_ELEM, SHAPE_NONE, SHAPE_NONE);
+            need_vm(1, vm);
+          end
+        end
+      end
+      6'b010010: begin
+        if (!form_vv || vs1[4:3] != 2'b00 || vs1[2:1] == 2'b00) reserve();
+        else begin
+          accept(GRP_INT, 1);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_EXT);
+          exp.vs2_aux = (vs1[2:1] == 2'b11) ? 2'd1 : (vs1[2:1] == 2'b10) ? 2'd2 : 2'd3;
+          exp.op_care = 1'b1;
+          case (vs1[2:0])
+            3'b010: exp.op = KDY_ALU_ZEXT8;
+            3'b011: exp.op = KDY_ALU_SEXT8;
+            3'b100: exp.op = KDY_ALU_ZEXT4;
+            3'b101: exp.op = KDY_ALU_SEXT4;
+            3'b110: exp.op = KDY_ALU_ZEXT2;
+            default: exp.op = KDY_ALU_SEXT2;
+          endcase
+        end
+      end
+      6'b010100: begin
+        if (!form_vv) reserve();
+        else if (vs1 == 5'b00001 || vs1 == 5'b00010 || vs1 == 5'b00011) begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_MASK, SHAPE_NONE, SHAPE_MASK);
+          exp.forbid_vs2 = 1'b1;
+          exp.forbid_v0 = !vm;
+        end else if (vs1 == 5'b10000) begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_MASK);
+          exp.forbid_vs2 = 1'b1;
+        end else if (vs1 == 5'b10001 && vs2 == 5'd0) begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_NONE);
+        end else reserve();
+      end
+      6'b010111: begin
+        if (!form_vv) reserve();
+        else begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_SEW, SHAPE_MASK, SHAPE_SEW);
+          exp.forbid_vs1 = 1'b1;
+          exp.forbid_vs2 = 1'b1;
+          need_vm(1, vm);
+        end
+      end
+      6'b011000, 6'b011001, 6'b011010, 6'b011011,
+      6'b011100, 6'b011101, 6'b011110, 6'b011111: begin
+        if (!form_vv) reserve();
+        else begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_MASK, SHAPE_MASK, SHAPE_MASK);
+          need_vm(1, vm);
+        end
+      end
+      6'b100000, 6'b100001, 6'b100010, 6'b100011,
+      6'b100100, 6'b100101, 6'b100110, 6'b100111,
+      6'b101001, 6'b101011, 6'b101101, 6'b101111: begin
+        accept(GRP_INT, 0);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+      end
+      6'b110000, 6'b110001, 6'b110010, 6'b110011,
+      6'b111000, 6'b111010, 6'b111011, 6'b111100, 6'b111101, 6'b111111: begin
+        accept(GRP_INT, 0);
+        shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW);
+      end
+      6'b110100, 6'b110101, 6'b110110, 6'b110111: begin
+        accept(GRP_INT, 0);
+        shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_WIDE);
+      end
+      6'b111110: begin
+        if (form_vv) reserve();
+        else begin accept(GRP_INT, 0); shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW); end
+      end
+      default: reserve();
+    endcase
+  endtask
+
+  // Floating-point OPFVV and OPFVF
+  task automatic model_opf(input [5:0] f6, input [4:0] vs1, input [4:0] vs2, input bit vm);
+    case (f6)
+      6'b000000, 6'b000010, 6'b000100, 6'b000110,
+      6'b001000, 6'b001001, 6'b001010, 6'b100000, 6'b100100,
+      6'b101000, 6'b101001, 6'b101010, 6'b101011,
+      6'b101100, 6'b101101, 6'b101110, 6'b101111: begin
+        accept(GRP_FP, 0);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+        fp_op(FPOP_SEW);
+      end
+      6'b100001, 6'b100111: begin
+        if (form_vv) reserve();
+        else begin accept(GRP_FP, 0); shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW); fp_op(FPOP_SEW); end
+      end
+      6'b000001, 6'b000011, 6'b000101, 6'b000111: begin
+        if (!form_vv) reserve();
+        else begin accept(GRP_PERM, 0); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); fp_op(FPOP_SEW); end
+      end
+      6'b001110, 6'b001111: begin
+        if (form_vv) reserve();
+        else begin
+          accept(GRP_PERM, 0);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+          fp_op(FPOP_SEW);
+          exp.forbid_vs2 = (f6 == 6'b001110);
+        end
+      end
+      6'b010000: begin
+        if (form_vv) begin
+          if (vs1 != 5'd0) reserve();
+          else begin
+            accept(GRP_PERM, 0);
+            shape(SHAPE_NONE, SHAPE_NONE, SHAPE_ELEM);
+            fp_op(FPOP_SEW);
+            need_vm(1, vm);
+          end
+        end else begin
+          if (vs2 != 5'd0) reserve();
+          else begin
+            accept(GRP_PERM, 0);
+            shape(SHAPE_ELEM, SHAPE_NONE, SHAPE_NONE);
+            fp_op(FPOP_SEW);
+            need_vm(1, vm);
+          end
+        end
+      end
+      6'b010010: begin
+        if (!form_vv) reserve();
+        else begin
+          case (vs1)
+            5'b00000, 5'b00001, 5'b00010, 5'b00011, 5'b00110, 5'b00111: begin
+              accept(GRP_FP, 0);
+              shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+              fp_op(FPOP_SEW);
+            end
+            5'b01000, 5'b01001, 5'b01110, 5'b01111: begin
+              accept(GRP_FP, 0);
+              shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
+              fp_op(FPOP_SEW);
+            end
+            5'b01010, 5'b01011: begin
+              accept(GRP_FP, 0);
+              shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
+              fp_op(FPOP_WIDE);
+            end
+            5'b01100: begin
+              accept(GRP_FP, 0);
+              shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
+              fp_op(FPOP_BOTH);
+            end
+            5'b10000, 5'b10001, 5'b10110, 5'b10111: begin
+              accept(GRP_FP, 0);
+              shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
+              fp_op(FPOP_WIDE);
+            end
+            5'b10010, 5'b10011: begin
+              accept(GRP_FP, 0);
+              shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
+              fp_op(FPOP_SEW);
+            end
+            5'b10100, 5'b10101: begin
+              accept(GRP_FP, 0);
+              shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
+              fp_op(FPOP_BOTH);
+            end
+            default: reserve();
+          endcase
+        end
+      end
+      6'b010011: begin
+        if (!form_vv) reserve();
+        else if (vs1 == 5'b00000 || vs1 == 5'b00100 || vs1 == 5'b00101 || vs1 == 5'b10000) begin
+          accept(GRP_FP, 0);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+          fp_op(FPOP_SEW);
+        end else reserve();
+      end
+      6'b010111: begin
+        if (form_vv || (vm && vs2 != 5'd0)) reserve();
+        else begin
+          accept(GRP_FP, 0);
+          shape(SHAPE_SEW, SHAPE_NONE, vm ? SHAPE_NONE : SHAPE_SEW);
+          fp_op(FPOP_SEW);
+        end
+      end
+      6'b011000, 6'b011001, 6'b011011, 6'b011100: begin
+        accept(GRP_FP, 0);
+        shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW);
+        fp_op(FPOP_SEW);
+      end
+      6'b011101, 6'b011111: begin
+        if (form_vv) reserve();
+        else begin accept(GRP_FP, 0); shape(SHAPE_MASK, SHAPE_NONE, SHAPE_SEW); fp_op(FPOP_SEW); end
+      end
+      6'b110000, 6'b110010, 6'b111000, 6'b111100, 6'b111101, 6'b111110, 6'b111111: begin
+        accept(GRP_FP, 0);
+        shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW);
+        fp_op(FPOP_BOTH);
+      end
+      6'b110100, 6'b110110: begin
+        accept(GRP_FP, 0);
+        shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_WIDE);
+        fp_op(FPOP_BOTH);
+      end
+      6'b110001, 6'b110011: begin
+        if (!form_vv) reserve();
+        else begin accept(GRP_PERM, 0); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); exp.wide = 1'b1; fp_op(FPOP_BOTH); end
+      end
+      default: reserve();
+    endcase
+  endtask
+
+  // Configuration instructions
+  task automatic model_cfg(input [31:0] word);
+    if (!word[31] || word[31:30] == 2'b11 || word[31:25] == 7'b1000000) begin
+      accept(GRP_CFG, 1);
+    end else reserve();
+  endtask
+
+  // Vector loads and stores
+  task automatic model_mem(input [31:0] word);
+    bit       store;
+    bit       vm;
+    bit [2:0] nf;
+    bit [1:0] mop;
+    bit [4:0] umop;
+    bit [1:0] eew;
+    bit       width_ok;
+
+    store = (word[6:0] == KDY_OPC_STORE_FP);
+    vm = word[25];
+    nf = word[31:29];
+    mop = word[27:26];
+    umop = word[24:20];
+    width_ok = 1'b1;
+    case (word[14:12])
+      3'b000: eew = 2'd0;
+      3'b101: eew = 2'd1;
+      3'b110: eew = 2'd2;
+      3'b111: eew = 2'd3;
+      default: begin eew = 2'd0; width_ok = 1'b0; end
+    endcase
+
+    // Reject scalar FP widths and mew
+    if (!width_ok || word[28]) begin
+      reserve();
+      return;
+    end
+
+    exp.mem = 1'b1;
+    exp.mem_st = store;
+    exp.mem_eew = eew;
+    exp.mem_nf = nf;
+    exp.vs1_kind = SHAPE_NONE;
+    exp.vs2_kind = SHAPE_NONE;
+
+    // Decode the mode
+    case (mop)
+      KDY_MOP_UNIT: begin
+        if (umop == KDY_LUMOP_UNIT || (!store && umop == KDY_LUMOP_FF)) begin
+          accept(store ? GRP_STORE : GRP_LOAD, nf == 3'd0);
+          exp.mem_mode = (umop == KDY_LUMOP_FF) ? KDY_MEM_FF : KDY_MEM_UNIT;
+          exp.vd_kind = SHAPE_MEM;
+          exp.segment = (nf != 3'd0);
+        end else if (umop == KDY_LUMOP_WHOLE) begin
+          if ((nf != 3'd0 && nf != 3'd1 && nf != 3'd3 && nf != 3'd7) || (store && eew != 2'd0)) begin
+            reserve();
+            return;
+          end
+          accept(store ? GRP_STORE : GRP_LOAD, 1);
+          need_vm(1, vm);
+          exp.mem_mode = KDY_MEM_WHOLE;
+          exp.vd_kind = SHAPE_WHOLE;
+          exp.vd_aux = (nf == 3'd0) ? 2'd0 : (nf == 3'd1) ? 2'd1 : (nf == 3'd3) ? 2'd2 : 2'd3;
+          exp.vtype_dep = 1'b0;
+          exp.whole = 1'b1;
+          exp.whole_evl = ((nf + 9'd1) * 9'd32) >> eew;
+          // Leave a misaligned register number to the group check
+          if (word[11:7] % (nf + 1) != 0) exp.bad_free = 1'b1;
+        end else if (umop == KDY_LUMOP_MASK) begin
+          if (nf != 3'd0 || eew != 2'd0) begin
+            reserve();
+            return;
+          end
+          accept(store ? GRP_STORE : GRP_LOAD, 1);
+          need_vm(1, vm);
+          exp.mem_mode = KDY_MEM_MASK;
+          // The mask operand is carried as one whole register, as the
+          // microarchitecture document gives for vlm.v and vsm.v
+          exp.vd_kind = SHAPE_WHOLE;
+          exp.vd_aux = 2'd0;
+        end else begin
+          reserve();
+          return;
+        end
+      end
+      KDY_MOP_STRIDE: begin
+        accept(store ? GRP_STORE : GRP_LOAD, 0);
+        exp.mem_mode = KDY_MEM_STRIDE;
+        exp.vd_kind = SHAPE_MEM;
+        exp.segment = (nf != 3'd0);
+      end
+      default: begin
+        accept(store ? GRP_STORE : GRP_LOAD, 0);
+        exp.mem_mode = (mop == KDY_MOP_IDX_ORD) ? KDY_MEM_IDX_ORD : KDY_MEM_IDX_UNO;
+        exp.vd_kind = SHAPE_SEW;
+        exp.vs2_kind = SHAPE_MEM;
+        exp.segment = (nf != 3'd0);
+        exp.forbid_vs2 = !store && (nf != 3'd0);
+      end
+    endcase
+    exp.v0_v = !vm;
+  endtask
+
+  // CSR accesses and sfence.vma
+  task automatic model_system(input [31:0] word);
+    bit [11:0] addr;
+    bit [2:0]  f3;
+    bit        read_only;
+
+    addr = word[31:20];
+    f3 = word[14:12];
+    if (f3 == KDY_F3_PRIV) begin
+      if (word[31:25] == KDY_F7_SFENCE_VMA && word[11:7] == 5'd0) accept(GRP_SFENCE, 1);
+      else reserve();
+      return;
+    end
+    if (f3 == 3'd4) begin
+      reserve();
+      return;
+    end
+    case (addr)
+      KDY_CSR_VSTART, KDY_CSR_VXSAT, KDY_CSR_VXRM, KDY_CSR_VCSR: read_only = 1'b0;
+      KDY_CSR_VL, KDY_CSR_VTYPE, KDY_CSR_VLENB: read_only = 1'b1;
+      default: begin
+        reserve();
+        return;
+      end
+    endcase
+    accept(GRP_CSR, 1);
+    exp.csr_write = (f3[1:0] == 2'b01) || (word[19:15] != 5'd0);
+    if (read_only && exp.csr_write) exp.bad = 1'b1;
+  endtask
+
+  // Build the reference for one word
+  task automatic model(input [31:0] word);
+    bit [5:0] f6;
+    bit [2:0] f3;
+    bit       vm;
+
+    exp = '0;
+    exp.bad = 1'b1;
+    f6 = word[31:26];
+    f3 = word[14:12];
+    vm = word[25];
+    form_vv = 1'b0;
+    form_vi = 1'b0;
+    case (word[6:0])
+      KDY_OPC_OP_V: begin
+        if (f3 == KDY_F3_OPCFG) begin
+          model_cfg(word);
+          return;
+        end
+        form_vv = (f3 == KDY_F3_OPIVV) || (f3 == KDY_F3_OPMVV) || (f3 == KDY_F3_OPFVV);
+        form_vi = (f3 == KDY_F3_OPIVI);
+        exp.opv = 1'b1;
+        exp.opsrc = form_vv ? KDY_OPSRC_VV : form_vi ? KDY_OPSRC_VI : KDY_OPSRC_VX;
+        case (f3)
+          KDY_F3_OPIVV, KDY_F3_OPIVX, KDY_F3_OPIVI: begin
+            model_opi(f6, word[11:7], word[19:15], word[24:20], vm);
+            exp.op_care = exp.built;
+            exp.op = opi_operation(f6, vm);
+          end
+          KDY_F3_OPMVV, KDY_F3_OPMVX: model_opm(f6, word[19:15], word[24:20], vm);
+          default: model_opf(f6, word[19:15], word[24:20], vm);
+        endcase
+        exp.v0_v = !vm;
+
+      end
+      KDY_OPC_LOAD_FP, KDY_OPC_STORE_FP: model_mem(word);
+      KDY_OPC_SYSTEM: model_system(word);
+      default: reserve();
+    endcase
+  endtask
+
+  // Expected pipe of a reference group
+  function automatic [2:0] pipe_of(input [3:0] group);
+    case (group)
+      GRP_INT: pipe_of = KDY_PIPE_ALU;
+      GRP_FP: pipe_of = KDY_PIPE_FPU;
+      GRP_PERM: pipe_of = KDY_PIPE_PRM;
+      GRP_LOAD: pipe_of = KDY_PIPE_LDU;
+      GRP_STORE: pipe_of = KDY_PIPE_STU;
+      default: pipe_of = KDY_PIPE_NONE;
+    endcase
+  endfunction
+
+  // Destination shapes that a mask source must not overlap
+  function automatic bit vd_ordinary(input [2:0] kind);
+    vd_ordinary = (kind != SHAPE_NONE) && (kind != SHAPE_MASK) && (kind != SHAPE_ELEM);
+  endfunction
+
+  // Record one field comparison
+  task automatic check_field(input string name, input [8:0] seen, input [8:0] want);
+    checks++;
+    group_checks++;
+    if (seen !== want) begin
+      string key;
+      errors++;
+
+      // Print the first word of each field and encoding group only
+      key = $sformatf("%s %h %h %h", name, insn[6:0], insn[14:12], insn[31:26]);
+      if (!reported.exists(key)) begin
+        reported[key] = 1'b1;
+        $display("MISMATCH insn %08h field %s expected %0d seen %0d", insn, name, want, seen);
+        if (reported.num() >= MAX_ERRORS) $fatal(1, "FAIL after %0d distinct mismatches", reported.num());
+      end
+    end
+  endtask
+
+  // Apply one word and compare every output that applies
+  task automatic apply(input [31:0] word);
+    insn = word;
+    model(word);
+    #1;
+
+    if (!exp.bad_free) check_field("fixed_bad", fixed_bad, exp.bad);
+    if (!exp.known || exp.bad) return;
+
+    // Class and pipe
+    check_field("built", built, exp.built);
+    check_field("pipe", pipe, pipe_of(exp.group));
+    check_field("cfg", cfg, exp.group == GRP_CFG);
+    check_field("csr", csr, exp.group == GRP_CSR);
+    check_field("sfence", sfence, exp.group == GRP_SFENCE);
+    check_field("segment", segment, exp.segment);
+    check_field("vtype_dep", vtype_dep, exp.vtype_dep);
+
+    // Operand shapes
+    check_field("vd_kind", vd_kind, exp.vd_kind);
+    check_field("vd_dst", vd_dst, exp.vd_dst);
+    if (!exp.vs1_free) check_field("vs1_kind", vs1_kind, exp.vs1_kind);
+    check_field("vs2_kind", vs2_kind, exp.vs2_kind);
+    if (exp.vd_kind == SHAPE_EXT || exp.vd_kind == SHAPE_WHOLE) check_field("vd_aux", vd_aux, exp.vd_aux);
+    if (exp.vs2_kind == SHAPE_EXT || exp.vs2_kind == SHAPE_WHOLE) check_field("vs2_aux", vs2_aux, exp.vs2_aux);
+    check_field("wide", wide, exp.wide);
+    check_field("fp", fp, exp.fp);
+    if (exp.fp) check_field("fp_width", fp_width, exp.fp_width);
+
+    // Overlap rules and mask use
+    if (exp.vs1_kind != SHAPE_NONE || exp.vs1_free) check_field("forbid_vs1", forbid_vs1, exp.forbid_vs1);
+    if (exp.vs2_kind != SHAPE_NONE) check_field("forbid_vs2", forbid_vs2, exp.forbid_vs2);
+    check_field("v0_v", v0_v, exp.v0_v);
+    if (exp.v0_v) begin
+      check_field("forbid_v0", forbid_v0, exp.forbid_v0);
+      check_field("v0_overlap", forbid_v0 || vd_ordinary(vd_kind), exp.forbid_v0 || vd_ordinary(exp.vd_kind));
+    end
+
+    // Operand form
+    if (exp.opv) begin
+      check_field("opsrc", opsrc, exp.opsrc);
+      if (form_vi && !exp.uimm_free) check_field("uimm", uimm, exp.uimm);
+      if (exp.op_care) check_field("op", op, exp.op);
+    end
+
+    // Memory fields
+    if (exp.mem) begin
+      check_field("mem_eew", mem_eew, exp.mem_eew);
+      check_field("mem_mode", mem_mode, exp.mem_mode);
+      check_field("mem_nf", mem_nf, exp.mem_nf);
+      check_field("mem_st", mem_st, exp.mem_st);
+      if (exp.whole) check_field("whole_evl", whole_evl, exp.whole_evl);
+    end
+
+    if (exp.group == GRP_CSR) check_field("csr_write", csr_write, exp.csr_write);
+  endtask
+
+  // Report one finished group
+  task automatic close_group(input string name);
+    $display("  %s: %0d checks", name, group_checks);
+    group_checks = 0;
+  endtask
+
+  // Build an OP-V word
+  function automatic [31:0] opv_word(input [5:0] f6, input bit vm, input [4:0] vs2, input [4:0] vs1,
+                                     input [2:0] f3, input [4:0] vd);
+    opv_word = {f6, vm, vs2, vs1, f3, vd, KDY_OPC_OP_V};
+  endfunction
+
+  initial begin
+    bit [31:0] word;
+    bit [4:0]  vd;
+    checks = 0;
+    errors = 0;
+    group_checks = 0;
+    insn = '0;
+
+    $display("Sweeping funct6 x funct3 x vm x vs1");
+    for (int f6 = 0; f6 < 64; f6++)
+      for (int f3 = 0; f3 < 7; f3++)
+        for (int vm = 0; vm < 2; vm++)
+          for (int vs1 = 0; vs1 < 32; vs1++) begin
+            vd = $urandom;
+            apply(opv_word(f6, vm, $urandom, vs1, f3, vd));
+            apply(opv_word(f6, vm, 5'd0, vs1, f3, vd));
+          end
+    close_group("OP-V vs1 sweep");
+
+    $display("Sweeping funct6 x funct3 x vm x vs2");
+    for (int f6 = 0; f6 < 64; f6++)
+      for (int f3 = 0; f3 < 7; f3++)
+        for (int vm = 0; vm < 2; vm++)
+          for (int vs2 = 0; vs2 < 32; vs2++) begin
+            apply(opv_word(f6, vm, vs2, $urandom, f3, $urandom));
+            apply(opv_word(f6, vm, vs2, 5'd0, f3, 5'd0));
+          end
+    close_group("OP-V vs2 sweep");
+
+    $display("Sweeping register numbers of the unary groups");
+    for (int f3 = 0; f3 < 7; f3++)
+      for (int vm = 0; vm < 2; vm++)
+        for (int sel = 0; sel < 32; sel++)
+          for (int reg_num = 0; reg_num < 32; reg_num++) begin
+            apply(opv_word(6'b010000, vm, sel, reg_num, f3, reg_num));
+            apply(opv_word(6'b010000, vm, reg_num, sel, f3, reg_num));
+            apply(opv_word(6'b010010, vm, reg_num, sel, f3, reg_num));
+            apply(opv_word(6'b010011, vm, reg_num, sel, f3, reg_num));
+            apply(opv_word(6'b010100, vm, reg_num, sel, f3, reg_num));
+            apply(opv_word(6'b010111, vm, sel, reg_num, f3, reg_num));
+            apply(opv_word(6'b100111, vm, reg_num, sel, f3, reg_num));
+          end
+    close_group("unary sub-encodings");
+
+    $display("Sweeping configuration instructions");
+    for (int top = 0; top < 128; top++)
+      for (int rep = 0; rep < 64; rep++) begin
+        word = {$urandom} & 32'h01FF_FFFF;
+        word[31:25] = top;
+        word[14:12] = KDY_F3_OPCFG;
+        word[6:0] = KDY_OPC_OP_V;
+        apply(word);
+      end
+    close_group("vsetvli vsetivli vsetvl");
+
+    $display("Sweeping loads and stores");
+    for (int store = 0; store < 2; store++)
+      for (int nf = 0; nf < 8; nf++)
+        for (int mew = 0; mew < 2; mew++)
+          for (int mop = 0; mop < 4; mop++)
+            for (int vm = 0; vm < 2; vm++)
+              for (int umop = 0; umop < 32; umop++)
+                for (int width = 0; width < 8; width++) begin
+                  word = $urandom;
+                  word[31:29] = nf;
+                  word[28] = mew;
+                  word[27:26] = mop;
+                  word[25] = vm;
+                  word[14:12] = width;
+                  word[6:0] = store ? KDY_OPC_STORE_FP : KDY_OPC_LOAD_FP;
+                  if (mop == 0 || mop == 2) word[24:20] = umop;
+                  apply(word);
+                  word[11:7] = nf == 0 ? word[11:7] : {word[11:10], 3'b000};
+                  apply(word);
+                end
+    close_group("memory fields");
+
+    $display("Sweeping whole-register register numbers");
+    for (int store = 0; store < 2; store++)
+      for (int nf = 0; nf < 8; nf++)
+        for (int width = 0; width < 8; width++)
+          for (int reg_num = 0; reg_num < 32; reg_num++) begin
+            word = $urandom;
+            word[31:29] = nf;
+            word[28:25] = 4'b0001;
+            word[24:20] = KDY_LUMOP_WHOLE;
+            word[14:12] = width;
+            word[11:7] = reg_num;
+            word[6:0] = store ? KDY_OPC_STORE_FP : KDY_OPC_LOAD_FP;
+            apply(word);
+          end
+    close_group("whole-register forms");
+
+    $display("Sweeping CSR accesses and sfence.vma");
+    for (int f3 = 0; f3 < 8; f3++)
+      for (int sel = 0; sel < 16; sel++)
+        for (int rs1 = 0; rs1 < 32; rs1++) begin
+          word = $urandom;
+          case (sel)
+            0: word[31:20] = KDY_CSR_VSTART;
+            1: word[31:20] = KDY_CSR_VXSAT;
+            2: word[31:20] = KDY_CSR_VXRM;
+            3: word[31:20] = KDY_CSR_VCSR;
+            4: word[31:20] = KDY_CSR_VL;
+            5: word[31:20] = KDY_CSR_VTYPE;
+            6: word[31:20] = KDY_CSR_VLENB;
+            7: word[31:20] = 12'h003;
+            8: word[31:20] = 12'h001;
+            9: word[31:20] = 12'hC00;
+            10: word[31:25] = KDY_F7_SFENCE_VMA;
+            11: begin word[31:25] = KDY_F7_SFENCE_VMA; word[11:7] = 5'd0; end
+            12: word[31:20] = 12'h000;
+            13: word[31:20] = 12'h105;
+            default: ;
+          endcase
+          word[19:15] = rs1;
+          word[14:12] = f3;
+          word[6:0] = KDY_OPC_SYSTEM;
+          apply(word);
+        end
+    close_group("system");
+
+    $display("Applying random words");
+    for (int rep = 0; rep < 200000; rep++) begin
+      word = $urandom;
+      case (rep % 5)
+        0: word[6:0] = KDY_OPC_OP_V;
+        1: word[6:0] = KDY_OPC_LOAD_FP;
+        2: word[6:0] = KDY_OPC_STORE_FP;
+        3: word[6:0] = KDY_OPC_SYSTEM;
+        default: ;
+      endcase
+      apply(word);
+    end
+    close_group("random");
+
+    if (errors != 0) $fatal(1, "FAIL with %0d mismatches in %0d groups", errors, reported.num());
+    $display("PASS tb_dec %0d checks", checks);
+    $finish;
+  end
+
+endmodule
