@@ -33,6 +33,10 @@ module kdy_seq_sva #(
     input logic [53:0] chk_eg_i,
     input logic [8:0] chk_write_i,
     input logic [8:0] chk_ok_i,
+    input logic [3:0] fpu_age_id_i,
+    input logic fpu_age_ok_i,
+    input logic [3:0] prm_age_id_i,
+    input logic prm_age_ok_i,
     input logic alu_dst_upd_valid_i,
     input logic [3:0] alu_dst_upd_id_i,
     input logic [4:0] alu_dst_upd_prog_i,
@@ -55,6 +59,10 @@ module kdy_seq_sva #(
     input logic [3:0] ldu_done_id_i,
     input logic stu_done_valid_i,
     input logic [3:0] stu_done_id_i,
+    input logic fpu_done_valid_i,
+    input logic [3:0] fpu_done_id_i,
+    input logic prm_done_valid_i,
+    input logic [3:0] prm_done_id_i,
     input logic adr_xlt_done_i,
     input logic [3:0] adr_xlt_id_i,
     input logic adr_xlt_trap_i,
@@ -79,11 +87,13 @@ module kdy_seq_sva #(
   logic       iss_vector;
   logic       iss_mem;
   logic       iss_late;
+  logic       iss_fp_red;
 
   assign iss_pipe   = dsp_iss_bus_i[KDY_ISS_PIPE+:KDY_ISS_PIPE_W];
   assign iss_vector = iss_pipe != KDY_PIPE_NONE;
   assign iss_mem    = (iss_pipe == KDY_PIPE_LDU) || (iss_pipe == KDY_PIPE_STU);
   assign iss_late   = dsp_iss_bus_i[KDY_ISS_RSP_LATE] && !iss_mem;
+  assign iss_fp_red = iss_pipe == KDY_PIPE_PRM && dsp_iss_bus_i[KDY_ISS_FP_RED];
 
   // Shadow in-flight table
   logic        ift_valid   [  Depth];
@@ -92,6 +102,7 @@ module kdy_seq_sva #(
   logic        ift_mem     [  Depth];
   logic [ 2:0] ift_pipe    [  Depth];
   logic        ift_late    [  Depth];
+  logic        ift_fp_red  [  Depth];
   logic [ 4:0] ift_rq      [  Depth];
   logic        ift_dst_v   [  Depth];
   logic [ 5:0] ift_dst_base[  Depth];
@@ -185,6 +196,8 @@ module kdy_seq_sva #(
       end
       if (ldu_done_valid_i) ift_done[ldu_done_id_i[2:0]] <= 1'b1;
       if (stu_done_valid_i) ift_done[stu_done_id_i[2:0]] <= 1'b1;
+      if (fpu_done_valid_i) ift_done[fpu_done_id_i[2:0]] <= 1'b1;
+      if (prm_done_valid_i) ift_done[prm_done_id_i[2:0]] <= 1'b1;
       if (adr_xlt_done_i) begin
         rq_final[ift_rq[adr_xlt_id_i[2:0]][3:0]]  <= 1'b1;
         rq_kind[ift_rq[adr_xlt_id_i[2:0]][3:0]]   <= adr_xlt_trap_i ? KDY_RSP_TRAP : KDY_RSP_DONE;
@@ -213,6 +226,7 @@ module kdy_seq_sva #(
           ift_mem[ift_alloc[2:0]]                  <= iss_mem;
           ift_pipe[ift_alloc[2:0]]                 <= iss_pipe;
           ift_late[ift_alloc[2:0]]                 <= iss_late;
+          ift_fp_red[ift_alloc[2:0]]               <= iss_fp_red;
           ift_rq[ift_alloc[2:0]]                   <= rq_tail;
           ift_dst_v[ift_alloc[2:0]]                <= dsp_iss_bus_i[KDY_ISS_DST_V];
           ift_dst_base[ift_alloc[2:0]]             <= dsp_iss_bus_i[KDY_ISS_DST_BASE+:6];
@@ -298,6 +312,35 @@ module kdy_seq_sva #(
   assert property (@(posedge clk_i) !rst_ni || ~|(write_ok & (dst_pending | src_pending)))
   else $error("write released before an older access of its group");
 
+  // Find older unfinished users of the FP lanes
+  logic fpu_age_known;
+  logic prm_age_known;
+  logic fpu_age_wait;
+  logic prm_age_wait;
+
+  always_comb begin
+    fpu_age_known = ift_valid[fpu_age_id_i[2:0]] && ift_id[fpu_age_id_i[2:0]] == fpu_age_id_i;
+    prm_age_known = ift_valid[prm_age_id_i[2:0]] && ift_id[prm_age_id_i[2:0]] == prm_age_id_i;
+    fpu_age_wait  = 1'b0;
+    prm_age_wait  = 1'b0;
+    for (int e = 0; e < Depth; e++) begin
+      if (is_older(e, fpu_age_id_i) && !ift_done[e] && ift_fp_red[e]) fpu_age_wait = 1'b1;
+      if (is_older(e, prm_age_id_i) && !ift_done[e] && ift_pipe[e] == KDY_PIPE_FPU) begin
+        prm_age_wait = 1'b1;
+      end
+    end
+  end
+
+  // Check the FP-lane age rules. An ID that is not in the table, such as the
+  // tied-off input of a missing pipe, gets no answer worth checking.
+  a_fpu_age :
+  assert property (@(posedge clk_i) !rst_ni || !fpu_age_known || fpu_age_ok_i == !fpu_age_wait)
+  else $error("FP-pipe age check disagrees with the older FP reductions");
+
+  a_prm_age :
+  assert property (@(posedge clk_i) !rst_ni || !prm_age_known || prm_age_ok_i == !prm_age_wait)
+  else $error("FP reduction age check disagrees with the older FP-pipe instructions");
+
   // Judge the targets of updates, dones and translation outcomes
   logic xlt_target_ok;
   logic done_target_ok;
@@ -308,7 +351,9 @@ module kdy_seq_sva #(
                      ift_mem[adr_xlt_id_i[2:0]] && !rq_final[ift_rq[adr_xlt_id_i[2:0]][3:0]];
     done_target_ok = (!alu_done_valid_i || live_in(alu_done_id_i, KDY_PIPE_ALU)) &&
         (!ldu_done_valid_i || live_in(ldu_done_id_i, KDY_PIPE_LDU)) &&
-        (!stu_done_valid_i || live_in(stu_done_id_i, KDY_PIPE_STU));
+        (!stu_done_valid_i || live_in(stu_done_id_i, KDY_PIPE_STU)) &&
+        (!fpu_done_valid_i || live_in(fpu_done_id_i, KDY_PIPE_FPU)) &&
+        (!prm_done_valid_i || live_in(prm_done_id_i, KDY_PIPE_PRM));
     upd_target_ok = (!alu_dst_upd_valid_i || live_in(alu_dst_upd_id_i, KDY_PIPE_ALU)) &&
         (!ldu_dst_upd_valid_i || live_in(ldu_dst_upd_id_i, KDY_PIPE_LDU)) &&
         (!(|alu_src_upd_valid_i) || live_in(alu_src_upd_id_i, KDY_PIPE_ALU)) &&
@@ -450,6 +495,13 @@ module kdy_seq_sva #(
   a_upd_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_target_ok)
   else $error("progress update for an ID or source that the pipe does not own");
+
+  // Issue late responses to the integer pipe only. The FP and permute done
+  // ports free their entries but cannot complete a response yet.
+  a_late_pipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dsp_iss_valid_i && iss_vector && iss_late |-> iss_pipe == KDY_PIPE_ALU)
+  else $error("late response for a pipe whose done does not complete it");
 `endif
 
 endmodule
@@ -487,6 +539,10 @@ bind kdy_seq kdy_seq_sva #(
     .chk_eg_i            (chk_eg_i),
     .chk_write_i         (chk_write_i),
     .chk_ok_i            (chk_ok_o),
+    .fpu_age_id_i        (fpu_age_id_i),
+    .fpu_age_ok_i        (fpu_age_ok_o),
+    .prm_age_id_i        (prm_age_id_i),
+    .prm_age_ok_i        (prm_age_ok_o),
     .alu_dst_upd_valid_i (alu_dst_upd_valid_i),
     .alu_dst_upd_id_i    (alu_dst_upd_id_i),
     .alu_dst_upd_prog_i  (alu_dst_upd_prog_i),
@@ -509,6 +565,10 @@ bind kdy_seq kdy_seq_sva #(
     .ldu_done_id_i       (ldu_done_id_i),
     .stu_done_valid_i    (stu_done_valid_i),
     .stu_done_id_i       (stu_done_id_i),
+    .fpu_done_valid_i    (fpu_done_valid_i),
+    .fpu_done_id_i       (fpu_done_id_i),
+    .prm_done_valid_i    (prm_done_valid_i),
+    .prm_done_id_i       (prm_done_id_i),
     .adr_xlt_done_i      (adr_xlt_done_i),
     .adr_xlt_id_i        (adr_xlt_id_i),
     .adr_xlt_trap_i      (adr_xlt_trap_i),

@@ -33,6 +33,10 @@ module kdy_seq (
     chk_eg_i,
     chk_write_i,
     chk_ok_o,
+    fpu_age_id_i,
+    fpu_age_ok_o,
+    prm_age_id_i,
+    prm_age_ok_o,
     alu_dst_upd_valid_i,
     alu_dst_upd_id_i,
     alu_dst_upd_prog_i,
@@ -55,6 +59,10 @@ module kdy_seq (
     ldu_done_id_i,
     stu_done_valid_i,
     stu_done_id_i,
+    fpu_done_valid_i,
+    fpu_done_id_i,
+    prm_done_valid_i,
+    prm_done_id_i,
     adr_xlt_done_i,
     adr_xlt_id_i,
     adr_xlt_trap_i,
@@ -79,7 +87,8 @@ module kdy_seq (
   input wire rst_ni;
 
   input wire dsp_iss_valid_i;
-  // The sequencer reads only the pipe, group and response fields of the bus.
+  // The sequencer reads only the pipe, group, response and FP_RED fields of
+  // the bus.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [KDY_ISS_W-1:0] dsp_iss_bus_i;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -115,6 +124,11 @@ module kdy_seq (
   input wire [KDY_SB_PORTS-1:0] chk_write_i;
   output wire [KDY_SB_PORTS-1:0] chk_ok_o;
 
+  input wire [KDY_IFT_ID_W-1:0] fpu_age_id_i;
+  output wire fpu_age_ok_o;
+  input wire [KDY_IFT_ID_W-1:0] prm_age_id_i;
+  output wire prm_age_ok_o;
+
   input wire alu_dst_upd_valid_i;
   input wire [KDY_IFT_ID_W-1:0] alu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] alu_dst_upd_prog_i;
@@ -138,6 +152,10 @@ module kdy_seq (
   input wire [KDY_IFT_ID_W-1:0] ldu_done_id_i;
   input wire stu_done_valid_i;
   input wire [KDY_IFT_ID_W-1:0] stu_done_id_i;
+  input wire fpu_done_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] fpu_done_id_i;
+  input wire prm_done_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] prm_done_id_i;
 
   input wire adr_xlt_done_i;
   input wire [KDY_IFT_ID_W-1:0] adr_xlt_id_i;
@@ -156,6 +174,8 @@ module kdy_seq (
   wire                            iss_vector;
   wire                            iss_alloc;
   wire                            iss_final;
+  wire                            iss_fpu;
+  wire                            iss_fp_red;
   wire [                     1:0] iss_kind;
   wire [            VEC_SRCS-1:0] iss_src_v;
   wire [   VEC_SRCS*KDY_EG_W-1:0] iss_src_base;
@@ -168,6 +188,8 @@ module kdy_seq (
   wire [        KDY_RQ_IDX_W-1:0] late_slot;
   wire [       KDY_IFT_DEPTH-1:0] entry_live;
   wire [       KDY_IFT_DEPTH-1:0] entry_wrap;
+  wire [       KDY_IFT_DEPTH-1:0] entry_fpu;
+  wire [       KDY_IFT_DEPTH-1:0] entry_fp_red;
   wire [            GROUPS_W-1:0] entry_dst_next;
   wire [            GROUPS_W-1:0] entry_dst_end;
   wire [        SRC_GROUPS_W-1:0] entry_src_next;
@@ -181,6 +203,8 @@ module kdy_seq (
   assign iss_alloc = dsp_iss_valid_i & iss_vector;
   assign iss_final = ~iss_vector | (~iss_late & ~iss_mem);
   assign iss_kind = iss_vector ? KDY_RSP_DONE : dsp_iss_rsp_kind_i;
+  assign iss_fpu = iss_pipe == KDY_PIPE_FPU;
+  assign iss_fp_red = (iss_pipe == KDY_PIPE_PRM) & dsp_iss_bus_i[KDY_ISS_FP_RED];
 
   assign iss_src_v = {
     dsp_iss_bus_i[KDY_ISS_S3_V], dsp_iss_bus_i[KDY_ISS_S2_V], dsp_iss_bus_i[KDY_ISS_S1_V]
@@ -245,6 +269,8 @@ module kdy_seq (
       .alloc_src_cnt_i    (iss_src_cnt),
       .alloc_v0_v_i       (dsp_iss_bus_i[KDY_ISS_V0_V]),
       .alloc_late_i       (iss_late),
+      .alloc_fpu_i        (iss_fpu),
+      .alloc_fp_red_i     (iss_fp_red),
       .alloc_slot_i       (rq_tail),
       .alloc_id_o         (seq_iss_id_o),
       .ift_room_o         (seq_ift_room_o),
@@ -270,12 +296,18 @@ module kdy_seq (
       .ldu_done_id_i      (ldu_done_id_i),
       .stu_done_valid_i   (stu_done_valid_i),
       .stu_done_id_i      (stu_done_id_i),
+      .fpu_done_valid_i   (fpu_done_valid_i),
+      .fpu_done_id_i      (fpu_done_id_i),
+      .prm_done_valid_i   (prm_done_valid_i),
+      .prm_done_id_i      (prm_done_id_i),
       .xlt_id_i           (adr_xlt_id_i),
       .xlt_slot_o         (xlt_slot),
       .late_done_o        (late_done),
       .late_slot_o        (late_slot),
       .entry_live_o       (entry_live),
       .entry_wrap_o       (entry_wrap),
+      .entry_fpu_o        (entry_fpu),
+      .entry_fp_red_o     (entry_fp_red),
       .entry_dst_next_o   (entry_dst_next),
       .entry_dst_end_o    (entry_dst_end),
       .entry_src_next_o   (entry_src_next),
@@ -300,6 +332,21 @@ module kdy_seq (
       );
     end
   endgenerate
+
+  // Order the FP lanes by age
+  kdy_seq_age u_fpu_age (
+      .age_id_i    (fpu_age_id_i),
+      .age_ok_o    (fpu_age_ok_o),
+      .entry_wrap_i(entry_wrap),
+      .entry_busy_i(entry_live & entry_fp_red)
+  );
+
+  kdy_seq_age u_prm_age (
+      .age_id_i    (prm_age_id_i),
+      .age_ok_o    (prm_age_ok_o),
+      .entry_wrap_i(entry_wrap),
+      .entry_busy_i(entry_live & entry_fpu)
+  );
 
   // Report status
   assign seq_ift_empty_o = ift_empty;

@@ -12,6 +12,8 @@ module kdy_seq_ift (
     alloc_src_cnt_i,
     alloc_v0_v_i,
     alloc_late_i,
+    alloc_fpu_i,
+    alloc_fp_red_i,
     alloc_slot_i,
     alloc_id_o,
     ift_room_o,
@@ -37,12 +39,18 @@ module kdy_seq_ift (
     ldu_done_id_i,
     stu_done_valid_i,
     stu_done_id_i,
+    fpu_done_valid_i,
+    fpu_done_id_i,
+    prm_done_valid_i,
+    prm_done_id_i,
     xlt_id_i,
     xlt_slot_o,
     late_done_o,
     late_slot_o,
     entry_live_o,
     entry_wrap_o,
+    entry_fpu_o,
+    entry_fp_red_o,
     entry_dst_next_o,
     entry_dst_end_o,
     entry_src_next_o,
@@ -74,6 +82,8 @@ module kdy_seq_ift (
   input wire [VEC_SRCS*KDY_EGCNT_W-1:0] alloc_src_cnt_i;
   input wire alloc_v0_v_i;
   input wire alloc_late_i;
+  input wire alloc_fpu_i;
+  input wire alloc_fp_red_i;
   input wire [KDY_RQ_IDX_W-1:0] alloc_slot_i;
   output wire [KDY_IFT_ID_W-1:0] alloc_id_o;
   output wire ift_room_o;
@@ -103,6 +113,10 @@ module kdy_seq_ift (
   input wire [KDY_IFT_ID_W-1:0] ldu_done_id_i;
   input wire stu_done_valid_i;
   input wire [KDY_IFT_ID_W-1:0] stu_done_id_i;
+  input wire fpu_done_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] fpu_done_id_i;
+  input wire prm_done_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] prm_done_id_i;
 
   input wire [KDY_IFT_ID_W-1:0] xlt_id_i;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -112,6 +126,8 @@ module kdy_seq_ift (
 
   output wire [KDY_IFT_DEPTH-1:0] entry_live_o;
   output wire [KDY_IFT_DEPTH-1:0] entry_wrap_o;
+  output wire [KDY_IFT_DEPTH-1:0] entry_fpu_o;
+  output wire [KDY_IFT_DEPTH-1:0] entry_fp_red_o;
   output wire [GROUPS_W-1:0] entry_dst_next_o;
   output wire [GROUPS_W-1:0] entry_dst_end_o;
   output wire [SRC_GROUPS_W-1:0] entry_src_next_o;
@@ -123,6 +139,8 @@ module kdy_seq_ift (
   reg  [             KDY_IFT_DEPTH-1:0] done_q;
   reg  [             KDY_IFT_DEPTH-1:0] wrap_q;
   reg  [             KDY_IFT_DEPTH-1:0] late_q;
+  reg  [             KDY_IFT_DEPTH-1:0] fpu_q;
+  reg  [             KDY_IFT_DEPTH-1:0] fp_red_q;
   wire [KDY_IFT_DEPTH*KDY_RQ_IDX_W-1:0] entry_slot;
   wire [             KDY_IFT_IDX_W-1:0] alloc_idx;
   wire [             KDY_IFT_IDX_W-1:0] free_idx;
@@ -180,7 +198,9 @@ module kdy_seq_ift (
       assign free_hit = free_now & (free_idx == IDX);
       assign done_hit    = (alu_done_valid_i & (alu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
                            (ldu_done_valid_i & (ldu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
-                           (stu_done_valid_i & (stu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX));
+                           (stu_done_valid_i & (stu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
+                           (fpu_done_valid_i & (fpu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
+                           (prm_done_valid_i & (prm_done_id_i[KDY_IFT_IDX_W-1:0] == IDX));
       assign alu_dst_hit = alu_dst_upd_valid_i & (alu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
       assign ldu_dst_hit = ldu_dst_upd_valid_i & (ldu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
       assign dst_prog = alu_dst_hit ? alu_dst_upd_prog_i : ldu_dst_upd_prog_i;
@@ -214,6 +234,17 @@ module kdy_seq_ift (
         end else if (alloc_hit) begin
           late_q[e] <= alloc_late_i;
           slot_q    <= alloc_slot_i;
+        end
+      end
+
+      // Record which entries use the FP lanes
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          fpu_q[e]    <= 1'b0;
+          fp_red_q[e] <= 1'b0;
+        end else if (alloc_hit) begin
+          fpu_q[e]    <= alloc_fpu_i;
+          fp_red_q[e] <= alloc_fp_red_i;
         end
       end
 
@@ -309,5 +340,8 @@ module kdy_seq_ift (
   assign ift_empty_o  = ~(|valid_q);
   assign entry_live_o = valid_q & ~done_q;
   assign entry_wrap_o = wrap_q;
+
+  assign entry_fpu_o    = fpu_q;
+  assign entry_fp_red_o = fp_red_q;
 
 endmodule

@@ -1,3 +1,4 @@
+rtl/seq/kdy_seq_age.v
 rtl/seq/kdy_seq_chk.v
 rtl/seq/kdy_seq_ift.v
 rtl/seq/kdy_seq_rspq.v

@@ -13,6 +13,9 @@ module tb_seq;
   localparam int Ports = KDY_SB_PORTS;
   localparam int Groups = 4;
   localparam int Cycles = 60000;
+  localparam int Dones = 5;
+  localparam int DoneFpu = 3;
+  localparam int DonePrm = 4;
 
   // Clock and reset
   logic clk_i = 1'b0;
@@ -51,6 +54,10 @@ module tb_seq;
   logic [  Ports*6-1:0] chk_eg_i;
   logic [    Ports-1:0] chk_write_i;
   logic [    Ports-1:0] chk_ok_o;
+  logic [          3:0] fpu_age_id_i;
+  logic                 fpu_age_ok_o;
+  logic [          3:0] prm_age_id_i;
+  logic                 prm_age_ok_o;
   logic                 alu_dst_upd_valid_i;
   logic [          3:0] alu_dst_upd_id_i;
   logic [          4:0] alu_dst_upd_prog_i;
@@ -73,6 +80,10 @@ module tb_seq;
   logic [          3:0] ldu_done_id_i;
   logic                 stu_done_valid_i;
   logic [          3:0] stu_done_id_i;
+  logic                 fpu_done_valid_i;
+  logic [          3:0] fpu_done_id_i;
+  logic                 prm_done_valid_i;
+  logic [          3:0] prm_done_id_i;
   logic                 adr_xlt_done_i;
   logic [          3:0] adr_xlt_id_i;
   logic                 adr_xlt_trap_i;
@@ -114,6 +125,10 @@ module tb_seq;
       .chk_eg_i            (chk_eg_i),
       .chk_write_i         (chk_write_i),
       .chk_ok_o            (chk_ok_o),
+      .fpu_age_id_i        (fpu_age_id_i),
+      .fpu_age_ok_o        (fpu_age_ok_o),
+      .prm_age_id_i        (prm_age_id_i),
+      .prm_age_ok_o        (prm_age_ok_o),
       .alu_dst_upd_valid_i (alu_dst_upd_valid_i),
       .alu_dst_upd_id_i    (alu_dst_upd_id_i),
       .alu_dst_upd_prog_i  (alu_dst_upd_prog_i),
@@ -136,6 +151,10 @@ module tb_seq;
       .ldu_done_id_i       (ldu_done_id_i),
       .stu_done_valid_i    (stu_done_valid_i),
       .stu_done_id_i       (stu_done_id_i),
+      .fpu_done_valid_i    (fpu_done_valid_i),
+      .fpu_done_id_i       (fpu_done_id_i),
+      .prm_done_valid_i    (prm_done_valid_i),
+      .prm_done_id_i       (prm_done_id_i),
       .adr_xlt_done_i      (adr_xlt_done_i),
       .adr_xlt_id_i        (adr_xlt_id_i),
       .adr_xlt_trap_i      (adr_xlt_trap_i),
@@ -170,6 +189,7 @@ module tb_seq;
     bit [3:0] id;
     longint   age;
     bit [2:0] pipe;
+    bit       fp_red;
     bit       late;
     bit       xlt;
     longint   tag;
@@ -216,6 +236,7 @@ module tb_seq;
   int                     p_upd;
   int                     p_none;
   int                     p_mem;
+  int                     p_fp;
   int                     p_late;
   int                     p_trap;
   bit                     narrow_regs;
@@ -235,6 +256,12 @@ module tb_seq;
   int                     n_xlt_trap;
   int                     n_late;
   int                     n_resets;
+  int                     n_fp_done;
+  int                     n_fpu_age_wait;
+  int                     n_prm_age_wait;
+  int                     n_fpu_age_past_prm;
+  int                     n_prm_age_past_young;
+  int                     n_age_wrap_wait;
   int                     errors;
   bit                     keep_going;
   int unsigned            seed;
@@ -243,6 +270,7 @@ module tb_seq;
   // Stimulus for the current cycle
   bit                     s_issue;
   bit          [     2:0] s_pipe;
+  bit                     s_fp_red;
   bit                     s_late;
   bit          [     1:0] s_kind;
   bit          [    63:0] s_data;
@@ -251,19 +279,22 @@ module tb_seq;
   bit                     s_grp_v          [Groups+1];
   int                     s_grp_base       [Groups+1];
   int                     s_grp_cnt        [Groups+1];
-  int                     s_done_idx       [       3];
-  bit                     s_done           [       3];
+  int                     s_done_idx       [   Dones];
+  bit                     s_done           [   Dones];
   bit                     s_vxsat;
   int                     s_upd_idx        [       5];
   bit                     s_upd            [       5];
   int                     s_upd_prog       [       5] [Groups+1];
   bit          [Groups:0] s_upd_grp        [       5];
+  int                     s_fpu_asker;
+  int                     s_prm_asker;
 
   // Print the reference table for a failure report
   task automatic dump();
     for (int e = 0; e < Depth; e++) begin
-      $display("  entry %0d valid %0b done %0b id %0h age %0d pipe %0d late %0b", e, entry[e].valid,
-               entry[e].done, entry[e].id, entry[e].age, entry[e].pipe, entry[e].late);
+      $display("  entry %0d valid %0b done %0b id %0h age %0d pipe %0d fp_red %0b late %0b", e,
+               entry[e].valid, entry[e].done, entry[e].id, entry[e].age, entry[e].pipe,
+               entry[e].fp_red, entry[e].late);
       for (int g = 0; g <= Groups; g++) begin
         $display("    group %0d v %0b base %0d cnt %0d prog %0d", g, entry[e].grp_v[g],
                  entry[e].grp_base[g], entry[e].grp_cnt[g], entry[e].grp_prog[g]);
@@ -321,6 +352,19 @@ module tb_seq;
     return 1;
   endfunction
 
+  // Answer an age port from issue order. The FP-pipe port waits for older FP
+  // reductions, the reduction port for older FP-pipe instructions.
+  function automatic bit waits_for(input int e, input bit for_fpu);
+    return for_fpu ? entry[e].fp_red : entry[e].pipe == KDY_PIPE_FPU;
+  endfunction
+
+  function automatic bit expect_age_ok(input longint age, input bit for_fpu);
+    for (int e = 0; e < Depth; e++) begin
+      if (is_live(e) && entry[e].age < age && waits_for(e, for_fpu)) return 0;
+    end
+    return 1;
+  endfunction
+
   // Draw a register group
   task automatic draw_group(output bit v, output int base, output int cnt, input int present);
     int egs;
@@ -344,6 +388,7 @@ module tb_seq;
     for (int i = 0; i < KDY_ISS_W; i++) bus[i] = rnd() % 2 == 1;
     bus[KDY_ISS_PIPE+:3]     = s_pipe;
     bus[KDY_ISS_RSP_LATE]    = s_late;
+    bus[KDY_ISS_FP_RED]      = s_fp_red;
     bus[KDY_ISS_DST_V]       = s_grp_v[0];
     bus[KDY_ISS_DST_BASE+:6] = 6'(s_grp_base[0]);
     bus[KDY_ISS_DST_CNT+:5]  = 5'(s_grp_cnt[0]);
@@ -375,6 +420,39 @@ module tb_seq;
     return cand[pick(cand.size())];
   endfunction
 
+  // Pick a live entry of one pipe, -1 when none
+  function automatic int pick_live_pipe(input bit [2:0] pipe);
+    int cand[$];
+    for (int e = 0; e < Depth; e++) begin
+      if (is_live(e) && entry[e].pipe == pipe) cand.push_back(e);
+    end
+    if (cand.size() == 0) return -1;
+    return cand[pick(cand.size())];
+  endfunction
+
+  // Pick the entry that asks an age port, mostly one of the asking class.
+  // -1 stands for the ID about to be allocated.
+  function automatic int pick_asker(input bit for_fpu);
+    int own[$];
+    int any[$];
+    for (int e = 0; e < Depth; e++) begin
+      if (!entry[e].valid) continue;
+      any.push_back(e);
+      if (for_fpu ? entry[e].pipe == KDY_PIPE_FPU : entry[e].fp_red) own.push_back(e);
+    end
+    if (own.size() > 0 && chance(70)) return own[pick(own.size())];
+    if (any.size() > 0 && chance(80)) return any[pick(any.size())];
+    return -1;
+  endfunction
+
+  function automatic bit [3:0] asker_id(input int asker);
+    return asker < 0 ? 4'(alloc_ptr) : entry[asker].id;
+  endfunction
+
+  function automatic longint asker_age(input int asker);
+    return asker < 0 ? next_age : entry[asker].age;
+  endfunction
+
   // Drive one cycle of stimulus
   task automatic drive();
     int idx;
@@ -392,10 +470,16 @@ module tb_seq;
     if (!in_xlt && !trap_block && seq_rq_room_o && chance(p_issue)) begin
       if (chance(p_none)) s_pipe = KDY_PIPE_NONE;
       else if (chance(p_mem)) s_pipe = chance(50) ? KDY_PIPE_LDU : KDY_PIPE_STU;
+      else if (chance(p_fp)) s_pipe = chance(50) ? KDY_PIPE_FPU : KDY_PIPE_PRM;
       else s_pipe = KDY_PIPE_ALU;
       vector  = s_pipe != KDY_PIPE_NONE;
       s_issue = !vector || seq_ift_room_o;
       s_late  = chance(s_pipe == KDY_PIPE_ALU ? p_late : 20);
+
+      // Set FP_RED on other pipes too, where the sequencer must ignore it.
+      // The FP and permute pipes cannot complete a late response yet.
+      s_fp_red = chance(s_pipe == KDY_PIPE_PRM ? 60 : 30);
+      if (s_pipe == KDY_PIPE_FPU || s_pipe == KDY_PIPE_PRM) s_late = 0;
       s_kind  = vector ? KDY_RSP_DONE : 2'(pick(2));
       if (!vector && chance(p_trap)) s_kind = KDY_RSP_TRAP;
       s_data   = {rnd(), rnd()};
@@ -424,8 +508,10 @@ module tb_seq;
     adr_xlt_elem_i       = 8'(pick(256));
 
     // Pipe completions, memory ones only after translation
-    for (int k = 0; k < 3; k++) begin
-      idx           = pick_live(k == 0, k == 1, k == 2, k != 0);
+    for (int k = 0; k < Dones; k++) begin
+      if (k == DoneFpu) idx = pick_live_pipe(KDY_PIPE_FPU);
+      else if (k == DonePrm) idx = pick_live_pipe(KDY_PIPE_PRM);
+      else idx = pick_live(k == 0, k == 1, k == 2, k != 0);
       s_done[k]     = idx >= 0 && chance(p_done);
       s_done_idx[k] = idx < 0 ? 0 : idx;
     end
@@ -437,6 +523,10 @@ module tb_seq;
     ldu_done_id_i    = entry[s_done_idx[1]].id;
     stu_done_valid_i = s_done[2];
     stu_done_id_i    = entry[s_done_idx[2]].id;
+    fpu_done_valid_i = s_done[DoneFpu];
+    fpu_done_id_i    = entry[s_done_idx[DoneFpu]].id;
+    prm_done_valid_i = s_done[DonePrm];
+    prm_done_id_i    = entry[s_done_idx[DonePrm]].id;
 
     // Progress updates: alu dst, ldu dst, alu src, stu src, adr src
     for (int u = 0; u < 5; u++) begin
@@ -505,6 +595,12 @@ module tb_seq;
       chk_eg_i[p*6+:6] = 6'(eg);
       chk_write_i[p]   = chance(40);
     end
+
+    // Age checks
+    s_fpu_asker  = pick_asker(1);
+    s_prm_asker  = pick_asker(0);
+    fpu_age_id_i = asker_id(s_fpu_asker);
+    prm_age_id_i = asker_id(s_prm_asker);
   endtask
 
   // Compare every output with the reference before the edge
@@ -567,6 +663,47 @@ module tb_seq;
       end
       if (chk_valid_i[p] && exp_ok) n_ok++;
     end
+
+    check_age(1, s_fpu_asker, fpu_age_ok_o);
+    check_age(0, s_prm_asker, prm_age_ok_o);
+  endtask
+
+  // Compare one age port and count the cases that tell the rules apart
+  task automatic check_age(input bit for_fpu, input int asker, input logic ok);
+    bit exp_ok;
+    bit [3:0] id;
+    longint age;
+
+    id     = asker_id(asker);
+    age    = asker_age(asker);
+    exp_ok = expect_age_ok(age, for_fpu);
+    if (ok !== exp_ok) begin
+      fail($sformatf("%s age port id %0h: ok %0b, expected %0b", for_fpu ? "fpu" : "prm", id, ok,
+                     exp_ok));
+    end
+
+    if (!exp_ok) begin
+      if (for_fpu) n_fpu_age_wait++;
+      else n_prm_age_wait++;
+      for (int e = 0; e < Depth; e++) begin
+        if (is_live(e) && entry[e].age < age && waits_for(e, for_fpu) && entry[e].id[3] != id[3]) begin
+          n_age_wrap_wait++;
+          break;
+        end
+      end
+    end else begin
+      for (int e = 0; e < Depth; e++) begin
+        if (!is_live(e)) continue;
+        if (for_fpu && entry[e].age < age && entry[e].pipe == KDY_PIPE_PRM) begin
+          n_fpu_age_past_prm++;
+          break;
+        end
+        if (!for_fpu && entry[e].age > age && entry[e].pipe == KDY_PIPE_FPU) begin
+          n_prm_age_past_young++;
+          break;
+        end
+      end
+    end
   endtask
 
   // Apply the edge to the reference
@@ -586,7 +723,7 @@ module tb_seq;
     end
 
     // Count done entries behind an older live one
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < Dones; k++) begin
       if (s_done[k]) begin
         for (int e = 0; e < Depth; e++) begin
           if (is_live(e) && entry[e].age < entry[s_done_idx[k]].age) begin
@@ -598,9 +735,10 @@ module tb_seq;
     end
 
     // Complete, update and translate
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < Dones; k++) begin
       if (s_done[k]) begin
         idx = s_done_idx[k];
+        if (k == DoneFpu || k == DonePrm) n_fp_done++;
         if (k == 0 && entry[idx].late) begin
           foreach (rspq[i]) begin
             if (rspq[i].tag == entry[idx].tag) begin
@@ -655,7 +793,8 @@ module tb_seq;
       r.tval = s_data;
       r.vstart = s_vstart;
       r.vxsat = 0;
-      r.final_out = s_pipe == KDY_PIPE_NONE || (s_pipe == KDY_PIPE_ALU && !s_late);
+      r.final_out = s_pipe == KDY_PIPE_NONE ||
+          (s_pipe != KDY_PIPE_LDU && s_pipe != KDY_PIPE_STU && !s_late);
       rspq.push_back(r);
       if (s_pipe == KDY_PIPE_NONE && s_kind == KDY_RSP_TRAP) trap_block = 1;
       if (s_pipe != KDY_PIPE_NONE) begin
@@ -665,6 +804,7 @@ module tb_seq;
         entry[idx].id    = 4'(alloc_ptr);
         entry[idx].age   = next_age;
         entry[idx].pipe  = s_pipe;
+        entry[idx].fp_red = s_pipe == KDY_PIPE_PRM && s_fp_red;
         entry[idx].late  = s_pipe == KDY_PIPE_ALU && s_late;
         entry[idx].xlt   = 0;
         entry[idx].tag   = next_tag;
@@ -691,7 +831,7 @@ module tb_seq;
 
   task automatic set_phase(input string name, input int issue, input int ready, input int done,
                            input int xlt, input int upd, input int none, input int mem,
-                           input int late, input int trap, input bit narrow);
+                           input int fp, input int late, input int trap, input bit narrow);
     p_issue = issue;
     p_ready = ready;
     p_done = done;
@@ -699,6 +839,7 @@ module tb_seq;
     p_upd = upd;
     p_none = none;
     p_mem = mem;
+    p_fp = fp;
     p_late = late;
     p_trap = trap;
     narrow_regs = narrow;
@@ -770,6 +911,12 @@ module tb_seq;
     ldu_done_id_i = 0;
     stu_done_valid_i = 0;
     stu_done_id_i = 0;
+    fpu_done_valid_i = 0;
+    fpu_done_id_i = 0;
+    prm_done_valid_i = 0;
+    prm_done_id_i = 0;
+    fpu_age_id_i = 0;
+    prm_age_id_i = 0;
     adr_xlt_done_i = 0;
     adr_xlt_id_i = 0;
     adr_xlt_trap_i = 0;
@@ -805,27 +952,32 @@ module tb_seq;
     end
     s_issue = 0;
     s_pipe  = 0;
+    s_fp_red = 0;
+    s_fpu_asker = -1;
+    s_prm_asker = -1;
     repeat (3) @(posedge clk_i);
     @(negedge clk_i);
     rst_ni = 1'b1;
     $display("[%0t] reset released", $time);
 
-    //        name                 issue ready done xlt upd none mem late trap narrow
-    set_phase("back-to-back", 100, 100, 60, 80, 60, 20, 20, 10, 0, 0);
+    //        name                 issue ready done xlt upd none mem fp late trap narrow
+    set_phase("back-to-back", 100, 100, 60, 80, 60, 20, 20, 15, 10, 0, 0);
     run(2000);
-    set_phase("table full", 90, 90, 3, 50, 40, 10, 25, 20, 0, 1);
+    set_phase("table full", 90, 90, 3, 50, 40, 10, 25, 15, 20, 0, 1);
     run(4000);
-    set_phase("late memory", 80, 70, 20, 8, 50, 25, 45, 40, 2, 1);
+    set_phase("late memory", 80, 70, 20, 8, 50, 25, 45, 10, 40, 2, 1);
     run(6000);
-    set_phase("response backpressure", 90, 15, 40, 40, 50, 30, 30, 30, 1, 0);
+    set_phase("response backpressure", 90, 15, 40, 40, 50, 30, 30, 15, 30, 1, 0);
+    run(6000);
+    set_phase("FP lanes", 90, 80, 15, 40, 50, 10, 15, 75, 20, 0, 1);
     run(6000);
     reset_under_traffic();
-    set_phase("after reset", 100, 80, 30, 30, 50, 20, 30, 20, 1, 1);
+    set_phase("after reset", 100, 80, 30, 30, 50, 20, 30, 20, 20, 1, 1);
     run(Cycles / 4);
     reset_under_traffic();
-    set_phase("random mix", 70, 70, 25, 30, 50, 20, 30, 25, 1, 1);
+    set_phase("random mix", 70, 70, 25, 30, 50, 20, 30, 25, 25, 1, 1);
     run(Cycles / 2);
-    set_phase("drain", 0, 100, 100, 100, 50, 20, 30, 25, 0, 1);
+    set_phase("drain", 0, 100, 100, 100, 50, 20, 30, 25, 25, 0, 1);
     run(300);
     if (rspq.size() != 0 || live_count() != 0 || seq_idle_o !== 1'b1) fail("did not drain");
 
@@ -846,6 +998,12 @@ module tb_seq;
     require("translation traps", n_xlt_trap, 20);
     require("late responses", n_late, 500);
     require("resets under traffic", n_resets, 2);
+    require("FP and permute dones", n_fp_done, 2000);
+    require("FP-pipe checks held by a reduction", n_fpu_age_wait, 2000);
+    require("reduction checks held by FP", n_prm_age_wait, 2000);
+    require("FP checks past a plain permute", n_fpu_age_past_prm, 500);
+    require("reduction checks past a younger FP", n_prm_age_past_young, 500);
+    require("age checks held across the ID wrap", n_age_wrap_wait, 500);
     $display("tb_seq PASS");
     $finish;
   end

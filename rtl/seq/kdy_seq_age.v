@@ -1,0 +1,37 @@
+// FP-lane age check
+
+module kdy_seq_age (
+    age_id_i,
+    age_ok_o,
+    entry_wrap_i,
+    entry_busy_i
+);
+
+  // Each module uses only part of the shared constants.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  `include "kdy_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [KDY_IFT_ID_W-1:0] age_id_i;
+  output wire age_ok_o;
+  input wire [KDY_IFT_DEPTH-1:0] entry_wrap_i;
+  input wire [KDY_IFT_DEPTH-1:0] entry_busy_i;
+
+  wire                     req_wrap;
+  wire [KDY_IFT_IDX_W-1:0] req_idx;
+  wire [KDY_IFT_DEPTH-1:0] req_below;
+  wire [KDY_IFT_DEPTH-1:0] entry_older;
+
+  assign req_wrap = age_id_i[KDY_IFT_ID_W-1];
+  assign req_idx = age_id_i[KDY_IFT_IDX_W-1:0];
+
+  // Compare ages across the wrap. An entry at the asker's own index with the
+  // other wrap bit counts as older, which is right for the next ID to issue.
+  assign req_below = ~({KDY_IFT_DEPTH{1'b1}} << req_idx);
+  assign entry_older = req_below ^ entry_wrap_i ^ {KDY_IFT_DEPTH{req_wrap}};
+
+  // Wait for any older busy entry
+  assign age_ok_o = ~(|(entry_older & entry_busy_i));
+
+endmodule
