@@ -256,6 +256,14 @@ module kdy_vpu (
   wire                              stu_w_last;
   wire                              axi_b_done;
 
+  // FP lanes age rule and the pipes behind it, tied off until the FP and
+  // permute pipes exist
+  localparam [KDY_IFT_ID_W-1:0] NO_ID = {KDY_IFT_ID_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                              fpu_age_ok;
+  wire                              prm_age_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Pack the check ports in port order
   assign chk_valid = {adr_chk_valid, stu_chk_valid, ldu_chk_valid, alu_chk_valid};
   assign chk_id    = {adr_chk_id, stu_chk_id, ldu_chk_id, alu_chk_id};
@@ -344,6 +352,10 @@ module kdy_vpu (
       .chk_eg_i             (chk_eg),
       .chk_write_i          (chk_write),
       .chk_ok_o             (chk_ok),
+      .fpu_age_id_i         (NO_ID),
+      .fpu_age_ok_o         (fpu_age_ok),
+      .prm_age_id_i         (NO_ID),
+      .prm_age_ok_o         (prm_age_ok),
       .alu_dst_upd_valid_i  (alu_dst_upd_valid),
       .alu_dst_upd_id_i     (alu_dst_upd_id),
       .alu_dst_upd_prog_i   (alu_dst_upd_prog),
@@ -366,6 +378,10 @@ module kdy_vpu (
       .ldu_done_id_i        (ldu_done_id),
       .stu_done_valid_i     (stu_done_valid),
       .stu_done_id_i        (stu_done_id),
+      .fpu_done_valid_i     (1'b0),
+      .fpu_done_id_i        (NO_ID),
+      .prm_done_valid_i     (1'b0),
+      .prm_done_id_i        (NO_ID),
       .adr_xlt_done_i       (adr_xlt_done),
       .adr_xlt_id_i         (adr_xlt_id),
       .adr_xlt_trap_i       (adr_xlt_trap),
