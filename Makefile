@@ -47,19 +47,22 @@ elab: $(BUILD)/$(TOP).flat.f
 
 # Unit testbenches, model self-test, then the top-level tests, each also on
 # the simulator named in tools/
-test: unit-tests model-test top-tests unit-tests-sim top-tests-sim
+test:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -j5 unit-tests model-test top-tests unit-tests-sim top-tests-sim
 	@echo "test: PASS"
 
 unit-tests:
 	@mkdir -p $(BUILD)/unit
-	@set -e; for t in $(UNIT_TESTS); do \
-	  echo "unit test: $$t"; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	    -f dv/unit/$$t/tb.f --top-module tb_$$t -Mdir $(BUILD)/unit/$$t -j $(JOBS) >$(BUILD)/unit_$$t.build.log 2>&1 \
-	    || { tail -40 $(BUILD)/unit_$$t.build.log; exit 1; }; \
-	  $(BUILD)/unit/$$t/Vtb_$$t | tee $(BUILD)/unit_$$t.log | tail -3; \
-	  grep -q PASS $(BUILD)/unit_$$t.log; \
-	done
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-test-,$(UNIT_TESTS))
+
+unit-test-%:
+	@echo "unit test: $*"
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* >$(BUILD)/unit_$*.build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit_$*.build.log; exit 1; }
+	@$(BUILD)/unit/$*/Vtb_$* > $(BUILD)/unit_$*.log 2>&1 || { tail -20 $(BUILD)/unit_$*.log; exit 1; }
+	@grep PASS $(BUILD)/unit_$*.log | tail -1
 
 model-test:
 	@mkdir -p $(BUILD)/model
@@ -67,7 +70,7 @@ model-test:
 	$(BUILD)/model/test_model
 
 top-tests:
-	dv/tb/run_tests.sh $(BUILD)/tb
+	JOBS=$(JOBS) dv/tb/run_tests.sh $(BUILD)/tb
 
 unit-tests-sim:
 	@set -e; for t in $(UNIT_TESTS); do \

@@ -39,9 +39,13 @@ Architecture review
      - An FP reduction and a running ``vfmul`` fed the FMA together and
        deadlocked in the next iteration.
      - high
-     - Age decides access to the FP lanes. Not built yet: the FP pipe and
-       the permute pipe do not exist, so neither instruction class issues.
-     - not built yet (known issue)
+     - Age decides access to the FP lanes. The sequencer has the two age
+       checks (an FP reduction waits for older FP-pipe instructions, an
+       FP-pipe instruction waits only for older FP reductions). The FP and
+       permute pipes that will use them are not built yet.
+     - the scoreboard testbench (unit ``seq``) and the checker's
+       ``a_fpu_age`` and ``a_prm_age``; the dot-product loop is in the test
+       plan
    * - 4
      - A load writeback took bank 0 in the cycle a chained ``vadd`` needed
        it, and the ``vadd`` missed the 4-cycle target.

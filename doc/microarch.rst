@@ -229,6 +229,14 @@ Progress and completion ports into ``kdy_seq``:
 The sequencer exports ``seq_rq_room``, ``seq_ift_room``, ``seq_ift_empty``,
 ``seq_idle`` and ``seq_vxsat_set``.
 
+FP lanes. The in-flight table marks FP-pipe instructions and FP reductions
+(``KDY_ISS_FP_RED``). ``fpu_age_ok`` is high when no unfinished FP reduction
+is older than ``fpu_age_id``, and ``prm_age_ok`` when no unfinished FP-pipe
+instruction is older than ``prm_age_id``, so a reduction starts after the
+older FP work has left the lanes and FP work waits only for older
+reductions. ``fpu_done`` and ``prm_done`` finish the entries of those pipes.
+The top ties these ports off until the pipes exist.
+
 Register file
 -------------
 

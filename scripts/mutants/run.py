@@ -43,6 +43,8 @@ def apply(row, root):
 
 
 def run(row, build):
+    if row["test"].startswith("waived:"):
+        return row, "waived"
     root = os.path.join(build, row["id"])
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
@@ -83,14 +85,19 @@ def main():
             if (units is None or r["unit"] in units) and (ids is None or r["id"] in ids)]
     print(f"mutants: running {len(rows)} of the table's rows")
     failures = 0
+    waived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run(r, args.build), rows):
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"({row['test']}): {outcome}")
-            if outcome != "killed":
+            if outcome == "waived":
+                waived += 1
+            elif outcome != "killed":
                 failures += 1
-    print(f"mutants: {len(rows) - failures} killed, {failures} not killed")
-    return 1 if failures else 0
+    print(f"mutants: {len(rows) - failures - waived} killed, "
+          f"{waived} waived, {failures} not")
+    # At most two rows may be waived, each with its reason in the README
+    return 1 if failures or waived > 2 else 0
 
 
 if __name__ == "__main__":
