@@ -189,6 +189,7 @@ void AxiSlave::read_beat() {
   ReadBurst& burst = reads_[presenting_];
   uint64_t begin = beat_address(burst.address, burst.size, burst.beat);
   uint64_t end = beat_end(burst.address, burst.size, burst.beat);
+  record(Channel::R, begin);
   if (verbose_)
     std::printf("[tb] cycle %llu: R id %u beat %u of 0x%llx\n", static_cast<unsigned long long>(cycle), burst.id,
                 burst.beat, static_cast<unsigned long long>(burst.address));
@@ -220,6 +221,7 @@ void AxiSlave::write_beat() {
                             [](const WriteBurst& entry) { return entry.beats <= entry.length; });
   uint64_t container = (burst->address & ~15ull) + 16ull * burst->beats;
   unsigned strobe = top_.m_axi_wstrb_o;
+  record(Channel::W, container);
   if (burst->beats == 0 && (strobe & ((1u << (burst->address & 15)) - 1)))
     fail("W strobe 0x%04x is set below the burst address 0x%llx", strobe,
          static_cast<unsigned long long>(burst->address));
@@ -258,6 +260,7 @@ void AxiSlave::write_beat() {
 
 void AxiSlave::write_response() {
   WriteBurst& burst = writes_.front();
+  record(Channel::B, burst.address);
   for (uint64_t pa : burst.bytes) {
     if (--writing_[pa] == 0) writing_.erase(pa);
     expect_.release_line(pa);
@@ -292,6 +295,7 @@ void AxiSlave::sample() {
       std::printf("[tb] cycle %llu: AR id %u at 0x%llx, %u beats of %u bytes\n", static_cast<unsigned long long>(cycle),
                   ar.id, static_cast<unsigned long long>(ar.address), ar.length + 1, 1u << ar.size);
     check_address(ar, false);
+    record(Channel::AR, ar.address);
     ReadBurst burst;
     burst.id = ar.id;
     burst.address = ar.address;
@@ -357,6 +361,7 @@ void AxiSlave::sample() {
       std::printf("[tb] cycle %llu: AW at 0x%llx, %u beats\n", static_cast<unsigned long long>(cycle),
                   static_cast<unsigned long long>(aw.address), aw.length + 1);
     check_address(aw, true);
+    record(Channel::AW, aw.address);
     WriteBurst burst;
     burst.address = aw.address;
     burst.length = aw.length;

@@ -58,6 +58,8 @@ class AxiSlave {
     verbose_ = verbose;
   }
   void set_slow_windows(const std::vector<SlowWindow>& windows) { windows_ = windows; }
+  void record_events(bool enable) { recording_ = enable; }
+  const std::vector<BusEvent>& events() const { return events_; }
   void reset();
   void drive();
   void sample();
@@ -108,6 +110,9 @@ class AxiSlave {
   };
 
   void check_address(const AddressPayload& payload, bool write);
+  void record(Channel channel, uint64_t address) {
+    if (recording_) events_.push_back({channel, cycle, address});
+  }
   void read_beat();
   void write_beat();
   void write_response();
@@ -145,6 +150,8 @@ class AxiSlave {
   size_t errors_injected_ = 0;
   size_t paired_cycles_ = 0;
   std::unordered_map<uint64_t, uint64_t> last_read_beat_, last_write_response_;
+  bool recording_ = false;
+  std::vector<BusEvent> events_;
 };
 
 class Walker {

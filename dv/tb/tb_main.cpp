@@ -105,6 +105,7 @@ class Bench {
     for (const Mapping& mapping : program_.table) apply(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
+    axi_.record_events(static_cast<bool>(program_.measure));
     model_.reset(new kdy::Model(model_memory_, table_));
     model_->reset();
 
@@ -331,9 +332,18 @@ bool Bench::dispatch_allowed() {
     --gap_;
     return false;
   }
-  if (!top_.dsp_ready_o) return false;
   if (step->drain && !responses_.empty()) return false;
   if (step->settle && !(everything_done() && top_.idle_o)) return false;
+
+  // Wait for the response of the named step and the cycles after it
+  if (step->hold_step >= 0 && !in_prologue_) {
+    auto response = timeline_.response.find(static_cast<size_t>(step->hold_step));
+    if (response == timeline_.response.end() || cycle < response->second + 1 + step->hold_cycles) return false;
+  }
+
+  // Note the first cycle in which only a full queue holds the step back
+  if (!in_prologue_) timeline_.wanted.emplace(pc_, cycle);
+  if (!top_.dsp_ready_o) return false;
 
   // Change the page table only once older translations are complete
   if (step->drain && !applied_table_) {
@@ -567,6 +577,7 @@ void Bench::measure() {
     auto step = step_of_serial_.find(entry.first);
     if (step != step_of_serial_.end()) timeline_.last_write_response[step->second] = entry.second;
   }
+  timeline_.bus = axi_.events();
   std::string problem = program_.measure(timeline_);
   if (!problem.empty()) fail("%s", problem.c_str());
 }

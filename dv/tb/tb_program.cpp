@@ -83,6 +83,14 @@ constexpr uint64_t STALL_BASE = PLAIN_BASE + 0x80000ull;
 constexpr uint64_t STALL_SPAN = 0x400;
 constexpr uint64_t STALL_COPY_BASE = PLAIN_BASE + 0xA0000ull;
 constexpr unsigned STALL_TRIALS_PER_KIND = 24;
+constexpr uint64_t LOOP_ELEMENTS = 256;
+constexpr uint64_t LOOP_VLMAX = 64;
+constexpr unsigned LOOP_COUNT_CYCLES = 1;
+constexpr unsigned LOOP_ADDRESS_CYCLES = 3;
+constexpr uint64_t LOOP_LIMIT = 240;
+constexpr uint64_t LOOP_A_BASE = PLAIN_BASE + 0x50000ull;
+constexpr uint64_t LOOP_B_BASE = PLAIN_BASE + 0x51000ull;
+constexpr uint64_t LOOP_C_BASE = PLAIN_BASE + 0x52000ull;
 
 unsigned sew_code_of(unsigned sew) {
   return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
@@ -106,10 +114,14 @@ Step& Builder::emit(uint32_t insn, uint64_t rs1, uint64_t rs2) {
   step.drain = drain_pending_ || !remap_pending_.empty();
   step.settle = settle_pending_;
   step.gap = gap_pending_;
+  step.hold_step = hold_step_pending_;
+  step.hold_cycles = hold_cycles_pending_;
   step.table = remap_pending_;
   drain_pending_ = false;
   settle_pending_ = false;
   gap_pending_ = -1;
+  hold_step_pending_ = -1;
+  hold_cycles_pending_ = 0;
   remap_pending_.clear();
   program.steps.push_back(step);
   return program.steps.back();
@@ -989,6 +1001,144 @@ void test_early_response(Builder& b) {
   };
 }
 
+struct LoopIteration {
+  size_t vset = 0, load_a = 0, load_b = 0, add = 0, store = 0;
+  uint64_t a = 0, b = 0, c = 0, bytes = 0;
+};
+
+// Bus handshakes of one channel inside one address range
+struct ChannelSpan {
+  unsigned count = 0;
+  uint64_t first = 0, last = 0;
+};
+
+ChannelSpan channel_span(const std::vector<BusEvent>& events, Channel channel, uint64_t begin, uint64_t end) {
+  ChannelSpan span;
+  for (const BusEvent& event : events) {
+    if (event.channel != channel || event.address < begin || event.address >= end) continue;
+    if (span.count == 0) span.first = event.cycle;
+    span.last = event.cycle;
+    ++span.count;
+  }
+  return span;
+}
+
+void test_abc_loop(Builder& b) {
+  b.program.fixed_memory = true;
+  b.program.query_rate = 0.0;
+
+  // Strip-mine c = a + b over uint32 elements at e32 m8
+  std::vector<LoopIteration> iterations;
+  uint64_t remaining = LOOP_ELEMENTS;
+  uint64_t offset = 0;
+  b.settle_next();
+  while (remaining > 0) {
+    LoopIteration iteration;
+    uint64_t vl = std::min(remaining, LOOP_VLMAX);
+    iteration.a = LOOP_A_BASE + offset;
+    iteration.b = LOOP_B_BASE + offset;
+    iteration.c = LOOP_C_BASE + offset;
+    iteration.bytes = 4 * vl;
+
+    // Hold the vsetvli until the core has counted the previous vl off a0
+    if (!iterations.empty()) b.hold_next(iterations.back().vset, LOOP_COUNT_CYCLES);
+    iteration.vset = b.next_step();
+    b.set(32, 3, remaining);
+
+    // Hold the loads until the core has advanced its pointers by the previous vl
+    if (!iterations.empty()) b.hold_next(iterations.back().vset, LOOP_ADDRESS_CYCLES);
+    iteration.load_a = b.next_step();
+    b.unit_load(32, 0, iteration.a, false);
+    iteration.load_b = b.next_step();
+    b.unit_load(32, 8, iteration.b, false);
+    iteration.add = b.next_step();
+    b.int_op(VADD, VV, 16, 0, 8, 0, false);
+    iteration.store = b.next_step();
+    b.unit_store(32, 16, iteration.c, false);
+
+    iterations.push_back(iteration);
+    remaining -= vl;
+    offset += iteration.bytes;
+  }
+
+  // Time the loop from its first dispatch to its last response or B
+  b.program.measure = [iterations](const Timeline& timeline) -> std::string {
+    auto find = [](const std::map<size_t, uint64_t>& events, size_t step, uint64_t& value) {
+      auto found = events.find(step);
+      if (found == events.end()) return false;
+      value = found->second;
+      return true;
+    };
+    uint64_t start = 0;
+    if (!find(timeline.dispatch, iterations.front().vset, start)) return "the first vsetvli was not dispatched";
+    uint64_t finish = start;
+    uint64_t total_stall = 0;
+
+    // Print where each iteration spent its cycles, relative to the first dispatch
+    for (size_t index = 0; index < iterations.size(); ++index) {
+      const LoopIteration& iteration = iterations[index];
+      const size_t steps[] = {iteration.vset, iteration.load_a, iteration.load_b, iteration.add, iteration.store};
+      uint64_t dispatch[5], response[5];
+      uint64_t stall = 0;
+      for (unsigned slot = 0; slot < 5; ++slot) {
+        uint64_t wanted = 0;
+        if (!find(timeline.dispatch, steps[slot], dispatch[slot]) || !find(timeline.wanted, steps[slot], wanted) ||
+            !find(timeline.response, steps[slot], response[slot]))
+          return "step " + std::to_string(steps[slot]) + " of the loop has no dispatch or response";
+        stall += dispatch[slot] - wanted;
+        finish = std::max(finish, response[slot]);
+        dispatch[slot] -= start;
+        response[slot] -= start;
+      }
+      uint64_t last_b = 0;
+      if (!find(timeline.last_write_response, iteration.store, last_b)) return "a store of the loop has no B response";
+      finish = std::max(finish, last_b);
+      total_stall += stall;
+
+      std::printf("[tb] iteration %zu: dispatch at %llu %llu %llu %llu %llu, responses at %llu %llu %llu %llu %llu, "
+                  "%llu cycles waiting for dsp_ready_o\n",
+                  index, static_cast<unsigned long long>(dispatch[0]), static_cast<unsigned long long>(dispatch[1]),
+                  static_cast<unsigned long long>(dispatch[2]), static_cast<unsigned long long>(dispatch[3]),
+                  static_cast<unsigned long long>(dispatch[4]), static_cast<unsigned long long>(response[0]),
+                  static_cast<unsigned long long>(response[1]), static_cast<unsigned long long>(response[2]),
+                  static_cast<unsigned long long>(response[3]), static_cast<unsigned long long>(response[4]),
+                  static_cast<unsigned long long>(stall));
+
+      // Attribute bus handshakes to each access by address
+      auto relative = [start](uint64_t value) { return static_cast<unsigned long long>(value - start); };
+      const char* names[] = {"a", "b"};
+      const uint64_t bases[] = {iteration.a, iteration.b};
+      for (unsigned load = 0; load < 2; ++load) {
+        uint64_t end = bases[load] + iteration.bytes;
+        ChannelSpan ar = channel_span(timeline.bus, Channel::AR, bases[load], end);
+        ChannelSpan r = channel_span(timeline.bus, Channel::R, bases[load], end);
+        std::printf("[tb]   load %s: %u AR from %llu to %llu, %u R beats from %llu to %llu\n", names[load], ar.count,
+                    relative(ar.first), relative(ar.last), r.count, relative(r.first), relative(r.last));
+      }
+      uint64_t end = iteration.c + iteration.bytes;
+      ChannelSpan aw = channel_span(timeline.bus, Channel::AW, iteration.c, end);
+      ChannelSpan w = channel_span(timeline.bus, Channel::W, iteration.c, end);
+      ChannelSpan bresp = channel_span(timeline.bus, Channel::B, iteration.c, end);
+      std::printf("[tb]   store c: %u AW from %llu to %llu, %u W beats from %llu to %llu, %u B from %llu to %llu\n",
+                  aw.count, relative(aw.first), relative(aw.last), w.count, relative(w.first), relative(w.last),
+                  bresp.count, relative(bresp.first), relative(bresp.last));
+    }
+
+    // Show how busy the read data channel was
+    ChannelSpan reads = channel_span(timeline.bus, Channel::R, LOOP_A_BASE, LOOP_C_BASE);
+    std::printf("[tb] %u R beats in the %llu cycles from the first to the last, %llu cycles waiting for dsp_ready_o\n",
+                reads.count, static_cast<unsigned long long>(reads.count ? reads.last - reads.first + 1 : 0),
+                static_cast<unsigned long long>(total_stall));
+
+    uint64_t cycles = finish - start;
+    std::printf("[tb] abc_loop: %llu cycles from the first dispatch to the last response or B, limit %llu\n",
+                static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(LOOP_LIMIT));
+    if (cycles > LOOP_LIMIT)
+      return "the a+b=c loop took " + std::to_string(cycles) + " cycles, more than " + std::to_string(LOOP_LIMIT);
+    return "";
+  };
+}
+
 // Store X, load X, wrap the store table with other lines, then store X and load X again
 void ordering_wrap_rounds(Builder& b, uint64_t line_base, uint64_t other_base, const std::vector<uint64_t>& load_bases) {
   b.set(32, 1, 16);
@@ -1342,6 +1492,7 @@ const std::map<std::string, TestBuilder>& tests() {
       {"random_long", test_random_long},
       {"chain_timing", test_chain_timing},
       {"early_response", test_early_response},
+      {"abc_loop", test_abc_loop},
       {"ordering_wrap", test_ordering_wrap},
       {"ordering_wrap_xlate", test_ordering_wrap_xlate},
       {"load_load", test_load_load},

@@ -29,6 +29,8 @@ struct Step {
   bool drain = false;
   bool settle = false;
   int gap = -1;
+  int hold_step = -1;
+  unsigned hold_cycles = 0;
   std::vector<Mapping> table;
 };
 
@@ -41,13 +43,24 @@ struct SlowWindow {
   unsigned max_data_gap = 0;
 };
 
+// Handshakes on the AXI channels, with the burst or beat address
+enum class Channel { AR, R, AW, W, B };
+
+struct BusEvent {
+  Channel channel = Channel::AR;
+  uint64_t cycle = 0;
+  uint64_t address = 0;
+};
+
 // Cycles seen for each program step (prologue excluded)
 struct Timeline {
+  std::map<size_t, uint64_t> wanted;
   std::map<size_t, uint64_t> dispatch;
   std::map<size_t, uint64_t> first_write;
   std::map<size_t, uint64_t> response;
   std::map<size_t, uint64_t> last_read_beat;
   std::map<size_t, uint64_t> last_write_response;
+  std::vector<BusEvent> bus;
 };
 
 // Returns an empty string when the measured figure meets its limit
@@ -130,6 +143,10 @@ class Builder {
   void drain_next() { drain_pending_ = true; }
   void settle_next() { settle_pending_ = true; }
   void gap_next(int cycles) { gap_pending_ = cycles; }
+  void hold_next(size_t step, unsigned cycles) {
+    hold_step_pending_ = static_cast<int>(step);
+    hold_cycles_pending_ = cycles;
+  }
   size_t next_step() const { return program.steps.size(); }
   void remap_next(const Mapping& mapping) { remap_pending_.push_back(mapping); }
 
@@ -163,6 +180,8 @@ class Builder {
   bool drain_pending_ = false;
   bool settle_pending_ = false;
   int gap_pending_ = -1;
+  int hold_step_pending_ = -1;
+  unsigned hold_cycles_pending_ = 0;
   std::vector<Mapping> remap_pending_;
 };
 
