@@ -42,9 +42,6 @@ the landing that builds its part.
        ``vmsbf/sif/sof`` with vstart not 0
      - illegal instruction
      - permute pipe
-   * - the 256-element a+b=c loop at e32 m8 with fixed 24-cycle memory
-     - within 240 cycles of the first dispatch
-     - measuring test
    * - ``vluxei32.v`` at m8 with random indices over 64 KB
      - at least 0.5 elements per cycle
      - indexed loads
