@@ -18,3 +18,13 @@ SIM_UNIT_TEST = $(POPPY) sim -f dv/unit/$(1)/tb.f --top tb_$(1) --seed $(2)
 # Mutant runs on the simulator; {name} is the unit testbench
 MUTANT_UNIT_TEST = $(POPPY) sim -f dv/unit/{name}/tb.f --top tb_{name} --seed 1
 MUTANT_TOP_TEST  = VERILATOR="$(POPPY) verilate" JOBS=1 STOP_ON_FAIL=1 dv/tb/run_tests.sh build/tb
+
+# Whole-design synthesis at the slow corner; fails on a missing summary section
+SYNTH_DIR = $(BUILD)/synth
+SYNTH_CMD = set -o pipefail; rm -f $(SYNTH_DIR)/summary.rpt && \
+  $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl \
+    $(TOP) $(FILELIST) syn/$(TOP).sdc $(SYNTH_DIR) 2>&1 | tee $(SYNTH_DIR)/synth.log && \
+  for section in 'Area' 'Macros' 'Timing' 'Worst paths' 'Worst path by unit'; do \
+    grep -qx "== $$section" $(SYNTH_DIR)/summary.rpt \
+      || { echo "synth: missing section: $$section"; exit 1; }; \
+  done
