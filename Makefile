@@ -13,7 +13,7 @@ include tools/flow.mk
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.PHONY: all ci lint test elab synth model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
 
 all: lint test elab
 
@@ -82,6 +82,12 @@ unit-tests-sim:
 
 top-tests-sim:
 	$(SIM_TOP_TESTS)
+
+# Whole-design synthesis and timing at the slow corner (outside CI)
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD)
+	@echo "synth: PASS"
 
 # Deliberate one-line faults, each on a copy of the tree
 MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf
