@@ -4,6 +4,7 @@
 -f rtl/vrf/vrf.f
 -f rtl/alu/alu.f
 -f rtl/adr/adr.f
+-f rtl/lsu/lsu.f
 -f rtl/ldu/ldu.f
 -f rtl/stu/stu.f
 -f rtl/axi/axi.f

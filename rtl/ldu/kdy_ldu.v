@@ -64,43 +64,6 @@ module kdy_ldu (
   localparam BQ_W = 4;
   localparam LINE_W = KDY_LINE_W;
 
-  // Find the youngest set bit of a table that allocates in index order
-  function automatic [LRQ_W:0] youngest;
-    input [LRQ_N-1:0] match;
-    input [LRQ_W-1:0] tail;
-    reg [2*LRQ_N-1:0] twice;
-    reg [  LRQ_N-1:0] rotated;
-    reg [    LRQ_W:0] k;
-    reg [    LRQ_W:0] start;
-    begin
-      twice    = {match, match};
-      start    = {1'b0, tail};
-      rotated  = twice[start+:LRQ_N];
-      youngest = {(LRQ_W + 1) {1'b0}};
-      for (k = 0; k < LRQ_N; k = k + 1) begin
-        if (rotated[k[LRQ_W-1:0]]) begin
-          youngest = {1'b1, tail + k[LRQ_W-1:0]};
-        end
-      end
-    end
-  endfunction
-
-  // Recover the store table tail from its generation bits.
-  // Entries allocate in index order from 0 after reset and each allocation
-  // flips the entry's gen, so below the top entry gen changes only at the tail.
-  function automatic [LRQ_W-1:0] tail_from_gen;
-    input [LRQ_N-1:0] gen;
-    reg [LRQ_W:0] k;
-    begin
-      tail_from_gen = {LRQ_W{1'b0}};
-      for (k = LRQ_N - 2; k < LRQ_N; k = k - 1) begin
-        if (gen[k[LRQ_W-1:0]] != gen[k[LRQ_W-1:0]+1'b1]) begin
-          tail_from_gen = k[LRQ_W-1:0] + 1'b1;
-        end
-      end
-    end
-  endfunction
-
   genvar gi;
   integer i;
 
@@ -171,8 +134,35 @@ module kdy_ldu (
     end
   end
 
-  wire [  LRQ_W:0] st_hit = youngest(st_match, tail_from_gen(stu_stt_gen_i));
-  wire [  LRQ_W:0] ld_hit = youngest(ld_match, lrq_tail_q);
+  wire [  LRQ_W-1:0] stt_tail;
+  wire [  LRQ_W:0] st_hit;
+  wire [  LRQ_W:0] ld_hit;
+
+  kdy_lsu_gen_tail #(
+      .ENTRIES(LRQ_N),
+      .INDEX_W(LRQ_W)
+  ) u_stt_tail (
+      .gen_i (stu_stt_gen_i),
+      .tail_o(stt_tail)
+  );
+
+  kdy_lsu_youngest #(
+      .ENTRIES(LRQ_N),
+      .INDEX_W(LRQ_W)
+  ) u_st_hit (
+      .match_i   (st_match),
+      .tail_i    (stt_tail),
+      .youngest_o(st_hit)
+  );
+
+  kdy_lsu_youngest #(
+      .ENTRIES(LRQ_N),
+      .INDEX_W(LRQ_W)
+  ) u_ld_hit (
+      .match_i   (ld_match),
+      .tail_i    (lrq_tail_q),
+      .youngest_o(ld_hit)
+  );
 
   // Release waits whose entry was freed or reused
   reg  [LRQ_N-1:0] st_wait_next;

@@ -70,42 +70,6 @@ module kdy_stu (
   localparam STT_W = KDY_STT_IDX_W;
   localparam LINE_W = KDY_LINE_W;
 
-  // Find the youngest set bit of a table that allocates in index order
-  function automatic [STT_W:0] youngest;
-    input [STT_N-1:0] match;
-    input [STT_W-1:0] tail;
-    reg [2*STT_N-1:0] twice;
-    reg [  STT_N-1:0] rotated;
-    reg [    STT_W:0] k;
-    reg [    STT_W:0] start;
-    begin
-      twice    = {match, match};
-      start    = {1'b0, tail};
-      rotated  = twice[start+:STT_N];
-      youngest = {(STT_W + 1) {1'b0}};
-      for (k = 0; k < STT_N; k = k + 1) begin
-        if (rotated[k[STT_W-1:0]]) begin
-          youngest = {1'b1, tail + k[STT_W-1:0]};
-        end
-      end
-    end
-  endfunction
-
-  // Recover the LRQ tail from its generation bits.
-  // Entries allocate in index order from 0 after reset and each allocation
-  // flips the entry's gen, so below the top entry gen changes only at the tail.
-  function automatic [STT_W-1:0] tail_from_gen;
-    input [STT_N-1:0] gen;
-    reg [STT_W:0] k;
-    begin
-      tail_from_gen = {STT_W{1'b0}};
-      for (k = 0; k < STT_N - 1; k = k + 1) begin
-        if (gen[k[STT_W-1:0]] != gen[k[STT_W-1:0]+1'b1]) begin
-          tail_from_gen = k[STT_W-1:0] + 1'b1;
-        end
-      end
-    end
-  endfunction
 
   // Lowest and highest set bit of a line mask
   function automatic [5:0] lowest64;
@@ -191,7 +155,25 @@ module kdy_stu (
     end
   end
 
-  wire [  STT_W:0] ld_hit = youngest(ld_match, tail_from_gen(ldu_lrq_gen_i));
+  wire [  STT_W-1:0] lrq_tail;
+  wire [  STT_W:0] ld_hit;
+
+  kdy_lsu_gen_tail #(
+      .ENTRIES(STT_N),
+      .INDEX_W(STT_W)
+  ) u_lrq_tail (
+      .gen_i (ldu_lrq_gen_i),
+      .tail_o(lrq_tail)
+  );
+
+  kdy_lsu_youngest #(
+      .ENTRIES(STT_N),
+      .INDEX_W(STT_W)
+  ) u_ld_hit (
+      .match_i   (ld_match),
+      .tail_i    (lrq_tail),
+      .youngest_o(ld_hit)
+  );
 
   // Release waits whose load was freed or reused
   reg  [STT_N-1:0] wait_next;

@@ -1,0 +1,2 @@
+rtl/lsu/kdy_lsu_youngest.v
+rtl/lsu/kdy_lsu_gen_tail.v
