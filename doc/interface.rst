@@ -430,9 +430,10 @@ Each instruction writes each body EG of its destination exactly once (an EG
 is 128 bits, EG ``g`` being bits ``128(g mod 2)`` up of register ``g / 2``;
 a body EG holds at least one element of ``[vstart, evl)``). The write may
 have every byte enable low when all its elements are masked off, unless the
-destination is a mask. For
-testbench monitors, every register-file write appears once on the per-bank
-signals ``bank_wr_en[3:0]``, ``bank_wr_row[15:0]`` (four bits per bank),
+destination is a mask.
+
+For testbench monitors, every register-file write appears once on the
+per-bank signals ``bank_wr_en[3:0]``, ``bank_wr_row[15:0]`` (four bits per bank),
 ``bank_wr_data[511:0]`` and ``bank_wr_be[63:0]`` of module ``kdy_vrf``,
 where bank ``b`` row ``r`` is EG ``4r + b``. Register-file contents are not
 reset.
@@ -465,8 +466,8 @@ Traps of loads and stores are checked element by element in element order:
      - 5, 7
      - element virtual address
    * - walker page fault; U page from S or M mode without SUM; S page
-       from U mode; load without R (or X with MXR); store without W; A clear; store
-       with D clear
+       from U mode; load without R (or X with MXR); store without W; A
+       clear; store with D clear
      - 13, 15
      - element virtual address
    * - walker access fault
