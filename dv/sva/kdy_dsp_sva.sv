@@ -184,3 +184,31 @@ bind kdy_dsp kdy_dsp_sva #(
     .dq_pop            (iss_load),
     .dq_head_insn      (head_insn)
 );
+
+// Dispatch queue head copy
+
+module kdy_dsp_queue_sva #(
+    parameter int WIDTH = 184
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             dq_empty_o,
+    input logic [WIDTH-1:0] dq_head_data_o,
+    input logic [WIDTH-1:0] stored_head
+);
+
+  // Check the copy against the stored entry whenever the queue holds one
+  a_head_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dq_empty_o |-> dq_head_data_o == stored_head);
+
+endmodule
+
+bind kdy_dsp_queue kdy_dsp_queue_sva #(
+    .WIDTH(WIDTH)
+) u_queue_sva (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .dq_empty_o    (dq_empty_o),
+    .dq_head_data_o(dq_head_data_o),
+    .stored_head   (entry_q[rd_ptr_q])
+);

@@ -28,6 +28,7 @@ module kdy_dsp_queue #(
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
   reg [PTR_W:0] count_q;
+  reg [WIDTH-1:0] head_q;
 
   wire push = dq_push_i && !dq_full_o;
   wire pop = dq_pop_i && !dq_empty_o;
@@ -35,6 +36,19 @@ module kdy_dsp_queue #(
   // Store the payload, which needs no reset
   always @(posedge clk_i) begin
     if (push) entry_q[wr_ptr_q] <= dq_push_data_i;
+  end
+
+  // Keep a registered copy of the head entry to take the read mux off the decode path.
+  // A push that becomes the head goes straight into the copy, which keeps the port to
+  // issue stage latency at two cycles.
+  wire [PTR_W-1:0] rd_next = rd_ptr_q + 1'b1;
+  wire last_left = (count_q == {{PTR_W{1'b0}}, 1'b1});
+  wire head_from_push = push && (dq_empty_o || (pop && last_left));
+  wire head_from_next = pop && !last_left;
+
+  always @(posedge clk_i) begin
+    if (head_from_push) head_q <= dq_push_data_i;
+    else if (head_from_next) head_q <= entry_q[rd_next];
   end
 
   // Advance pointers and memory-kind tags
@@ -67,7 +81,7 @@ module kdy_dsp_queue #(
     end
   end
 
-  assign dq_head_data_o = entry_q[rd_ptr_q];
+  assign dq_head_data_o = head_q;
   assign dq_empty_o = (count_q == {(PTR_W + 1) {1'b0}});
   assign dq_full_o = count_q[PTR_W];
   assign dq_any_load_o = |load_q;
