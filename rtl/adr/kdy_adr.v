@@ -1,65 +1,52 @@
 // Address check
 
 module kdy_adr (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // Issue
-    input wire         seq_adr_valid_i,
-    input wire [  3:0] seq_iss_id_i,
-    // The bus carries every issue field, most of which belong to other pipes.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [304:0] dsp_iss_bus_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire         dsp_sfence_i,
-
-    // Mask check and source progress
-    output wire [  1:0] adr_chk_valid_o,
-    output wire [  7:0] adr_chk_id_o,
-    output wire [ 11:0] adr_chk_eg_o,
-    output wire [  1:0] adr_chk_write_o,
-    input  wire [  1:0] adr_chk_ok_i,
-    input  wire [255:0] vrf_v0_i,
-    output wire [  3:0] adr_src_upd_valid_o,
-    output wire [  3:0] adr_src_upd_id_o,
-    output wire [ 19:0] adr_src_upd_prog_o,
-
-    // Walker
-    output wire        ptw_req_valid_o,
-    input  wire        ptw_req_ready_i,
-    output wire [26:0] ptw_req_vpn_o,
-    input  wire        ptw_rsp_valid_i,
-    input  wire [27:0] ptw_rsp_ppn_i,
-    input  wire [ 1:0] ptw_rsp_size_i,
-    input  wire        ptw_rsp_r_i,
-    input  wire        ptw_rsp_w_i,
-    input  wire        ptw_rsp_x_i,
-    input  wire        ptw_rsp_u_i,
-    input  wire        ptw_rsp_a_i,
-    input  wire        ptw_rsp_d_i,
-    input  wire        ptw_rsp_pf_i,
-    input  wire        ptw_rsp_af_i,
-
-    // Line requests
-    output wire        adr_req_valid_o,
-    output wire        adr_req_store_o,
-    input  wire        ldu_req_ready_i,
-    input  wire        stu_req_ready_i,
-    output wire [ 3:0] adr_req_id_o,
-    output wire [33:0] adr_req_line_o,
-    output wire [63:0] adr_req_be_o,
-    output wire [ 8:0] adr_req_dst_off_o,
-    output wire        adr_req_last_o,
-
-    // Translation outcome
-    output wire        adr_xlt_done_o,
-    output wire [ 3:0] adr_xlt_id_o,
-    output wire        adr_xlt_trap_o,
-    output wire [ 4:0] adr_xlt_cause_o,
-    output wire [63:0] adr_xlt_tval_o,
-    output wire [ 7:0] adr_xlt_elem_o,
-    output wire        adr_xlt_trim_o,
-    output wire        adr_idle_o
+    clk_i,
+    rst_ni,
+    seq_adr_valid_i,
+    seq_iss_id_i,
+    dsp_iss_bus_i,
+    dsp_sfence_i,
+    adr_chk_valid_o,
+    adr_chk_id_o,
+    adr_chk_eg_o,
+    adr_chk_write_o,
+    adr_chk_ok_i,
+    vrf_v0_i,
+    adr_src_upd_valid_o,
+    adr_src_upd_id_o,
+    adr_src_upd_prog_o,
+    ptw_req_valid_o,
+    ptw_req_ready_i,
+    ptw_req_vpn_o,
+    ptw_rsp_valid_i,
+    ptw_rsp_ppn_i,
+    ptw_rsp_size_i,
+    ptw_rsp_r_i,
+    ptw_rsp_w_i,
+    ptw_rsp_x_i,
+    ptw_rsp_u_i,
+    ptw_rsp_a_i,
+    ptw_rsp_d_i,
+    ptw_rsp_pf_i,
+    ptw_rsp_af_i,
+    adr_req_valid_o,
+    adr_req_store_o,
+    ldu_req_ready_i,
+    stu_req_ready_i,
+    adr_req_id_o,
+    adr_req_line_o,
+    adr_req_be_o,
+    adr_req_dst_off_o,
+    adr_req_last_o,
+    adr_xlt_done_o,
+    adr_xlt_id_o,
+    adr_xlt_trap_o,
+    adr_xlt_cause_o,
+    adr_xlt_tval_o,
+    adr_xlt_elem_o,
+    adr_xlt_trim_o,
+    adr_idle_o
 );
 
   // The shared include files hold more constants than one module uses.
@@ -68,6 +55,66 @@ module kdy_adr (
   `include "kdy_isa.vh"
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // Issue
+  input wire seq_adr_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] seq_iss_id_i;
+  // The bus carries every issue field, most of which belong to other pipes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [KDY_ISS_W-1:0] dsp_iss_bus_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire dsp_sfence_i;
+
+  // Mask check and source progress
+  output wire [1:0] adr_chk_valid_o;
+  output wire [2*KDY_IFT_ID_W-1:0] adr_chk_id_o;
+  output wire [2*KDY_EG_W-1:0] adr_chk_eg_o;
+  output wire [1:0] adr_chk_write_o;
+  input wire [1:0] adr_chk_ok_i;
+  input wire [KDY_VLEN-1:0] vrf_v0_i;
+  output wire [KDY_SRCS-1:0] adr_src_upd_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] adr_src_upd_id_o;
+  output wire [KDY_SRCS*KDY_EGCNT_W-1:0] adr_src_upd_prog_o;
+
+  // Walker
+  output wire ptw_req_valid_o;
+  input wire ptw_req_ready_i;
+  output wire [KDY_VPN_W-1:0] ptw_req_vpn_o;
+  input wire ptw_rsp_valid_i;
+  input wire [KDY_PPN_W-1:0] ptw_rsp_ppn_i;
+  input wire [1:0] ptw_rsp_size_i;
+  input wire ptw_rsp_r_i;
+  input wire ptw_rsp_w_i;
+  input wire ptw_rsp_x_i;
+  input wire ptw_rsp_u_i;
+  input wire ptw_rsp_a_i;
+  input wire ptw_rsp_d_i;
+  input wire ptw_rsp_pf_i;
+  input wire ptw_rsp_af_i;
+
+  // Line requests
+  output wire adr_req_valid_o;
+  output wire adr_req_store_o;
+  input wire ldu_req_ready_i;
+  input wire stu_req_ready_i;
+  output wire [KDY_IFT_ID_W-1:0] adr_req_id_o;
+  output wire [KDY_LINE_W-1:0] adr_req_line_o;
+  output wire [KDY_LINE_BYTES-1:0] adr_req_be_o;
+  output wire [8:0] adr_req_dst_off_o;
+  output wire adr_req_last_o;
+
+  // Translation outcome
+  output wire adr_xlt_done_o;
+  output wire [KDY_IFT_ID_W-1:0] adr_xlt_id_o;
+  output wire adr_xlt_trap_o;
+  output wire [4:0] adr_xlt_cause_o;
+  output wire [63:0] adr_xlt_tval_o;
+  output wire [KDY_VSTART_W-1:0] adr_xlt_elem_o;
+  output wire adr_xlt_trim_o;
+  output wire adr_idle_o;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_V0 = 2'd1;

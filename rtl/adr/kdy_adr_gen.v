@@ -1,25 +1,39 @@
 // Unit-stride mask generator
 
 module kdy_adr_gen (
-    input  wire [  7:0] vstart_i,
-    input  wire [  8:0] evl_i,
-    input  wire         masked_i,
-    input  wire [255:0] v0_i,
-    input  wire [  1:0] eew_i,
-    input  wire [  5:0] offset_i,
-    input  wire [  8:0] page_elem_i,
-    output wire         has_a_o,
-    output wire         has_b_o,
-    output wire [  7:0] first_a_o,
-    output wire [  7:0] first_b_o,
-    output wire [319:0] bytes_o,
-    output wire [  4:0] line_has_o
+    vstart_i,
+    evl_i,
+    masked_i,
+    v0_i,
+    eew_i,
+    offset_i,
+    page_elem_i,
+    has_a_o,
+    has_b_o,
+    first_a_o,
+    first_b_o,
+    bytes_o,
+    line_has_o
 );
 
   // The shared include files hold more constants than one module uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "kdy_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [KDY_VSTART_W-1:0] vstart_i;
+  input wire [KDY_VL_W-1:0] evl_i;
+  input wire masked_i;
+  input wire [KDY_VLEN-1:0] v0_i;
+  input wire [1:0] eew_i;
+  input wire [5:0] offset_i;
+  input wire [KDY_VL_W-1:0] page_elem_i;
+  output wire has_a_o;
+  output wire has_b_o;
+  output wire [KDY_VSTART_W-1:0] first_a_o;
+  output wire [KDY_VSTART_W-1:0] first_b_o;
+  output wire [KDY_VLEN+KDY_LINE_BYTES-1:0] bytes_o;
+  output wire [KDY_VLEN/KDY_LINE_BYTES:0] line_has_o;
 
   localparam ELEMS = KDY_VLEN;
   localparam SPAN = KDY_VLEN + KDY_LINE_BYTES;

@@ -1,23 +1,23 @@
 // Micro-TLB
 
 module kdy_adr_tlb (
-    input  wire        clk_i,
-    input  wire        rst_ni,
-    input  wire        flush_i,
-    input  wire [26:0] look_vpn_i,
-    output wire        look_hit_o,
-    output wire [27:0] look_ppn_o,
-    output wire        look_r_o,
-    output wire        look_w_o,
-    output wire        look_x_o,
-    output wire        look_u_o,
-    output wire        look_a_o,
-    output wire        look_d_o,
-    input  wire        fill_i,
-    input  wire [26:0] fill_vpn_i,
-    input  wire [ 1:0] fill_size_i,
-    input  wire [27:0] fill_ppn_i,
-    input  wire [ 5:0] fill_perm_i
+    clk_i,
+    rst_ni,
+    flush_i,
+    look_vpn_i,
+    look_hit_o,
+    look_ppn_o,
+    look_r_o,
+    look_w_o,
+    look_x_o,
+    look_u_o,
+    look_a_o,
+    look_d_o,
+    fill_i,
+    fill_vpn_i,
+    fill_size_i,
+    fill_ppn_i,
+    fill_perm_i
 );
 
   // The shared include files hold more constants than one module uses.
@@ -25,6 +25,24 @@ module kdy_adr_tlb (
   `include "kdy_cfg.vh"
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire flush_i;
+  input wire [KDY_VPN_W-1:0] look_vpn_i;
+  output wire look_hit_o;
+  output wire [KDY_PPN_W-1:0] look_ppn_o;
+  output wire look_r_o;
+  output wire look_w_o;
+  output wire look_x_o;
+  output wire look_u_o;
+  output wire look_a_o;
+  output wire look_d_o;
+  input wire fill_i;
+  input wire [KDY_VPN_W-1:0] fill_vpn_i;
+  input wire [1:0] fill_size_i;
+  input wire [KDY_PPN_W-1:0] fill_ppn_i;
+  input wire [5:0] fill_perm_i;
 
   localparam ENTRIES = KDY_UTLB_ENTRIES;
   localparam PTR_W = 4;

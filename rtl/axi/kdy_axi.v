@@ -1,81 +1,142 @@
 // AXI master
 
 module kdy_axi (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // Load unit
-    input  wire         ldu_ar_valid_i,
-    output wire         axi_ar_ready_o,
-    input  wire [ 39:0] ldu_ar_addr_i,
-    input  wire [  2:0] ldu_ar_size_i,
-    input  wire [  1:0] ldu_ar_len_i,
-    input  wire [  2:0] ldu_ar_prot_i,
-    output wire         axi_rd_valid_o,
-    output wire [127:0] axi_rd_data_o,
-    output wire         axi_rd_last_o,
-    input  wire         ldu_rd_ready_i,
-
-    // Store unit
-    input  wire         stu_aw_valid_i,
-    output wire         axi_aw_ready_o,
-    input  wire [ 39:0] stu_aw_addr_i,
-    input  wire [  1:0] stu_aw_len_i,
-    input  wire [  2:0] stu_aw_prot_i,
-    input  wire         stu_w_valid_i,
-    output wire         axi_w_ready_o,
-    input  wire [127:0] stu_w_data_i,
-    input  wire [ 15:0] stu_w_strb_i,
-    input  wire         stu_w_last_i,
-    output wire         axi_b_done_o,
-
-    // AXI4 master
-    output wire [  3:0] m_axi_awid_o,
-    output wire [ 39:0] m_axi_awaddr_o,
-    output wire [  7:0] m_axi_awlen_o,
-    output wire [  2:0] m_axi_awsize_o,
-    output wire [  1:0] m_axi_awburst_o,
-    output wire [  3:0] m_axi_awcache_o,
-    output wire [  2:0] m_axi_awprot_o,
-    output wire         m_axi_awvalid_o,
-    input  wire         m_axi_awready_i,
-    output wire [127:0] m_axi_wdata_o,
-    output wire [ 15:0] m_axi_wstrb_o,
-    output wire         m_axi_wlast_o,
-    output wire         m_axi_wvalid_o,
-    input  wire         m_axi_wready_i,
-    input  wire [  3:0] m_axi_bid_i,
-    input  wire [  1:0] m_axi_bresp_i,
-    input  wire         m_axi_bvalid_i,
-    output wire         m_axi_bready_o,
-    output wire [  3:0] m_axi_arid_o,
-    output wire [ 39:0] m_axi_araddr_o,
-    output wire [  7:0] m_axi_arlen_o,
-    output wire [  2:0] m_axi_arsize_o,
-    output wire [  1:0] m_axi_arburst_o,
-    output wire [  3:0] m_axi_arcache_o,
-    output wire [  2:0] m_axi_arprot_o,
-    output wire         m_axi_arvalid_o,
-    input  wire         m_axi_arready_i,
-    input  wire [  3:0] m_axi_rid_i,
-    input  wire [127:0] m_axi_rdata_i,
-    input  wire [  1:0] m_axi_rresp_i,
-    input  wire         m_axi_rlast_i,
-    input  wire         m_axi_rvalid_i,
-    output wire         m_axi_rready_o,
-
-    // Bus error
-    output wire        berr_valid_o,
-    output wire [39:0] berr_addr_o,
-    output wire        berr_write_o,
-
-    output wire axi_idle_o
+    clk_i,
+    rst_ni,
+    ldu_ar_valid_i,
+    axi_ar_ready_o,
+    ldu_ar_addr_i,
+    ldu_ar_size_i,
+    ldu_ar_len_i,
+    ldu_ar_prot_i,
+    axi_rd_valid_o,
+    axi_rd_data_o,
+    axi_rd_last_o,
+    ldu_rd_ready_i,
+    stu_aw_valid_i,
+    axi_aw_ready_o,
+    stu_aw_addr_i,
+    stu_aw_len_i,
+    stu_aw_prot_i,
+    stu_w_valid_i,
+    axi_w_ready_o,
+    stu_w_data_i,
+    stu_w_strb_i,
+    stu_w_last_i,
+    axi_b_done_o,
+    m_axi_awid_o,
+    m_axi_awaddr_o,
+    m_axi_awlen_o,
+    m_axi_awsize_o,
+    m_axi_awburst_o,
+    m_axi_awcache_o,
+    m_axi_awprot_o,
+    m_axi_awvalid_o,
+    m_axi_awready_i,
+    m_axi_wdata_o,
+    m_axi_wstrb_o,
+    m_axi_wlast_o,
+    m_axi_wvalid_o,
+    m_axi_wready_i,
+    m_axi_bid_i,
+    m_axi_bresp_i,
+    m_axi_bvalid_i,
+    m_axi_bready_o,
+    m_axi_arid_o,
+    m_axi_araddr_o,
+    m_axi_arlen_o,
+    m_axi_arsize_o,
+    m_axi_arburst_o,
+    m_axi_arcache_o,
+    m_axi_arprot_o,
+    m_axi_arvalid_o,
+    m_axi_arready_i,
+    m_axi_rid_i,
+    m_axi_rdata_i,
+    m_axi_rresp_i,
+    m_axi_rlast_i,
+    m_axi_rvalid_i,
+    m_axi_rready_o,
+    berr_valid_o,
+    berr_addr_o,
+    berr_write_o,
+    axi_idle_o
 );
 
   // Most shared constants are unused in this unit.
   /* verilator lint_off UNUSEDPARAM */
   `include "kdy_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // Load unit
+  input wire ldu_ar_valid_i;
+  output wire axi_ar_ready_o;
+  input wire [KDY_PA_W-1:0] ldu_ar_addr_i;
+  input wire [2:0] ldu_ar_size_i;
+  input wire [1:0] ldu_ar_len_i;
+  input wire [2:0] ldu_ar_prot_i;
+  output wire axi_rd_valid_o;
+  output wire [KDY_AXI_DATA_W-1:0] axi_rd_data_o;
+  output wire axi_rd_last_o;
+  input wire ldu_rd_ready_i;
+
+  // Store unit
+  input wire stu_aw_valid_i;
+  output wire axi_aw_ready_o;
+  input wire [KDY_PA_W-1:0] stu_aw_addr_i;
+  input wire [1:0] stu_aw_len_i;
+  input wire [2:0] stu_aw_prot_i;
+  input wire stu_w_valid_i;
+  output wire axi_w_ready_o;
+  input wire [KDY_AXI_DATA_W-1:0] stu_w_data_i;
+  input wire [KDY_AXI_STRB_W-1:0] stu_w_strb_i;
+  input wire stu_w_last_i;
+  output wire axi_b_done_o;
+
+  // AXI4 master
+  output wire [KDY_AXI_ID_W-1:0] m_axi_awid_o;
+  output wire [KDY_PA_W-1:0] m_axi_awaddr_o;
+  output wire [7:0] m_axi_awlen_o;
+  output wire [2:0] m_axi_awsize_o;
+  output wire [1:0] m_axi_awburst_o;
+  output wire [3:0] m_axi_awcache_o;
+  output wire [2:0] m_axi_awprot_o;
+  output wire m_axi_awvalid_o;
+  input wire m_axi_awready_i;
+  output wire [KDY_AXI_DATA_W-1:0] m_axi_wdata_o;
+  output wire [KDY_AXI_STRB_W-1:0] m_axi_wstrb_o;
+  output wire m_axi_wlast_o;
+  output wire m_axi_wvalid_o;
+  input wire m_axi_wready_i;
+  input wire [KDY_AXI_ID_W-1:0] m_axi_bid_i;
+  input wire [1:0] m_axi_bresp_i;
+  input wire m_axi_bvalid_i;
+  output wire m_axi_bready_o;
+  output wire [KDY_AXI_ID_W-1:0] m_axi_arid_o;
+  output wire [KDY_PA_W-1:0] m_axi_araddr_o;
+  output wire [7:0] m_axi_arlen_o;
+  output wire [2:0] m_axi_arsize_o;
+  output wire [1:0] m_axi_arburst_o;
+  output wire [3:0] m_axi_arcache_o;
+  output wire [2:0] m_axi_arprot_o;
+  output wire m_axi_arvalid_o;
+  input wire m_axi_arready_i;
+  input wire [KDY_AXI_ID_W-1:0] m_axi_rid_i;
+  input wire [KDY_AXI_DATA_W-1:0] m_axi_rdata_i;
+  input wire [1:0] m_axi_rresp_i;
+  input wire m_axi_rlast_i;
+  input wire m_axi_rvalid_i;
+  output wire m_axi_rready_o;
+
+  // Bus error
+  output wire berr_valid_o;
+  output wire [KDY_PA_W-1:0] berr_addr_o;
+  output wire berr_write_o;
+
+  output wire axi_idle_o;
 
   reg                 active_q;
   wire                rob_err_valid;

@@ -1,31 +1,44 @@
 // Bus-error capture
 
 module kdy_axi_berr (
-    input wire clk_i,
-    input wire rst_ni,
-
-    // Error responses of both channels
-    input wire        rob_err_valid_i,
-    input wire [39:0] rob_err_addr_i,
-    input wire        wr_err_valid_i,
-    input wire [39:0] wr_err_addr_i,
-
-    // Response readies
-    output wire m_axi_rready_o,
-    output wire m_axi_bready_o,
-
-    // Report
-    output wire        berr_valid_o,
-    output wire [39:0] berr_addr_o,
-    output wire        berr_write_o,
-
-    output wire berr_idle_o
+    clk_i,
+    rst_ni,
+    rob_err_valid_i,
+    rob_err_addr_i,
+    wr_err_valid_i,
+    wr_err_addr_i,
+    m_axi_rready_o,
+    m_axi_bready_o,
+    berr_valid_o,
+    berr_addr_o,
+    berr_write_o,
+    berr_idle_o
 );
 
   // Most shared constants are unused in this unit.
   /* verilator lint_off UNUSEDPARAM */
   `include "kdy_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // Error responses of both channels
+  input wire rob_err_valid_i;
+  input wire [KDY_PA_W-1:0] rob_err_addr_i;
+  input wire wr_err_valid_i;
+  input wire [KDY_PA_W-1:0] wr_err_addr_i;
+
+  // Response readies
+  output wire m_axi_rready_o;
+  output wire m_axi_bready_o;
+
+  // Report
+  output wire berr_valid_o;
+  output wire [KDY_PA_W-1:0] berr_addr_o;
+  output wire berr_write_o;
+
+  output wire berr_idle_o;
 
   reg                 read_hold_q;
   reg  [KDY_PA_W-1:0] read_addr_q;

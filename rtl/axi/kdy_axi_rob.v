@@ -1,54 +1,86 @@
 // AXI read reorder buffer
 
 module kdy_axi_rob (
-    input wire clk_i,
-    input wire rst_ni,
-    input wire active_i,
-
-    // Load unit requests
-    input  wire        ldu_ar_valid_i,
-    output wire        axi_ar_ready_o,
-    input  wire [39:0] ldu_ar_addr_i,
-    input  wire [ 2:0] ldu_ar_size_i,
-    input  wire [ 1:0] ldu_ar_len_i,
-    input  wire [ 2:0] ldu_ar_prot_i,
-
-    // Released transfers
-    output wire         axi_rd_valid_o,
-    output wire [127:0] axi_rd_data_o,
-    output wire         axi_rd_last_o,
-    input  wire         ldu_rd_ready_i,
-
-    // AXI read address
-    output wire [ 3:0] m_axi_arid_o,
-    output wire [39:0] m_axi_araddr_o,
-    output wire [ 7:0] m_axi_arlen_o,
-    output wire [ 2:0] m_axi_arsize_o,
-    output wire [ 1:0] m_axi_arburst_o,
-    output wire [ 3:0] m_axi_arcache_o,
-    output wire [ 2:0] m_axi_arprot_o,
-    output wire        m_axi_arvalid_o,
-    input  wire        m_axi_arready_i,
-
-    // AXI read data
-    input wire [  3:0] m_axi_rid_i,
-    input wire [127:0] m_axi_rdata_i,
-    input wire [  1:0] m_axi_rresp_i,
-    input wire         m_axi_rlast_i,
-    input wire         m_axi_rvalid_i,
-    input wire         m_axi_rready_i,
-
-    // Error beat towards the bus-error capture
-    output wire        rob_err_valid_o,
-    output wire [39:0] rob_err_addr_o,
-
-    output wire rob_idle_o
+    clk_i,
+    rst_ni,
+    active_i,
+    ldu_ar_valid_i,
+    axi_ar_ready_o,
+    ldu_ar_addr_i,
+    ldu_ar_size_i,
+    ldu_ar_len_i,
+    ldu_ar_prot_i,
+    axi_rd_valid_o,
+    axi_rd_data_o,
+    axi_rd_last_o,
+    ldu_rd_ready_i,
+    m_axi_arid_o,
+    m_axi_araddr_o,
+    m_axi_arlen_o,
+    m_axi_arsize_o,
+    m_axi_arburst_o,
+    m_axi_arcache_o,
+    m_axi_arprot_o,
+    m_axi_arvalid_o,
+    m_axi_arready_i,
+    m_axi_rid_i,
+    m_axi_rdata_i,
+    m_axi_rresp_i,
+    m_axi_rlast_i,
+    m_axi_rvalid_i,
+    m_axi_rready_i,
+    rob_err_valid_o,
+    rob_err_addr_o,
+    rob_idle_o
 );
 
   // Most shared constants are unused in this unit.
   /* verilator lint_off UNUSEDPARAM */
   `include "kdy_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire active_i;
+
+  // Load unit requests
+  input wire ldu_ar_valid_i;
+  output wire axi_ar_ready_o;
+  input wire [KDY_PA_W-1:0] ldu_ar_addr_i;
+  input wire [2:0] ldu_ar_size_i;
+  input wire [1:0] ldu_ar_len_i;
+  input wire [2:0] ldu_ar_prot_i;
+
+  // Released transfers
+  output wire axi_rd_valid_o;
+  output wire [KDY_AXI_DATA_W-1:0] axi_rd_data_o;
+  output wire axi_rd_last_o;
+  input wire ldu_rd_ready_i;
+
+  // AXI read address
+  output wire [KDY_AXI_ID_W-1:0] m_axi_arid_o;
+  output wire [KDY_PA_W-1:0] m_axi_araddr_o;
+  output wire [7:0] m_axi_arlen_o;
+  output wire [2:0] m_axi_arsize_o;
+  output wire [1:0] m_axi_arburst_o;
+  output wire [3:0] m_axi_arcache_o;
+  output wire [2:0] m_axi_arprot_o;
+  output wire m_axi_arvalid_o;
+  input wire m_axi_arready_i;
+
+  // AXI read data
+  input wire [KDY_AXI_ID_W-1:0] m_axi_rid_i;
+  input wire [KDY_AXI_DATA_W-1:0] m_axi_rdata_i;
+  input wire [1:0] m_axi_rresp_i;
+  input wire m_axi_rlast_i;
+  input wire m_axi_rvalid_i;
+  input wire m_axi_rready_i;
+
+  // Error beat towards the bus-error capture
+  output wire rob_err_valid_o;
+  output wire [KDY_PA_W-1:0] rob_err_addr_o;
+
+  output wire rob_idle_o;
 
   localparam SLOT_W = KDY_AXI_ID_W;
   localparam BEAT_W = 2;

@@ -1,57 +1,92 @@
 // AXI write channels
 
 module kdy_axi_wr (
-    input wire clk_i,
-    input wire rst_ni,
-    input wire active_i,
-
-    // Store unit bursts
-    input  wire         stu_aw_valid_i,
-    output wire         axi_aw_ready_o,
-    input  wire [ 39:0] stu_aw_addr_i,
-    input  wire [  1:0] stu_aw_len_i,
-    input  wire [  2:0] stu_aw_prot_i,
-    input  wire         stu_w_valid_i,
-    output wire         axi_w_ready_o,
-    input  wire [127:0] stu_w_data_i,
-    input  wire [ 15:0] stu_w_strb_i,
-    input  wire         stu_w_last_i,
-    output wire         axi_b_done_o,
-
-    // AXI write address
-    output wire [ 3:0] m_axi_awid_o,
-    output wire [39:0] m_axi_awaddr_o,
-    output wire [ 7:0] m_axi_awlen_o,
-    output wire [ 2:0] m_axi_awsize_o,
-    output wire [ 1:0] m_axi_awburst_o,
-    output wire [ 3:0] m_axi_awcache_o,
-    output wire [ 2:0] m_axi_awprot_o,
-    output wire        m_axi_awvalid_o,
-    input  wire        m_axi_awready_i,
-
-    // AXI write data
-    output wire [127:0] m_axi_wdata_o,
-    output wire [ 15:0] m_axi_wstrb_o,
-    output wire         m_axi_wlast_o,
-    output wire         m_axi_wvalid_o,
-    input  wire         m_axi_wready_i,
-
-    // AXI write response
-    input wire [1:0] m_axi_bresp_i,
-    input wire       m_axi_bvalid_i,
-    input wire       m_axi_bready_i,
-
-    // Error response towards the bus-error capture
-    output wire        wr_err_valid_o,
-    output wire [39:0] wr_err_addr_o,
-
-    output wire wr_idle_o
+    clk_i,
+    rst_ni,
+    active_i,
+    stu_aw_valid_i,
+    axi_aw_ready_o,
+    stu_aw_addr_i,
+    stu_aw_len_i,
+    stu_aw_prot_i,
+    stu_w_valid_i,
+    axi_w_ready_o,
+    stu_w_data_i,
+    stu_w_strb_i,
+    stu_w_last_i,
+    axi_b_done_o,
+    m_axi_awid_o,
+    m_axi_awaddr_o,
+    m_axi_awlen_o,
+    m_axi_awsize_o,
+    m_axi_awburst_o,
+    m_axi_awcache_o,
+    m_axi_awprot_o,
+    m_axi_awvalid_o,
+    m_axi_awready_i,
+    m_axi_wdata_o,
+    m_axi_wstrb_o,
+    m_axi_wlast_o,
+    m_axi_wvalid_o,
+    m_axi_wready_i,
+    m_axi_bresp_i,
+    m_axi_bvalid_i,
+    m_axi_bready_i,
+    wr_err_valid_o,
+    wr_err_addr_o,
+    wr_idle_o
 );
 
   // Most shared constants are unused in this unit.
   /* verilator lint_off UNUSEDPARAM */
   `include "kdy_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire active_i;
+
+  // Store unit bursts
+  input wire stu_aw_valid_i;
+  output wire axi_aw_ready_o;
+  input wire [KDY_PA_W-1:0] stu_aw_addr_i;
+  input wire [1:0] stu_aw_len_i;
+  input wire [2:0] stu_aw_prot_i;
+  input wire stu_w_valid_i;
+  output wire axi_w_ready_o;
+  input wire [KDY_AXI_DATA_W-1:0] stu_w_data_i;
+  input wire [KDY_AXI_STRB_W-1:0] stu_w_strb_i;
+  input wire stu_w_last_i;
+  output wire axi_b_done_o;
+
+  // AXI write address
+  output wire [KDY_AXI_ID_W-1:0] m_axi_awid_o;
+  output wire [KDY_PA_W-1:0] m_axi_awaddr_o;
+  output wire [7:0] m_axi_awlen_o;
+  output wire [2:0] m_axi_awsize_o;
+  output wire [1:0] m_axi_awburst_o;
+  output wire [3:0] m_axi_awcache_o;
+  output wire [2:0] m_axi_awprot_o;
+  output wire m_axi_awvalid_o;
+  input wire m_axi_awready_i;
+
+  // AXI write data
+  output wire [KDY_AXI_DATA_W-1:0] m_axi_wdata_o;
+  output wire [KDY_AXI_STRB_W-1:0] m_axi_wstrb_o;
+  output wire m_axi_wlast_o;
+  output wire m_axi_wvalid_o;
+  input wire m_axi_wready_i;
+
+  // AXI write response
+  input wire [1:0] m_axi_bresp_i;
+  input wire m_axi_bvalid_i;
+  input wire m_axi_bready_i;
+
+  // Error response towards the bus-error capture
+  output wire wr_err_valid_o;
+  output wire [KDY_PA_W-1:0] wr_err_addr_o;
+
+  output wire wr_idle_o;
 
   localparam PTR_W = 3;
   localparam COUNT_W = PTR_W + 1;

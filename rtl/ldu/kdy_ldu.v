@@ -1,52 +1,52 @@
 // Load unit
 
 module kdy_ldu (
-    input  wire         clk_i,
-    input  wire         rst_ni,
-    input  wire         seq_ldu_valid_i,
-    input  wire [  3:0] seq_iss_id_i,
-    input  wire [304:0] dsp_iss_bus_i,
-    output wire         ldu_room_o,
-    input  wire         adr_req_valid_i,
-    input  wire         adr_req_store_i,
-    output wire         ldu_req_ready_o,
-    input  wire [  3:0] adr_req_id_i,
-    input  wire [ 33:0] adr_req_line_i,
-    input  wire [ 63:0] adr_req_be_i,
-    input  wire [  8:0] adr_req_dst_off_i,
-    input  wire         adr_req_last_i,
-    input  wire [ 15:0] stu_stt_valid_i,
-    input  wire [ 15:0] stu_stt_gen_i,
-    input  wire [543:0] stu_stt_line_i,
-    output wire [ 15:0] ldu_lrq_valid_o,
-    output wire [ 15:0] ldu_lrq_gen_o,
-    output wire [543:0] ldu_lrq_line_o,
-    output wire         ldu_ar_valid_o,
-    input  wire         axi_ar_ready_i,
-    output wire [ 39:0] ldu_ar_addr_o,
-    output wire [  2:0] ldu_ar_size_o,
-    output wire [  1:0] ldu_ar_len_o,
-    output wire [  2:0] ldu_ar_prot_o,
-    input  wire         axi_rd_valid_i,
-    input  wire [127:0] axi_rd_data_i,
-    input  wire         axi_rd_last_i,
-    output wire         ldu_rd_ready_o,
-    output wire         ldu_chk_valid_o,
-    output wire [  3:0] ldu_chk_id_o,
-    output wire [  5:0] ldu_chk_eg_o,
-    output wire         ldu_chk_write_o,
-    input  wire         ldu_chk_ok_i,
-    output wire         ldu_wr_req_o,
-    output wire [  5:0] ldu_wr_eg_o,
-    output wire [127:0] ldu_wr_data_o,
-    output wire [ 15:0] ldu_wr_be_o,
-    input  wire         ldu_wr_gnt_i,
-    output wire         ldu_dst_upd_valid_o,
-    output wire [  3:0] ldu_dst_upd_id_o,
-    output wire [  4:0] ldu_dst_upd_prog_o,
-    output wire         ldu_done_valid_o,
-    output wire [  3:0] ldu_done_id_o,
-    output wire         ldu_idle_o
+    clk_i,
+    rst_ni,
+    seq_ldu_valid_i,
+    seq_iss_id_i,
+    dsp_iss_bus_i,
+    ldu_room_o,
+    adr_req_valid_i,
+    adr_req_store_i,
+    ldu_req_ready_o,
+    adr_req_id_i,
+    adr_req_line_i,
+    adr_req_be_i,
+    adr_req_dst_off_i,
+    adr_req_last_i,
+    stu_stt_valid_i,
+    stu_stt_gen_i,
+    stu_stt_line_i,
+    ldu_lrq_valid_o,
+    ldu_lrq_gen_o,
+    ldu_lrq_line_o,
+    ldu_ar_valid_o,
+    axi_ar_ready_i,
+    ldu_ar_addr_o,
+    ldu_ar_size_o,
+    ldu_ar_len_o,
+    ldu_ar_prot_o,
+    axi_rd_valid_i,
+    axi_rd_data_i,
+    axi_rd_last_i,
+    ldu_rd_ready_o,
+    ldu_chk_valid_o,
+    ldu_chk_id_o,
+    ldu_chk_eg_o,
+    ldu_chk_write_o,
+    ldu_chk_ok_i,
+    ldu_wr_req_o,
+    ldu_wr_eg_o,
+    ldu_wr_data_o,
+    ldu_wr_be_o,
+    ldu_wr_gnt_i,
+    ldu_dst_upd_valid_o,
+    ldu_dst_upd_id_o,
+    ldu_dst_upd_prog_o,
+    ldu_done_valid_o,
+    ldu_done_id_o,
+    ldu_idle_o
 );
 
   // The shared include files hold more constants than one module uses.
@@ -55,6 +55,53 @@ module kdy_ldu (
   `include "kdy_isa.vh"
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire seq_ldu_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] seq_iss_id_i;
+  input wire [KDY_ISS_W-1:0] dsp_iss_bus_i;
+  output wire ldu_room_o;
+  input wire adr_req_valid_i;
+  input wire adr_req_store_i;
+  output wire ldu_req_ready_o;
+  input wire [KDY_IFT_ID_W-1:0] adr_req_id_i;
+  input wire [KDY_LINE_W-1:0] adr_req_line_i;
+  input wire [KDY_LINE_BYTES-1:0] adr_req_be_i;
+  input wire [8:0] adr_req_dst_off_i;
+  input wire adr_req_last_i;
+  input wire [KDY_STT_DEPTH-1:0] stu_stt_valid_i;
+  input wire [KDY_STT_DEPTH-1:0] stu_stt_gen_i;
+  input wire [KDY_STT_DEPTH*KDY_LINE_W-1:0] stu_stt_line_i;
+  output wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_valid_o;
+  output wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_gen_o;
+  output wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_line_o;
+  output wire ldu_ar_valid_o;
+  input wire axi_ar_ready_i;
+  output wire [KDY_PA_W-1:0] ldu_ar_addr_o;
+  output wire [2:0] ldu_ar_size_o;
+  output wire [1:0] ldu_ar_len_o;
+  output wire [2:0] ldu_ar_prot_o;
+  input wire axi_rd_valid_i;
+  input wire [KDY_AXI_DATA_W-1:0] axi_rd_data_i;
+  input wire axi_rd_last_i;
+  output wire ldu_rd_ready_o;
+  output wire ldu_chk_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] ldu_chk_id_o;
+  output wire [KDY_EG_W-1:0] ldu_chk_eg_o;
+  output wire ldu_chk_write_o;
+  input wire ldu_chk_ok_i;
+  output wire ldu_wr_req_o;
+  output wire [KDY_EG_W-1:0] ldu_wr_eg_o;
+  output wire [KDY_DLEN-1:0] ldu_wr_data_o;
+  output wire [KDY_EG_BYTES-1:0] ldu_wr_be_o;
+  input wire ldu_wr_gnt_i;
+  output wire ldu_dst_upd_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] ldu_dst_upd_id_o;
+  output wire [KDY_EGCNT_W-1:0] ldu_dst_upd_prog_o;
+  output wire ldu_done_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] ldu_done_id_o;
+  output wire ldu_idle_o;
 
   localparam IQ_DEPTH = KDY_PQ_MEM_DEPTH;
   localparam IQ_W = 2;

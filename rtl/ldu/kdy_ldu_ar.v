@@ -1,13 +1,25 @@
 // Load burst split
 
 module kdy_ldu_ar (
-    input  wire [63:0] rem_i,
-    input  wire [ 1:0] eew_i,
-    output reg  [63:0] mask_o,
-    output reg  [ 5:0] off_o,
-    output reg  [ 2:0] size_o,
-    output reg  [ 1:0] len_o
+    rem_i,
+    eew_i,
+    mask_o,
+    off_o,
+    size_o,
+    len_o
 );
+
+  // The shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [KDY_LINE_BYTES-1:0] rem_i;
+  input wire [1:0] eew_i;
+  output reg [KDY_LINE_BYTES-1:0] mask_o;
+  output reg [5:0] off_o;
+  output reg [2:0] size_o;
+  output reg [1:0] len_o;
 
   localparam [2:0] SIZE_BEAT = 3'd4;
 

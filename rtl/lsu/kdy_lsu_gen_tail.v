@@ -4,9 +4,12 @@ module kdy_lsu_gen_tail #(
     parameter integer ENTRIES = 16,
     parameter integer INDEX_W = 4
 ) (
-    input  wire [ENTRIES-1:0] gen_i,
-    output reg  [INDEX_W-1:0] tail_o
+    gen_i,
+    tail_o
 );
+
+  input wire [ENTRIES-1:0] gen_i;
+  output reg [INDEX_W-1:0] tail_o;
 
   integer k;
 

@@ -4,10 +4,14 @@ module kdy_lsu_youngest #(
     parameter integer ENTRIES = 16,
     parameter integer INDEX_W = 4
 ) (
-    input  wire [ENTRIES-1:0] match_i,
-    input  wire [INDEX_W-1:0] tail_i,
-    output reg  [  INDEX_W:0] youngest_o
+    match_i,
+    tail_i,
+    youngest_o
 );
+
+  input wire [ENTRIES-1:0] match_i;
+  input wire [INDEX_W-1:0] tail_i;
+  output reg [INDEX_W:0] youngest_o;
 
   reg [2*ENTRIES-1:0] twice;
   reg [  ENTRIES-1:0] rotated;

@@ -2,16 +2,26 @@
 
 `ifndef SYNTHESIS
 module fakeregfile_64x64 (
-    input  wire        rclk,
-    input  wire        ren_in,
-    input  wire [ 5:0] raddr_in,
-    output reg  [63:0] rdata_out,
-    input  wire        wclk,
-    input  wire        wen_in,
-    input  wire [ 5:0] waddr_in,
-    input  wire [63:0] wdata_in,
-    input  wire [63:0] wmask_in
+    rclk,
+    ren_in,
+    raddr_in,
+    rdata_out,
+    wclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in
 );
+
+  input wire rclk;
+  input wire ren_in;
+  input wire [5:0] raddr_in;
+  output reg [63:0] rdata_out;
+  input wire wclk;
+  input wire wen_in;
+  input wire [5:0] waddr_in;
+  input wire [63:0] wdata_in;
+  input wire [63:0] wmask_in;
 
   reg [63:0] mem[0:63];
 

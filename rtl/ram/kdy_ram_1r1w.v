@@ -5,16 +5,24 @@ module kdy_ram_1r1w #(
     parameter WIDTH  = 128,
     parameter ADDR_W = 6
 ) (
-    input wire clk_i,
-
-    input wire              wr_en_i,
-    input wire [ADDR_W-1:0] wr_addr_i,
-    input wire [ WIDTH-1:0] wr_data_i,
-
-    input  wire              rd_en_i,
-    input  wire [ADDR_W-1:0] rd_addr_i,
-    output wire [ WIDTH-1:0] rd_data_o
+    clk_i,
+    wr_en_i,
+    wr_addr_i,
+    wr_data_i,
+    rd_en_i,
+    rd_addr_i,
+    rd_data_o
 );
+
+  input wire clk_i;
+
+  input wire wr_en_i;
+  input wire [ADDR_W-1:0] wr_addr_i;
+  input wire [WIDTH-1:0] wr_data_i;
+
+  input wire rd_en_i;
+  input wire [ADDR_W-1:0] rd_addr_i;
+  output wire [WIDTH-1:0] rd_data_o;
 
 `ifdef KDY_ASAP7
   localparam MACRO_WIDTH = 64;

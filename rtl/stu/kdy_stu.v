@@ -1,60 +1,60 @@
 // Store unit
 
 module kdy_stu (
-    input  wire         clk_i,
-    input  wire         rst_ni,
-    input  wire         seq_stu_valid_i,
-    input  wire [  3:0] seq_iss_id_i,
-    input  wire [304:0] dsp_iss_bus_i,
-    output wire         stu_room_o,
-    input  wire         adr_req_valid_i,
-    input  wire         adr_req_store_i,
-    output wire         stu_req_ready_o,
-    input  wire [  3:0] adr_req_id_i,
-    input  wire [ 33:0] adr_req_line_i,
-    input  wire [ 63:0] adr_req_be_i,
-    input  wire [  8:0] adr_req_dst_off_i,
-    input  wire         adr_req_last_i,
-    input  wire [ 15:0] ldu_lrq_valid_i,
-    input  wire [ 15:0] ldu_lrq_gen_i,
-    input  wire [543:0] ldu_lrq_line_i,
-    output wire [ 15:0] stu_stt_valid_o,
-    output wire [ 15:0] stu_stt_gen_o,
-    output wire [543:0] stu_stt_line_o,
-    output wire         stu_stt_empty_o,
-    output wire         stu_chk_valid_o,
-    output wire [  3:0] stu_chk_id_o,
-    output wire [  5:0] stu_chk_eg_o,
-    output wire         stu_chk_write_o,
-    input  wire         stu_chk_ok_i,
-    output wire         stu_rd_req_o,
-    output wire [  5:0] stu_rd_eg_o,
-    input  wire         stu_rd_gnt_i,
-    input  wire [127:0] stu_rd_data_i,
-    output wire         stu_src_upd_valid_o,
-    output wire [  3:0] stu_src_upd_id_o,
-    output wire [  4:0] stu_src_upd_prog_o,
-    output wire         stu_done_valid_o,
-    output wire [  3:0] stu_done_id_o,
-    output wire         stu_aw_valid_o,
-    input  wire         axi_aw_ready_i,
-    output wire [ 39:0] stu_aw_addr_o,
-    output wire [  1:0] stu_aw_len_o,
-    output wire [  2:0] stu_aw_prot_o,
-    output wire         stu_w_valid_o,
-    input  wire         axi_w_ready_i,
-    output wire [127:0] stu_w_data_o,
-    output wire [ 15:0] stu_w_strb_o,
-    output wire         stu_w_last_o,
-    input  wire         axi_b_done_i,
-    input  wire         qry_valid_i,
-    input  wire [ 39:0] qry_addr_i,
-    input  wire [  1:0] qry_size_i,
-    input  wire         qry_store_i,
-    output wire         qry_hit_o,
-    input  wire         dsp_pend_ld_i,
-    input  wire         dsp_pend_st_i,
-    output wire         stu_idle_o
+    clk_i,
+    rst_ni,
+    seq_stu_valid_i,
+    seq_iss_id_i,
+    dsp_iss_bus_i,
+    stu_room_o,
+    adr_req_valid_i,
+    adr_req_store_i,
+    stu_req_ready_o,
+    adr_req_id_i,
+    adr_req_line_i,
+    adr_req_be_i,
+    adr_req_dst_off_i,
+    adr_req_last_i,
+    ldu_lrq_valid_i,
+    ldu_lrq_gen_i,
+    ldu_lrq_line_i,
+    stu_stt_valid_o,
+    stu_stt_gen_o,
+    stu_stt_line_o,
+    stu_stt_empty_o,
+    stu_chk_valid_o,
+    stu_chk_id_o,
+    stu_chk_eg_o,
+    stu_chk_write_o,
+    stu_chk_ok_i,
+    stu_rd_req_o,
+    stu_rd_eg_o,
+    stu_rd_gnt_i,
+    stu_rd_data_i,
+    stu_src_upd_valid_o,
+    stu_src_upd_id_o,
+    stu_src_upd_prog_o,
+    stu_done_valid_o,
+    stu_done_id_o,
+    stu_aw_valid_o,
+    axi_aw_ready_i,
+    stu_aw_addr_o,
+    stu_aw_len_o,
+    stu_aw_prot_o,
+    stu_w_valid_o,
+    axi_w_ready_i,
+    stu_w_data_o,
+    stu_w_strb_o,
+    stu_w_last_o,
+    axi_b_done_i,
+    qry_valid_i,
+    qry_addr_i,
+    qry_size_i,
+    qry_store_i,
+    qry_hit_o,
+    dsp_pend_ld_i,
+    dsp_pend_st_i,
+    stu_idle_o
 );
 
   // The shared include files hold more constants than one module uses.
@@ -63,6 +63,61 @@ module kdy_stu (
   `include "kdy_isa.vh"
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire seq_stu_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] seq_iss_id_i;
+  input wire [KDY_ISS_W-1:0] dsp_iss_bus_i;
+  output wire stu_room_o;
+  input wire adr_req_valid_i;
+  input wire adr_req_store_i;
+  output wire stu_req_ready_o;
+  input wire [KDY_IFT_ID_W-1:0] adr_req_id_i;
+  input wire [KDY_LINE_W-1:0] adr_req_line_i;
+  input wire [KDY_LINE_BYTES-1:0] adr_req_be_i;
+  input wire [8:0] adr_req_dst_off_i;
+  input wire adr_req_last_i;
+  input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_valid_i;
+  input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_gen_i;
+  input wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_line_i;
+  output wire [KDY_STT_DEPTH-1:0] stu_stt_valid_o;
+  output wire [KDY_STT_DEPTH-1:0] stu_stt_gen_o;
+  output wire [KDY_STT_DEPTH*KDY_LINE_W-1:0] stu_stt_line_o;
+  output wire stu_stt_empty_o;
+  output wire stu_chk_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] stu_chk_id_o;
+  output wire [KDY_EG_W-1:0] stu_chk_eg_o;
+  output wire stu_chk_write_o;
+  input wire stu_chk_ok_i;
+  output wire stu_rd_req_o;
+  output wire [KDY_EG_W-1:0] stu_rd_eg_o;
+  input wire stu_rd_gnt_i;
+  input wire [KDY_DLEN-1:0] stu_rd_data_i;
+  output wire stu_src_upd_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] stu_src_upd_id_o;
+  output wire [KDY_EGCNT_W-1:0] stu_src_upd_prog_o;
+  output wire stu_done_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] stu_done_id_o;
+  output wire stu_aw_valid_o;
+  input wire axi_aw_ready_i;
+  output wire [KDY_PA_W-1:0] stu_aw_addr_o;
+  output wire [1:0] stu_aw_len_o;
+  output wire [2:0] stu_aw_prot_o;
+  output wire stu_w_valid_o;
+  input wire axi_w_ready_i;
+  output wire [KDY_AXI_DATA_W-1:0] stu_w_data_o;
+  output wire [KDY_AXI_STRB_W-1:0] stu_w_strb_o;
+  output wire stu_w_last_o;
+  input wire axi_b_done_i;
+  input wire qry_valid_i;
+  input wire [KDY_PA_W-1:0] qry_addr_i;
+  input wire [1:0] qry_size_i;
+  input wire qry_store_i;
+  output wire qry_hit_o;
+  input wire dsp_pend_ld_i;
+  input wire dsp_pend_st_i;
+  output wire stu_idle_o;
 
   localparam IQ_DEPTH = KDY_PQ_MEM_DEPTH;
   localparam IQ_W = 2;
