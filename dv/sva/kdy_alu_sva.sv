@@ -30,7 +30,20 @@ module kdy_alu_sva (
     input logic [  2:0] opq_head_valid,
     input logic [  1:0] opq_count_a,
     input logic [  1:0] opq_count_b,
-    input logic         opq_count_c
+    input logic         opq_count_c,
+    input logic         x_live,
+    input logic         x_first,
+    input logic [  3:0] x_idx,
+    input logic [  1:0] x_sew,
+    input logic [  7:0] x_elem,
+    input logic [ 15:0] x_v0_row,
+    input logic [  3:0] x_slot_first,
+    input logic [101:0] x_ctl,
+    input logic [101:0] x_slot_ctl,
+    input logic [  2:0] fetch_slot,
+    input logic [ 35:0] fetch_slot_base,
+    input logic [ 11:0] fetch_idx,
+    input logic [ 17:0] fetch_eg
 );
 
   wire w_fire = wr_req && wr_gnt;
@@ -44,6 +57,26 @@ module kdy_alu_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req[2] |-> !opq_count_c);
   a_opq_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (opq_pop & ~opq_head_valid) == 3'b000);
+
+  // Execute copies match the pipe queue slot they stand for
+  a_x_ctl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_ctl == x_slot_ctl);
+  a_x_first_idx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   x_live && x_first |-> x_idx == x_slot_first);
+  a_x_elem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   x_live |-> x_elem == ({4'd0, x_idx} << (3'd4 - {1'b0, x_sew})));
+  a_x_v0_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_v0_row == 16'd1 << x_elem[7:4]);
+
+  // Fetch addresses match the slot base plus the walk index
+  for (genvar f = 0; f < 3; f++) begin : g_fetch
+    a_fetch_eg :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     chk_valid[f] |-> fetch_eg[6*f+:6] ==
+                     fetch_slot_base[12*f+6*fetch_slot[f]+:6] + {2'd0, fetch_idx[4*f+:4]});
+  end
 
   // Pipe queue neither overflows nor underflows
   a_enq_room :
@@ -150,5 +183,37 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .opq_head_valid({c_head_valid, b_head_valid, a_head_valid}),
     .opq_count_a(u_fetch_a.count_q),
     .opq_count_b(u_fetch_b.count_q),
-    .opq_count_c(u_fetch_c.count_q)
+    .opq_count_c(u_fetch_c.count_q),
+    .x_live(x_live),
+    .x_first(x_first_q),
+    .x_idx(x_idx_q),
+    .x_sew(x_sew_q),
+    .x_elem(x_elem_q),
+    .x_v0_row(x_v0_row_q),
+    .x_slot_first(pq_first_q[x_slot_q]),
+    .x_ctl({
+      x_op_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_scalar_q, x_dst_base_q, x_id_q,
+      x_end_q, x_first_low_q, x_last_low_q, x_need_a_q, x_need_b_q, x_need_c_q, x_need_v0_q
+    }),
+    .x_slot_ctl({
+      pq_op_q[x_slot_q],
+      pq_vv_q[x_slot_q],
+      pq_vm_q[x_slot_q],
+      pq_sew_q[x_slot_q],
+      pq_ext_log_q[x_slot_q],
+      pq_scalar_q[x_slot_q],
+      pq_dst_base_q[x_slot_q],
+      pq_id_q[x_slot_q],
+      pq_last_q[x_slot_q],
+      pq_first_low_q[x_slot_q],
+      pq_last_low_q[x_slot_q],
+      pq_need_a_q[x_slot_q],
+      pq_need_b_q[x_slot_q],
+      pq_need_c_q[x_slot_q],
+      pq_need_v0_q[x_slot_q]
+    }),
+    .fetch_slot({u_fetch_c.slot_q, u_fetch_b.slot_q, u_fetch_a.slot_q}),
+    .fetch_slot_base({c_base, b_base, a_base}),
+    .fetch_idx({u_fetch_c.idx, u_fetch_b.idx, u_fetch_a.idx}),
+    .fetch_eg({u_fetch_c.eg_q, u_fetch_b.eg_q, u_fetch_a.eg_q})
 );

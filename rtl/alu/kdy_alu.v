@@ -66,6 +66,9 @@ module kdy_alu (
   wire iss_mask_dst = (iss_op == KDY_ALU_MADC) | (iss_op == KDY_ALU_MSBC) |
                       ((iss_op >= KDY_ALU_MSEQ) & (iss_op <= KDY_ALU_MSGT));
   wire iss_move = (iss_op == KDY_ALU_MV) | ((iss_op == KDY_ALU_MERGE) & iss_vm);
+  wire iss_vv = (iss_opsrc == KDY_OPSRC_VV);
+  wire iss_need_a = ~iss_move;
+  wire iss_need_b = iss_vv & (iss_ext_log == 2'd0);
 
   // Body in micro-op numbers, one micro-op per SEW element group
   reg [IDX_W-1:0] iss_first;
@@ -145,8 +148,8 @@ module kdy_alu (
       if (seq_alu_valid_i) begin
         pq_valid_q[pq_tail_q]   <= 1'b1;
         pq_tail_q               <= ~pq_tail_q;
-        pq_need_a_q[pq_tail_q]  <= ~iss_move;
-        pq_need_b_q[pq_tail_q]  <= (iss_opsrc == KDY_OPSRC_VV) & (iss_ext_log == 2'd0);
+        pq_need_a_q[pq_tail_q]  <= iss_need_a;
+        pq_need_b_q[pq_tail_q]  <= iss_need_b;
         pq_need_c_q[pq_tail_q]  <= iss_mask_dst;
         pq_need_v0_q[pq_tail_q] <= ~iss_vm;
       end
@@ -158,7 +161,7 @@ module kdy_alu (
     if (seq_alu_valid_i) begin
       pq_id_q[pq_tail_q]        <= seq_iss_id_i;
       pq_op_q[pq_tail_q]        <= iss_op;
-      pq_vv_q[pq_tail_q]        <= (iss_opsrc == KDY_OPSRC_VV);
+      pq_vv_q[pq_tail_q]        <= iss_vv;
       pq_vm_q[pq_tail_q]        <= iss_vm;
       pq_sew_q[pq_tail_q]       <= iss_sew;
       pq_ext_log_q[pq_tail_q]   <= iss_ext_log;
@@ -213,6 +216,8 @@ module kdy_alu (
       .rst_ni      (rst_ni),
       .enq_valid_i (seq_alu_valid_i),
       .enq_slot_i  (pq_tail_q),
+      .enq_base_i  (iss_s2_base),
+      .enq_first_i (iss_first >> iss_ext_log),
       .slot_valid_i(pq_valid_q),
       .slot_need_i (pq_need_a_q),
       .slot_base_i (a_base),
@@ -248,6 +253,8 @@ module kdy_alu (
       .rst_ni      (rst_ni),
       .enq_valid_i (seq_alu_valid_i),
       .enq_slot_i  (pq_tail_q),
+      .enq_base_i  (iss_s1_base),
+      .enq_first_i (iss_first),
       .slot_valid_i(pq_valid_q),
       .slot_need_i (pq_need_b_q),
       .slot_base_i (b_base),
@@ -284,6 +291,8 @@ module kdy_alu (
       .rst_ni      (rst_ni),
       .enq_valid_i (seq_alu_valid_i),
       .enq_slot_i  (pq_tail_q),
+      .enq_base_i  (iss_dst_base),
+      .enq_first_i ({3'd0, iss_vstart[7]}),
       .slot_valid_i(pq_valid_q),
       .slot_need_i (pq_need_c_q),
       .slot_base_i (c_base),
@@ -308,24 +317,47 @@ module kdy_alu (
 
   // Execute stage position
   reg x_slot_q;
-  reg [IDX_W-1:0] x_cnt_q;
+  reg [IDX_W-1:0] x_idx_q;
+  reg [7:0] x_elem_q;
+  reg x_first_q;
+
+  // One-hot copy of x_elem_q[7:4]. It selects the v0 row and keeps the
+  // encoded select off the whole mask word.
+  reg [15:0] x_v0_row_q;
+
+  // Control fields of the execute slot. They are loaded when the slot is
+  // entered or filled, which keeps the slot select out of the lane paths.
+  reg x_need_a_q;
+  reg x_need_b_q;
+  reg x_need_c_q;
+  reg x_need_v0_q;
+  reg [5:0] x_op_q;
+  reg x_vv_q;
+  reg x_vm_q;
+  reg [1:0] x_sew_q;
+  reg [1:0] x_ext_log_q;
+  reg [63:0] x_scalar_q;
+  reg [EG_W-1:0] x_dst_base_q;
+  reg [ID_W-1:0] x_id_q;
+  reg [IDX_W-1:0] x_end_q;
+  reg [3:0] x_first_low_q;
+  reg [3:0] x_last_low_q;
 
   // A slot is stepped again only after its last write retired it, because
   // every micro-op waits for the write register to free
   wire x_live = pq_valid_q[x_slot_q];
-  wire [5:0] x_op = pq_op_q[x_slot_q];
-  wire [1:0] x_sew = pq_sew_q[x_slot_q];
-  wire x_vm = pq_vm_q[x_slot_q];
-  wire [1:0] x_ext_log = pq_ext_log_q[x_slot_q];
-  wire x_need_a = pq_need_a_q[x_slot_q];
-  wire x_need_b = pq_need_b_q[x_slot_q];
-  wire x_need_c = pq_need_c_q[x_slot_q];
-  wire x_need_v0 = pq_need_v0_q[x_slot_q];
-  wire [IDX_W-1:0] x_idx = pq_first_q[x_slot_q] + x_cnt_q;
-  wire x_first = (x_cnt_q == {IDX_W{1'b0}});
-  wire x_last = (x_idx == pq_last_q[x_slot_q]);
-  wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew};
-  wire [7:0] x_elem = {4'd0, x_idx} << x_epe_log;
+  wire [5:0] x_op = x_op_q;
+  wire [1:0] x_sew = x_sew_q;
+  wire x_vm = x_vm_q;
+  wire [1:0] x_ext_log = x_ext_log_q;
+  wire x_need_a = x_need_a_q;
+  wire x_need_b = x_need_b_q;
+  wire x_need_c = x_need_c_q;
+  wire x_need_v0 = x_need_v0_q;
+  wire [IDX_W-1:0] x_idx = x_idx_q;
+  wire x_first = x_first_q;
+  wire x_last = (x_idx_q == x_end_q);
+  wire [7:0] x_elem = x_elem_q;
   wire [3:0] x_ext_mask = 4'hf >> (3'd4 - {1'b0, x_ext_log});
   wire [3:0] x_part = x_idx & x_ext_mask;
   wire x_mask_end = x_need_c & (x_last | ((x_sew == 2'd0) & (x_idx[2:0] == 3'b111)));
@@ -347,22 +379,94 @@ module kdy_alu (
 
   // Check v0 before reading its mask bits
   assign alu_chk_valid_o[KDY_SB_ALU_V0] = x_live & x_need_v0;
-  assign alu_chk_id_o[KDY_SB_ALU_V0*ID_W+:ID_W] = pq_id_q[x_slot_q];
+  assign alu_chk_id_o[KDY_SB_ALU_V0*ID_W+:ID_W] = x_id_q;
   assign alu_chk_eg_o[KDY_SB_ALU_V0*EG_W+:EG_W] = {{(EG_W - 1) {1'b0}}, x_elem[7]};
+
+  // Detect a fill or a turn of the execute slot
+  wire x_turn = x_go & x_last;
+  wire x_other = ~x_slot_q;
+  wire x_fill_same = seq_alu_valid_i & (pq_tail_q == x_slot_q);
+  wire x_fill_other = seq_alu_valid_i & (pq_tail_q == x_other);
+
+  // Compute the element numbers of a new slot and of the next micro-op
+  wire [2:0] iss_epe_log = 3'd4 - {1'b0, iss_sew};
+  wire [2:0] other_epe_log = 3'd4 - {1'b0, pq_sew_q[x_other]};
+  wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew};
+  wire [7:0] iss_elem = {4'd0, iss_first} << iss_epe_log;
+  wire [7:0] other_elem = {4'd0, pq_first_q[x_other]} << other_epe_log;
+  wire [7:0] x_elem_step = x_elem_q + (8'd1 << x_epe_log);
 
   // Step through the micro-ops of each instruction
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      x_slot_q <= 1'b0;
-      x_cnt_q  <= {IDX_W{1'b0}};
+      x_slot_q    <= 1'b0;
+      x_idx_q     <= {IDX_W{1'b0}};
+      x_elem_q    <= 8'd0;
+      x_v0_row_q  <= 16'd1;
+      x_first_q   <= 1'b1;
+      x_need_a_q  <= 1'b0;
+      x_need_b_q  <= 1'b0;
+      x_need_c_q  <= 1'b0;
+      x_need_v0_q <= 1'b0;
     end else begin
-      if (x_go) begin
-        if (x_last) begin
-          x_slot_q <= ~x_slot_q;
-          x_cnt_q  <= {IDX_W{1'b0}};
-        end else begin
-          x_cnt_q <= x_cnt_q + 1'b1;
-        end
+      if (x_turn) begin
+        x_slot_q    <= x_other;
+        x_idx_q     <= x_fill_other ? iss_first : pq_first_q[x_other];
+        x_elem_q    <= x_fill_other ? iss_elem : other_elem;
+        x_v0_row_q  <= 16'd1 << (x_fill_other ? iss_elem[7:4] : other_elem[7:4]);
+        x_first_q   <= 1'b1;
+        x_need_a_q  <= x_fill_other ? iss_need_a : pq_need_a_q[x_other];
+        x_need_b_q  <= x_fill_other ? iss_need_b : pq_need_b_q[x_other];
+        x_need_c_q  <= x_fill_other ? iss_mask_dst : pq_need_c_q[x_other];
+        x_need_v0_q <= x_fill_other ? ~iss_vm : pq_need_v0_q[x_other];
+      end else if (x_fill_same) begin
+        x_idx_q     <= iss_first;
+        x_elem_q    <= iss_elem;
+        x_v0_row_q  <= 16'd1 << iss_elem[7:4];
+        x_first_q   <= 1'b1;
+        x_need_a_q  <= iss_need_a;
+        x_need_b_q  <= iss_need_b;
+        x_need_c_q  <= iss_mask_dst;
+        x_need_v0_q <= ~iss_vm;
+      end else if (x_go) begin
+        x_idx_q   <= x_idx_q + 1'b1;
+        x_elem_q  <= x_elem_step;
+        x_v0_row_q <= 16'd1 << x_elem_step[7:4];
+        x_first_q <= 1'b0;
+      end
+    end
+  end
+
+  // Load the control fields from the issue bus or the other slot
+  wire x_load = x_turn | x_fill_same;
+  wire x_from_iss = x_turn ? x_fill_other : 1'b1;
+
+  always @(posedge clk_i) begin
+    if (x_load) begin
+      if (x_from_iss) begin
+        x_op_q        <= iss_op;
+        x_vv_q        <= iss_vv;
+        x_vm_q        <= iss_vm;
+        x_sew_q       <= iss_sew;
+        x_ext_log_q   <= iss_ext_log;
+        x_scalar_q    <= iss_scalar;
+        x_dst_base_q  <= iss_dst_base;
+        x_id_q        <= seq_iss_id_i;
+        x_end_q       <= iss_last;
+        x_first_low_q <= iss_vstart[3:0] & iss_low_mask;
+        x_last_low_q  <= iss_vl_m1[3:0] & iss_low_mask;
+      end else begin
+        x_op_q        <= pq_op_q[x_other];
+        x_vv_q        <= pq_vv_q[x_other];
+        x_vm_q        <= pq_vm_q[x_other];
+        x_sew_q       <= pq_sew_q[x_other];
+        x_ext_log_q   <= pq_ext_log_q[x_other];
+        x_scalar_q    <= pq_scalar_q[x_other];
+        x_dst_base_q  <= pq_dst_base_q[x_other];
+        x_id_q        <= pq_id_q[x_other];
+        x_end_q       <= pq_last_q[x_other];
+        x_first_low_q <= pq_first_low_q[x_other];
+        x_last_low_q  <= pq_last_low_q[x_other];
       end
     end
   end
@@ -435,11 +539,11 @@ module kdy_alu (
   // Pick the operands
   reg  [127:0] x_a;
   reg  [127:0] x_b;
-  wire [ 63:0] x_scalar = pq_scalar_q[x_slot_q];
+  wire [ 63:0] x_scalar = x_scalar_q;
 
   always @* begin
     x_a = (x_ext_log != 2'd0) ? ext_a : a_head;
-    if (pq_vv_q[x_slot_q]) begin
+    if (x_vv_q) begin
       x_b = b_head;
     end else begin
       case (x_sew)
@@ -452,28 +556,39 @@ module kdy_alu (
   end
 
   // Take the mask bits of this micro-op
-  wire [15:0] v0_chunk = vrf_v0_i[{x_elem[7:4], 4'd0}+:16];
+  reg [15:0] v0_chunk;
+  integer row;
+
+  always @* begin
+    v0_chunk = 16'd0;
+    for (row = 0; row < 16; row = row + 1) begin
+      v0_chunk = v0_chunk | ({16{x_v0_row_q[row]}} & vrf_v0_i[16*row+:16]);
+    end
+  end
+
   wire [15:0] v0_bits = v0_chunk >> x_elem[3:0];
   reg [15:0] x_active;
   reg [15:0] x_body;
   reg [15:0] x_span;
-  reg [7:0] lane_v0[0:1];
-
   always @* begin
     for (elem = 0; elem < 16; elem = elem + 1) begin
       x_span[elem] = (elem[4:0] < (5'd16 >> x_sew));
       x_body[elem] = x_span[elem] &
-                     ~(x_first & (elem[3:0] < pq_first_low_q[x_slot_q])) &
-                     ~(x_last & (elem[3:0] > pq_last_low_q[x_slot_q]));
+                     ~(x_first & (elem[3:0] < x_first_low_q)) &
+                     ~(x_last & (elem[3:0] > x_last_low_q));
       x_active[elem] = x_body[elem] & (x_vm | x_carry_op | v0_bits[elem]);
     end
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      case (x_sew)
-        2'd0: lane_v0[lane] = v0_bits[8*lane+:8];
-        2'd1: lane_v0[lane] = {4'd0, v0_bits[4*lane+:4]};
-        2'd2: lane_v0[lane] = {6'd0, v0_bits[2*lane+:2]};
-        default: lane_v0[lane] = {7'd0, v0_bits[lane]};
-      endcase
+  end
+
+  // Repeat each mask bit over the bytes of its element
+  reg [15:0] byte_v0;
+  reg [3:0] byte_elem;
+  integer byte_idx;
+
+  always @* begin
+    for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
+      byte_elem = byte_idx[3:0] >> x_sew;
+      byte_v0[byte_idx] = v0_bits[byte_elem];
     end
   end
 
@@ -485,14 +600,14 @@ module kdy_alu (
   generate
     for (lane_gen = 0; lane_gen < 2; lane_gen = lane_gen + 1) begin : g_lane
       kdy_alu_lane u_lane (
-          .op_i  (x_op),
-          .sew_i (x_sew),
-          .vm_i  (x_vm),
-          .a_i   (x_a[64*lane_gen+:64]),
-          .b_i   (x_b[64*lane_gen+:64]),
-          .v0_i  (lane_v0[lane_gen]),
-          .res_o (lane_res[64*lane_gen+:64]),
-          .flag_o(lane_flag[8*lane_gen+:8])
+          .op_i     (x_op),
+          .sew_i    (x_sew),
+          .vm_i     (x_vm),
+          .a_i      (x_a[64*lane_gen+:64]),
+          .b_i      (x_b[64*lane_gen+:64]),
+          .v0_byte_i(byte_v0[8*lane_gen+:8]),
+          .res_o    (lane_res[64*lane_gen+:64]),
+          .flag_o   (lane_flag[8*lane_gen+:8])
       );
     end
   endgenerate
@@ -529,7 +644,6 @@ module kdy_alu (
 
   // Byte enables of element results
   reg [15:0] elem_be;
-  integer byte_idx;
 
   always @* begin
     for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
@@ -565,10 +679,10 @@ module kdy_alu (
 
   always @(posedge clk_i) begin
     if (x_push) begin
-      w_eg_q   <= pq_dst_base_q[x_slot_q] + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx};
+      w_eg_q   <= x_dst_base_q + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx};
       w_data_q <= x_need_c ? mask_data : lane_res;
       w_be_q   <= x_need_c ? mask_be : elem_be;
-      w_id_q   <= pq_id_q[x_slot_q];
+      w_id_q   <= x_id_q;
       w_last_q <= x_last;
       w_prog_q <= {1'b0, x_dst_idx} + 1'b1;
     end

@@ -13,6 +13,8 @@ module kdy_alu_fetch #(
     input  wire               rst_ni,
     input  wire               enq_valid_i,
     input  wire               enq_slot_i,
+    input  wire [   EG_W-1:0] enq_base_i,
+    input  wire [  IDX_W-1:0] enq_first_i,
     input  wire [        1:0] slot_valid_i,
     input  wire [        1:0] slot_need_i,
     input  wire [ 2*EG_W-1:0] slot_base_i,
@@ -39,6 +41,7 @@ module kdy_alu_fetch #(
   reg               slot_q;
   reg  [ IDX_W-1:0] cnt_q;
   reg  [       1:0] done_q;
+  reg  [  EG_W-1:0] eg_q;
 
   // Operand queue
   reg  [DATA_W-1:0] mem                                           [0:DEPTH-1];
@@ -51,7 +54,6 @@ module kdy_alu_fetch #(
 
   wire [ IDX_W-1:0] first = slot_first_i[slot_q*IDX_W+:IDX_W];
   wire [ IDX_W-1:0] last = slot_last_i[slot_q*IDX_W+:IDX_W];
-  wire [  EG_W-1:0] base = slot_base_i[slot_q*EG_W+:EG_W];
   wire [ IDX_W-1:0] idx = first + cnt_q;
   wire              live = slot_valid_i[slot_q] & ~done_q[slot_q];
   wire              need = slot_need_i[slot_q];
@@ -63,9 +65,32 @@ module kdy_alu_fetch #(
 
   assign chk_valid_o = live & need;
   assign chk_id_o    = slot_id_i[slot_q*ID_W+:ID_W];
-  assign chk_eg_o    = base + {{(EG_W - IDX_W) {1'b0}}, idx};
+  assign chk_eg_o    = eg_q;
   assign rd_req_o    = chk_valid_o & chk_ok_i & room;
   assign rd_eg_o     = chk_eg_o;
+
+  // Compute the start addresses of a filling slot and of the other slot
+  wire              other = ~slot_q;
+  wire              fill_same = enq_valid_i & (enq_slot_i == slot_q);
+  wire              fill_other = enq_valid_i & (enq_slot_i == other);
+  wire [ IDX_W-1:0] other_first = slot_first_i[other*IDX_W+:IDX_W];
+  wire [  EG_W-1:0] other_base = slot_base_i[other*EG_W+:EG_W];
+  wire [  EG_W-1:0] enq_eg = enq_base_i + {{(EG_W - IDX_W) {1'b0}}, enq_first_i};
+  wire [  EG_W-1:0] other_eg = other_base + {{(EG_W - IDX_W) {1'b0}}, other_first};
+
+  // Track the EG address a cycle ahead to keep the slot select and the adder
+  // off the read request. The late step only picks between ready values.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eg_q <= {EG_W{1'b0}};
+    end else if (step) begin
+      eg_q <= fill_other ? enq_eg : other_eg;
+    end else if (fill_same) begin
+      eg_q <= enq_eg;
+    end else if (grant) begin
+      eg_q <= eg_q + 1'b1;
+    end
+  end
 
   // Advance through the source EGs of each instruction
   always @(posedge clk_i or negedge rst_ni) begin

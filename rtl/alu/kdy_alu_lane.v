@@ -6,7 +6,7 @@ module kdy_alu_lane (
     input  wire        vm_i,
     input  wire [63:0] a_i,
     input  wire [63:0] b_i,
-    input  wire [ 7:0] v0_i,
+    input  wire [ 7:0] v0_byte_i,
     output reg  [63:0] res_o,
     output reg  [ 7:0] flag_o
 );
@@ -27,14 +27,12 @@ module kdy_alu_lane (
   reg [2:0] elem_mask;
   reg [BYTES-1:0] byte_start;
   reg [2:0] top_of[0:BYTES-1];
-  reg [2:0] elem_of[0:BYTES-1];
 
   always @* begin
     elem_mask = (3'd1 << sew_i) - 3'd1;
     for (j = 0; j < BYTES; j = j + 1) begin
       byte_start[j] = ((j[2:0] & elem_mask) == 3'd0);
       top_of[j]     = j[2:0] | elem_mask;
-      elem_of[j]    = j[2:0] >> sew_i;
     end
   end
 
@@ -62,7 +60,7 @@ module kdy_alu_lane (
     for (j = 0; j < BYTES; j = j + 1) begin
       // A spacer bit below each byte kills, injects or passes the carry
       if (op_cin && !vm_i) begin
-        elem_cin = op_sbc ? ~v0_i[elem_of[j]] : v0_i[elem_of[j]];
+        elem_cin = op_sbc ? ~v0_byte_i[j] : v0_byte_i[j];
       end else begin
         elem_cin = ~op_add;
       end
@@ -169,7 +167,7 @@ module kdy_alu_lane (
         KDY_ALU_SRL, KDY_ALU_SRA: res_o[8*j+:8] = shr[8*j+:8];
         KDY_ALU_MINU, KDY_ALU_MIN: res_o[8*j+:8] = less_byte[j] ? a_i[8*j+:8] : b_i[8*j+:8];
         KDY_ALU_MAXU, KDY_ALU_MAX: res_o[8*j+:8] = less_byte[j] ? b_i[8*j+:8] : a_i[8*j+:8];
-        KDY_ALU_MERGE: res_o[8*j+:8] = (vm_i | v0_i[elem_of[j]]) ? b_i[8*j+:8] : a_i[8*j+:8];
+        KDY_ALU_MERGE: res_o[8*j+:8] = (vm_i | v0_byte_i[j]) ? b_i[8*j+:8] : a_i[8*j+:8];
         KDY_ALU_MV: res_o[8*j+:8] = b_i[8*j+:8];
         KDY_ALU_ZEXT2, KDY_ALU_ZEXT4, KDY_ALU_ZEXT8, KDY_ALU_SEXT2, KDY_ALU_SEXT4, KDY_ALU_SEXT8:
         res_o[8*j+:8] = a_i[8*j+:8];
