@@ -115,7 +115,8 @@ Architecture review
      - none
      - No change: the RAM wrapper maps the 64 x 128 buffer to two 1R1W
        register-file macros.
-     - lint of the ``KDY_ASAP7`` build (``make lint``)
+     - ``make synth``, which fails unless both macros appear (458.6 µm²
+       together); lint of the ``KDY_ASAP7`` build (``make lint``)
 
 Second review
 -------------
