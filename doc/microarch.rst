@@ -58,6 +58,8 @@ their final response on ``dsp_iss_rsp_*``.
 
 Dispatch details:
 
+* The queue head is held in a register, which the decoder reads, so decode
+  does not start behind the queue's read mux.
 * An instruction takes two cycles from the dispatch port to the issue
   stage. The instruction behind a vset is decoded against the new vtype
   and issues in the next cycle.
@@ -292,6 +294,11 @@ Mask destinations (compares, vmadc, vmsbc) collect result bits for one mask
 EG, fetch the old destination EG once through source C, merge, and write the
 EG once.
 
+Each fetch path keeps its next EG address in a register, computed a cycle
+ahead, and the execute stage copies the controls of its slot into registers
+when it enters the slot, so neither the slot select nor an address adder
+sits in front of the scoreboard check, the bank arbiter or the lanes.
+
 The pipe takes its sources from OP, OPSRC and VM: vs2 except for vmv.v.*
 and vmerge with VM set, vs1 for .vv forms except vzext and vsext, and the
 old destination for mask results, reported as the S3 slot. vzext and vsext
@@ -387,7 +394,8 @@ Narrow bursts never leave their 16-byte beat. The unit issues one burst per
 cycle within an LRQ entry, with one idle cycle between entries, and buffers
 up to two returned transfers, so RREADY never waits for a register-file
 grant. The youngest store-table and LRQ entries are found from the
-generation bits, which requires both tables to allocate in index order from
+generation bits (``kdy_lsu_gen_tail`` and ``kdy_lsu_youngest``, shared by
+both units), which requires both tables to allocate in index order from
 entry 0 after reset. The load-after-load wait looks only at entries of
 other instructions. ``ldu_done`` follows the last EG write by one cycle.
 After a cut-short instruction the remaining body EGs are written with every
