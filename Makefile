@@ -13,7 +13,7 @@ include tools/flow.mk
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab synth model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.PHONY: all ci lint test elab synth formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
 
 all: lint test elab
 
@@ -95,6 +95,15 @@ MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf
 mutants:
 	MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
 	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants
+
+# Formal checks of the scoreboard and the reorder buffer (outside CI); an
+# undecided or timed-out proof fails the target
+FORMAL_TASKS := kdy_seq:bmc kdy_seq:prove kdy_rob:bmc kdy_rob:prove
+
+formal:
+	@rc=0; for t in $(FORMAL_TASKS); do echo "formal: $$t"; \
+	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$${t/:/_} $${t%%:*}.sby $${t##*:}) || rc=1; \
+	done; exit $$rc
 
 # Ordering models (outside CI)
 model:

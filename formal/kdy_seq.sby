@@ -1,0 +1,27 @@
+[tasks]
+prove
+bmc
+
+[options]
+timeout 900
+prove: mode prove
+bmc: mode bmc
+bmc: depth 5
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -D FORMAL -I include --top kdy_seq kdy_seq_age.v kdy_seq_chk.v kdy_seq_ift.v kdy_seq_rspq.v kdy_seq.v kdy_seq_sva.sv
+prep -top kdy_seq
+
+[files]
+include/kdy_cfg.vh ../rtl/include/kdy_cfg.vh
+include/kdy_uop.vh ../rtl/include/kdy_uop.vh
+../rtl/seq/kdy_seq_age.v
+../rtl/seq/kdy_seq_chk.v
+../rtl/seq/kdy_seq_ift.v
+../rtl/seq/kdy_seq_rspq.v
+../rtl/seq/kdy_seq.v
+../dv/sva/kdy_seq_sva.sv
