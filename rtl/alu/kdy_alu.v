@@ -1,37 +1,37 @@
 // Integer pipe
 
 module kdy_alu (
-    input  wire         clk_i,
-    input  wire         rst_ni,
-    input  wire         seq_alu_valid_i,
-    input  wire [  3:0] seq_iss_id_i,
-    input  wire [304:0] dsp_iss_bus_i,
-    output wire         alu_room_o,
-    output wire [  4:0] alu_chk_valid_o,
-    output wire [ 19:0] alu_chk_id_o,
-    output wire [ 29:0] alu_chk_eg_o,
-    output wire [  4:0] alu_chk_write_o,
-    input  wire [  4:0] alu_chk_ok_i,
-    output wire [  2:0] alu_rd_req_o,
-    output wire [ 17:0] alu_rd_eg_o,
-    input  wire [  2:0] alu_rd_gnt_i,
-    input  wire [383:0] alu_rd_data_i,
-    output wire         alu_wr_req_o,
-    output wire [  5:0] alu_wr_eg_o,
-    output wire [127:0] alu_wr_data_o,
-    output wire [ 15:0] alu_wr_be_o,
-    input  wire         alu_wr_gnt_i,
-    input  wire [255:0] vrf_v0_i,
-    output wire         alu_dst_upd_valid_o,
-    output wire [  3:0] alu_dst_upd_id_o,
-    output wire [  4:0] alu_dst_upd_prog_o,
-    output wire [  3:0] alu_src_upd_valid_o,
-    output wire [  3:0] alu_src_upd_id_o,
-    output wire [ 19:0] alu_src_upd_prog_o,
-    output wire         alu_done_valid_o,
-    output wire [  3:0] alu_done_id_o,
-    output wire         alu_done_vxsat_o,
-    output wire         alu_idle_o
+    clk_i,
+    rst_ni,
+    seq_alu_valid_i,
+    seq_iss_id_i,
+    dsp_iss_bus_i,
+    alu_room_o,
+    alu_chk_valid_o,
+    alu_chk_id_o,
+    alu_chk_eg_o,
+    alu_chk_write_o,
+    alu_chk_ok_i,
+    alu_rd_req_o,
+    alu_rd_eg_o,
+    alu_rd_gnt_i,
+    alu_rd_data_i,
+    alu_wr_req_o,
+    alu_wr_eg_o,
+    alu_wr_data_o,
+    alu_wr_be_o,
+    alu_wr_gnt_i,
+    vrf_v0_i,
+    alu_dst_upd_valid_o,
+    alu_dst_upd_id_o,
+    alu_dst_upd_prog_o,
+    alu_src_upd_valid_o,
+    alu_src_upd_id_o,
+    alu_src_upd_prog_o,
+    alu_done_valid_o,
+    alu_done_id_o,
+    alu_done_vxsat_o,
+    alu_idle_o
 );
 
   // Shared tables define more constants than one unit uses
@@ -39,6 +39,38 @@ module kdy_alu (
   `include "kdy_cfg.vh"
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire seq_alu_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] seq_iss_id_i;
+  input wire [KDY_ISS_W-1:0] dsp_iss_bus_i;
+  output wire alu_room_o;
+  output wire [4:0] alu_chk_valid_o;
+  output wire [5*KDY_IFT_ID_W-1:0] alu_chk_id_o;
+  output wire [5*KDY_EG_W-1:0] alu_chk_eg_o;
+  output wire [4:0] alu_chk_write_o;
+  input wire [4:0] alu_chk_ok_i;
+  output wire [2:0] alu_rd_req_o;
+  output wire [3*KDY_EG_W-1:0] alu_rd_eg_o;
+  input wire [2:0] alu_rd_gnt_i;
+  input wire [3*KDY_DLEN-1:0] alu_rd_data_i;
+  output wire alu_wr_req_o;
+  output wire [KDY_EG_W-1:0] alu_wr_eg_o;
+  output wire [KDY_DLEN-1:0] alu_wr_data_o;
+  output wire [KDY_EG_BYTES-1:0] alu_wr_be_o;
+  input wire alu_wr_gnt_i;
+  input wire [KDY_VLEN-1:0] vrf_v0_i;
+  output wire alu_dst_upd_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] alu_dst_upd_id_o;
+  output wire [KDY_EGCNT_W-1:0] alu_dst_upd_prog_o;
+  output wire [KDY_SRCS-1:0] alu_src_upd_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] alu_src_upd_id_o;
+  output wire [KDY_SRCS*KDY_EGCNT_W-1:0] alu_src_upd_prog_o;
+  output wire alu_done_valid_o;
+  output wire [KDY_IFT_ID_W-1:0] alu_done_id_o;
+  output wire alu_done_vxsat_o;
+  output wire alu_idle_o;
 
   localparam IDX_W = 4;
   localparam PROG_W = KDY_EGCNT_W;

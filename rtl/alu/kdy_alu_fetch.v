@@ -9,33 +9,60 @@ module kdy_alu_fetch #(
     parameter ID_W   = 4,
     parameter DATA_W = 128
 ) (
-    input  wire               clk_i,
-    input  wire               rst_ni,
-    input  wire               enq_valid_i,
-    input  wire               enq_slot_i,
-    input  wire [   EG_W-1:0] enq_base_i,
-    input  wire [  IDX_W-1:0] enq_first_i,
-    input  wire [        1:0] slot_valid_i,
-    input  wire [        1:0] slot_need_i,
-    input  wire [ 2*EG_W-1:0] slot_base_i,
-    input  wire [2*IDX_W-1:0] slot_first_i,
-    input  wire [2*IDX_W-1:0] slot_last_i,
-    input  wire [ 2*ID_W-1:0] slot_id_i,
-    output wire               chk_valid_o,
-    output wire [   ID_W-1:0] chk_id_o,
-    output wire [   EG_W-1:0] chk_eg_o,
-    input  wire               chk_ok_i,
-    output wire               rd_req_o,
-    output wire [   EG_W-1:0] rd_eg_o,
-    input  wire               rd_gnt_i,
-    input  wire [ DATA_W-1:0] rd_data_i,
-    output wire               head_valid_o,
-    output wire [ DATA_W-1:0] head_data_o,
-    input  wire               pop_i,
-    output wire               prog_valid_o,
-    output wire               prog_slot_o,
-    output wire [    IDX_W:0] prog_o
+    clk_i,
+    rst_ni,
+    enq_valid_i,
+    enq_slot_i,
+    enq_base_i,
+    enq_first_i,
+    slot_valid_i,
+    slot_need_i,
+    slot_base_i,
+    slot_first_i,
+    slot_last_i,
+    slot_id_i,
+    chk_valid_o,
+    chk_id_o,
+    chk_eg_o,
+    chk_ok_i,
+    rd_req_o,
+    rd_eg_o,
+    rd_gnt_i,
+    rd_data_i,
+    head_valid_o,
+    head_data_o,
+    pop_i,
+    prog_valid_o,
+    prog_slot_o,
+    prog_o
 );
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire enq_valid_i;
+  input wire enq_slot_i;
+  input wire [EG_W-1:0] enq_base_i;
+  input wire [IDX_W-1:0] enq_first_i;
+  input wire [1:0] slot_valid_i;
+  input wire [1:0] slot_need_i;
+  input wire [2*EG_W-1:0] slot_base_i;
+  input wire [2*IDX_W-1:0] slot_first_i;
+  input wire [2*IDX_W-1:0] slot_last_i;
+  input wire [2*ID_W-1:0] slot_id_i;
+  output wire chk_valid_o;
+  output wire [ID_W-1:0] chk_id_o;
+  output wire [EG_W-1:0] chk_eg_o;
+  input wire chk_ok_i;
+  output wire rd_req_o;
+  output wire [EG_W-1:0] rd_eg_o;
+  input wire rd_gnt_i;
+  input wire [DATA_W-1:0] rd_data_i;
+  output wire head_valid_o;
+  output wire [DATA_W-1:0] head_data_o;
+  input wire pop_i;
+  output wire prog_valid_o;
+  output wire prog_slot_o;
+  output wire [IDX_W:0] prog_o;
 
   // Walk state
   reg               slot_q;

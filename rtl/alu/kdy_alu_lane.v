@@ -1,20 +1,30 @@
 // Integer lane
 
 module kdy_alu_lane (
-    input  wire [ 5:0] op_i,
-    input  wire [ 1:0] sew_i,
-    input  wire        vm_i,
-    input  wire [63:0] a_i,
-    input  wire [63:0] b_i,
-    input  wire [ 7:0] v0_byte_i,
-    output reg  [63:0] res_o,
-    output reg  [ 7:0] flag_o
+    op_i,
+    sew_i,
+    vm_i,
+    a_i,
+    b_i,
+    v0_byte_i,
+    res_o,
+    flag_o
 );
 
   // Shared tables define more constants than one unit uses
   /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [KDY_ISS_OP_W-1:0] op_i;
+  input wire [1:0] sew_i;
+  input wire vm_i;
+  input wire [KDY_ELEN-1:0] a_i;
+  input wire [KDY_ELEN-1:0] b_i;
+  input wire [7:0] v0_byte_i;
+  output reg [KDY_ELEN-1:0] res_o;
+  output reg [7:0] flag_o;
 
   localparam BYTES = 8;
 

@@ -1,18 +1,32 @@
 // Integer pipe mask collector
 
 module kdy_alu_mask (
-    input  wire         clk_i,
-    input  wire         rst_ni,
-    input  wire         upd_i,
-    input  wire         push_i,
-    input  wire [  6:0] offset_i,
-    input  wire [ 15:0] bits_i,
-    input  wire [ 15:0] active_i,
-    input  wire [ 15:0] body_i,
-    input  wire [127:0] old_i,
-    output reg  [127:0] data_o,
-    output reg  [ 15:0] be_o
+    clk_i,
+    rst_ni,
+    upd_i,
+    push_i,
+    offset_i,
+    bits_i,
+    active_i,
+    body_i,
+    old_i,
+    data_o,
+    be_o
 );
+
+  `include "kdy_cfg.vh"
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire upd_i;
+  input wire push_i;
+  input wire [6:0] offset_i;
+  input wire [KDY_EG_BYTES-1:0] bits_i;
+  input wire [KDY_EG_BYTES-1:0] active_i;
+  input wire [KDY_EG_BYTES-1:0] body_i;
+  input wire [KDY_DLEN-1:0] old_i;
+  output reg [KDY_DLEN-1:0] data_o;
+  output reg [KDY_EG_BYTES-1:0] be_o;
 
   reg [127:0] bits_q;
   reg [127:0] active_q;

@@ -1,18 +1,18 @@
 // Vector register file
 
 module kdy_vrf (
-    input  wire         clk_i,
-    input  wire         rst_ni,
-    input  wire [  3:0] vrf_rd_req_i,
-    input  wire [ 23:0] vrf_rd_eg_i,
-    output wire [  3:0] vrf_rd_gnt_o,
-    output wire [511:0] vrf_rd_data_o,
-    input  wire [  1:0] vrf_wr_req_i,
-    input  wire [ 11:0] vrf_wr_eg_i,
-    input  wire [255:0] vrf_wr_data_i,
-    input  wire [ 31:0] vrf_wr_be_i,
-    output wire [  1:0] vrf_wr_gnt_o,
-    output wire [255:0] vrf_v0_o
+    clk_i,
+    rst_ni,
+    vrf_rd_req_i,
+    vrf_rd_eg_i,
+    vrf_rd_gnt_o,
+    vrf_rd_data_o,
+    vrf_wr_req_i,
+    vrf_wr_eg_i,
+    vrf_wr_data_i,
+    vrf_wr_be_i,
+    vrf_wr_gnt_o,
+    vrf_v0_o
 );
 
   // Shared tables define more constants than one unit uses
@@ -20,6 +20,19 @@ module kdy_vrf (
   `include "kdy_cfg.vh"
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [KDY_VRF_RD_PORTS-1:0] vrf_rd_req_i;
+  input wire [KDY_VRF_RD_PORTS*KDY_EG_W-1:0] vrf_rd_eg_i;
+  output wire [KDY_VRF_RD_PORTS-1:0] vrf_rd_gnt_o;
+  output wire [KDY_VRF_RD_PORTS*KDY_DLEN-1:0] vrf_rd_data_o;
+  input wire [KDY_VRF_WR_PORTS-1:0] vrf_wr_req_i;
+  input wire [KDY_VRF_WR_PORTS*KDY_EG_W-1:0] vrf_wr_eg_i;
+  input wire [KDY_VRF_WR_PORTS*KDY_DLEN-1:0] vrf_wr_data_i;
+  input wire [KDY_VRF_WR_PORTS*KDY_EG_BYTES-1:0] vrf_wr_be_i;
+  output wire [KDY_VRF_WR_PORTS-1:0] vrf_wr_gnt_o;
+  output wire [KDY_VLEN-1:0] vrf_v0_o;
 
   localparam RD_PTR_W = 2;
 

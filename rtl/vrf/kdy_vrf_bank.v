@@ -6,16 +6,26 @@ module kdy_vrf_bank #(
     parameter DATA_W = 128,
     parameter BE_W   = 16
 ) (
-    input  wire              clk_i,
-    input  wire              rd_en_i,
-    input  wire [ ROW_W-1:0] rd_row_i,
-    output reg  [DATA_W-1:0] rd_data_o,
-    input  wire              wr_en_i,
-    input  wire [ ROW_W-1:0] wr_row_i,
-    input  wire [DATA_W-1:0] wr_data_i,
-    input  wire [  BE_W-1:0] wr_be_i,
-    output wire [DATA_W-1:0] row0_o
+    clk_i,
+    rd_en_i,
+    rd_row_i,
+    rd_data_o,
+    wr_en_i,
+    wr_row_i,
+    wr_data_i,
+    wr_be_i,
+    row0_o
 );
+
+  input wire clk_i;
+  input wire rd_en_i;
+  input wire [ROW_W-1:0] rd_row_i;
+  output reg [DATA_W-1:0] rd_data_o;
+  input wire wr_en_i;
+  input wire [ROW_W-1:0] wr_row_i;
+  input wire [DATA_W-1:0] wr_data_i;
+  input wire [BE_W-1:0] wr_be_i;
+  output wire [DATA_W-1:0] row0_o;
 
   reg [DATA_W-1:0] mem[0:ROWS-1];
   integer byte_idx;

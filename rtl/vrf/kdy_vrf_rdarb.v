@@ -4,11 +4,16 @@ module kdy_vrf_rdarb #(
     parameter PORTS = 4,
     parameter PTR_W = 2
 ) (
-    input  wire             clk_i,
-    input  wire             rst_ni,
-    input  wire [PORTS-1:0] req_i,
-    output reg  [PORTS-1:0] gnt_o
+    clk_i,
+    rst_ni,
+    req_i,
+    gnt_o
 );
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [PORTS-1:0] req_i;
+  output reg [PORTS-1:0] gnt_o;
 
   reg     [PTR_W-1:0] last_q;
   reg     [PTR_W-1:0] winner;

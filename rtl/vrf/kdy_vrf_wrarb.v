@@ -4,13 +4,20 @@ module kdy_vrf_wrarb #(
     parameter AGE   = 3,
     parameter AGE_W = 2
 ) (
-    input  wire clk_i,
-    input  wire rst_ni,
-    input  wire alu_req_i,
-    input  wire ldu_req_i,
-    output wire alu_gnt_o,
-    output wire ldu_gnt_o
+    clk_i,
+    rst_ni,
+    alu_req_i,
+    ldu_req_i,
+    alu_gnt_o,
+    ldu_gnt_o
 );
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire alu_req_i;
+  input wire ldu_req_i;
+  output wire alu_gnt_o;
+  output wire ldu_gnt_o;
 
   reg [AGE_W-1:0] age_q;
 
