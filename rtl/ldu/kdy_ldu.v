@@ -21,6 +21,7 @@ module kdy_ldu (
     ldu_lrq_valid_o,
     ldu_lrq_gen_o,
     ldu_lrq_line_o,
+    ldu_lrq_prev_o,
     ldu_ar_valid_o,
     axi_ar_ready_i,
     ldu_ar_addr_o,
@@ -76,6 +77,7 @@ module kdy_ldu (
   output wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_valid_o;
   output wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_gen_o;
   output wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_line_o;
+  output wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_prev_o;
   output wire ldu_ar_valid_o;
   input wire axi_ar_ready_i;
   output wire [KDY_PA_W-1:0] ldu_ar_addr_o;
@@ -143,6 +145,7 @@ module kdy_ldu (
   reg [ LRQ_N-1:0] lrq_valid_q;
   reg [ LRQ_N-1:0] lrq_gen_q;
   reg [LINE_W-1:0] lrq_line_q    [0:LRQ_N-1];
+  reg [LINE_W-1:0] lrq_prev_q    [0:LRQ_N-1];
   reg [      63:0] lrq_be_q      [0:LRQ_N-1];
   reg [       8:0] lrq_off_q     [0:LRQ_N-1];
   reg [  IQ_W-1:0] lrq_slot_q    [0:LRQ_N-1];
@@ -159,6 +162,7 @@ module kdy_ldu (
   generate
     for (gi = 0; gi < LRQ_N; gi = gi + 1) begin : g_lrq_view
       assign ldu_lrq_line_o[gi*LINE_W+:LINE_W] = lrq_line_q[gi];
+      assign ldu_lrq_prev_o[gi*LINE_W+:LINE_W] = lrq_prev_q[gi];
     end
   endgenerate
 
@@ -535,6 +539,7 @@ module kdy_ldu (
 
     if (req_alloc) begin
       lrq_line_q[lrq_tail_q]   <= adr_req_line_i;
+      lrq_prev_q[lrq_tail_q]   <= adr_req_line_i - 1'b1;
       lrq_be_q[lrq_tail_q]     <= adr_req_be_i;
       lrq_off_q[lrq_tail_q]    <= adr_req_dst_off_i;
       lrq_slot_q[lrq_tail_q]   <= iq_req_q;

@@ -18,6 +18,7 @@ module kdy_stu (
     ldu_lrq_valid_i,
     ldu_lrq_gen_i,
     ldu_lrq_line_i,
+    ldu_lrq_prev_i,
     stu_stt_valid_o,
     stu_stt_gen_o,
     stu_stt_line_o,
@@ -81,6 +82,7 @@ module kdy_stu (
   input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_valid_i;
   input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_gen_i;
   input wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_line_i;
+  input wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_prev_i;
   output wire [KDY_STT_DEPTH-1:0] stu_stt_valid_o;
   output wire [KDY_STT_DEPTH-1:0] stu_stt_gen_o;
   output wire [KDY_STT_DEPTH*KDY_LINE_W-1:0] stu_stt_line_o;
@@ -176,6 +178,7 @@ module kdy_stu (
   reg [ STT_N-1:0] stt_gen_q;
   reg [ STT_N-1:0] stt_sent_q;
   reg [LINE_W-1:0] stt_line_q     [0:STT_N-1];
+  reg [LINE_W-1:0] stt_prev_q     [0:STT_N-1];
   reg [      63:0] stt_be_q       [0:STT_N-1];
   reg [       8:0] stt_off_q      [0:STT_N-1];
   reg [  IQ_W-1:0] stt_slot_q     [0:STT_N-1];
@@ -361,9 +364,11 @@ module kdy_stu (
   assign stu_idle_o       = ~|iq_valid_q & (stt_count_q == 0);
 
   // Query port
+  // A query that crosses into the next line is compared with each entry's line minus one,
+  // which the tables keep, so that no adder sits on the query input.
   wire [       6:0] qry_end = {1'b0, qry_addr_i[5:0]} + ((7'd1 << qry_size_i) - 7'd1);
   wire [LINE_W-1:0] qry_line = qry_addr_i[39:6];
-  wire [LINE_W-1:0] qry_next = qry_line + 1'b1;
+  wire [LINE_W-1:0] req_prev = adr_req_line_i - 1'b1;
   wire              qry_cross = qry_end[6];
   reg               qry_match;
   reg               qry_hit_q;
@@ -371,13 +376,13 @@ module kdy_stu (
   // from the next cycle while translation may already have cleared.
   always @* begin
     qry_match = adr_req_valid_i & (|adr_req_be_i) &
-                ((adr_req_line_i == qry_line) | (qry_cross & (adr_req_line_i == qry_next)));
+                ((adr_req_line_i == qry_line) | (qry_cross & (req_prev == qry_line)));
     for (i = 0; i < STT_N; i = i + 1) begin
       qry_match = qry_match | (stt_valid_q[i] & ((stt_line_q[i] == qry_line) |
-                                                (qry_cross & (stt_line_q[i] == qry_next))));
+                                                (qry_cross & (stt_prev_q[i] == qry_line))));
       qry_match = qry_match | (ldu_lrq_valid_i[i] &
                                ((ldu_lrq_line_i[i*LINE_W+:LINE_W] == qry_line) |
-                                (qry_cross & (ldu_lrq_line_i[i*LINE_W+:LINE_W] == qry_next))));
+                                (qry_cross & (ldu_lrq_prev_i[i*LINE_W+:LINE_W] == qry_line))));
     end
   end
 
@@ -506,6 +511,7 @@ module kdy_stu (
 
     if (req_alloc) begin
       stt_line_q[stt_tail_q]     <= adr_req_line_i;
+      stt_prev_q[stt_tail_q]     <= adr_req_line_i - 1'b1;
       stt_be_q[stt_tail_q]       <= adr_req_be_i;
       stt_off_q[stt_tail_q]      <= adr_req_dst_off_i;
       stt_slot_q[stt_tail_q]     <= iq_req_q;

@@ -230,6 +230,7 @@ module kdy_vpu (
   wire [KDY_LRQ_DEPTH-1:0]              ldu_lrq_valid;
   wire [KDY_LRQ_DEPTH-1:0]              ldu_lrq_gen;
   wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0]   ldu_lrq_line;
+  wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0]   ldu_lrq_prev;
 
   // Load unit to AXI master
   wire                              ldu_ar_valid;
@@ -510,6 +511,7 @@ module kdy_vpu (
       .ldu_lrq_valid_o     (ldu_lrq_valid),
       .ldu_lrq_gen_o       (ldu_lrq_gen),
       .ldu_lrq_line_o      (ldu_lrq_line),
+      .ldu_lrq_prev_o      (ldu_lrq_prev),
       .ldu_ar_valid_o      (ldu_ar_valid),
       .axi_ar_ready_i      (axi_ar_ready),
       .ldu_ar_addr_o       (ldu_ar_addr),
@@ -556,6 +558,7 @@ module kdy_vpu (
       .ldu_lrq_valid_i     (ldu_lrq_valid),
       .ldu_lrq_gen_i       (ldu_lrq_gen),
       .ldu_lrq_line_i      (ldu_lrq_line),
+      .ldu_lrq_prev_i      (ldu_lrq_prev),
       .stu_stt_valid_o     (stu_stt_valid),
       .stu_stt_gen_o       (stu_stt_gen),
       .stu_stt_line_o      (stu_stt_line),
