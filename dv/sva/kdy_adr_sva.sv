@@ -98,11 +98,16 @@ module kdy_adr_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       adr_xlt_done_o |-> !(adr_xlt_trap_o && adr_xlt_trim_o));
 
-  // Mask source progress
-  a_src_v0_only :
+  // Mask and index source progress
+  a_src_v0_idx_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      adr_src_upd_valid_o != 4'b0000 |-> adr_src_upd_valid_o == 4'b1000
-          && adr_src_upd_prog_o[19:15] == 5'd2);
+      (adr_src_upd_valid_o & 4'b0101) == 4'b0000);
+  a_src_v0_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_src_upd_valid_o[3] |-> adr_src_upd_prog_o[19:15] == 5'd2);
+  a_src_idx_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_src_upd_valid_o[1] |-> adr_src_upd_prog_o[9:5] != 5'd0 && adr_src_upd_prog_o[9:5] <= 5'd16);
   a_chk_in_insn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adr_chk_valid_o != 2'b00 |-> insn_open);
 

@@ -16,6 +16,13 @@ module kdy_adr (
     adr_src_upd_valid_o,
     adr_src_upd_id_o,
     adr_src_upd_prog_o,
+    adr_idx_chk_valid_o,
+    adr_idx_chk_eg_o,
+    adr_idx_chk_ok_i,
+    adr_rd_req_o,
+    adr_rd_eg_o,
+    adr_rd_gnt_i,
+    adr_rd_data_i,
     ptw_req_valid_o,
     ptw_req_ready_i,
     ptw_req_vpn_o,
@@ -78,6 +85,15 @@ module kdy_adr (
   output wire [KDY_SRCS-1:0] adr_src_upd_valid_o;
   output wire [KDY_IFT_ID_W-1:0] adr_src_upd_id_o;
   output wire [KDY_SRCS*KDY_EGCNT_W-1:0] adr_src_upd_prog_o;
+
+  // Index reads
+  output wire adr_idx_chk_valid_o;
+  output wire [KDY_EG_W-1:0] adr_idx_chk_eg_o;
+  input wire adr_idx_chk_ok_i;
+  output wire adr_rd_req_o;
+  output wire [KDY_EG_W-1:0] adr_rd_eg_o;
+  input wire adr_rd_gnt_i;
+  input wire [KDY_DLEN-1:0] adr_rd_data_i;
 
   // Walker
   output wire ptw_req_valid_o;
@@ -175,6 +191,7 @@ module kdy_adr (
   reg     [    KDY_ASID_W-1:0] tlb_asid_q;
   reg     [               1:0] ok_seen_q;
   reg                          src_upd_q;
+  reg                          elem_q;
 
   // Setup results
   wire                         gen_has_a;
@@ -213,6 +230,8 @@ module kdy_adr (
   wire                         accept;
   wire                         v0_ready;
   wire                         setup_fire;
+  wire                         setup_unit;
+  wire                         iss_elem;
   wire                         flush;
 
   wire    [               7:0] cur_elem;
@@ -257,6 +276,26 @@ module kdy_adr (
   wire                         emit;
   integer                      scan;
 
+  // Element mode
+  wire    [     KDY_VPN_W-1:0] el_look_vpn;
+  wire                         el_tlb_fill;
+  wire                         el_ptw_req_valid;
+  wire                         el_idx_upd_valid;
+  wire    [   KDY_EGCNT_W-1:0] el_idx_upd_prog;
+  wire                         el_walk_done;
+  wire                         el_req_valid;
+  wire                         el_req_ready;
+  wire    [    KDY_LINE_W-1:0] el_req_line;
+  wire    [KDY_LINE_BYTES-1:0] el_req_be;
+  wire    [               8:0] el_req_dst_off;
+  wire                         el_req_last;
+  wire                         el_fault;
+  wire    [               4:0] el_fault_cause;
+  wire    [              63:0] el_fault_tval;
+  wire    [  KDY_VSTART_W-1:0] el_fault_elem;
+  wire                         req_ready;
+  wire                         req_accept;
+
   // Decode the issue bus
   assign iss_vm              = dsp_iss_bus_i[KDY_ISS_VM];
   assign iss_vl              = dsp_iss_bus_i[KDY_ISS_VL+:KDY_VL_W];
@@ -280,21 +319,27 @@ module kdy_adr (
   assign iss_room            = 13'h1000 - {1'b0, iss_base[11:0]};
   assign iss_page_elem       = (iss_room + ((13'd1 << iss_shift) - 13'd1)) >> iss_shift;
 
+  // Walk strided, indexed and segment accesses one element at a time
+  assign iss_elem            = (iss_mode == KDY_MEM_STRIDE) | (iss_mode == KDY_MEM_IDX_UNO) |
+                               (iss_mode == KDY_MEM_IDX_ORD) |
+                               ((dsp_iss_bus_i[KDY_ISS_MEM_NF+:3] != 3'd0) & ~iss_whole);
+
   assign accept              = seq_adr_valid_i & (state_q == ST_IDLE);
   assign flush               = dsp_sfence_i | (accept & iss_xlate & (iss_asid != tlb_asid_q));
 
   // Wait for both v0 element groups
   assign v0_ready            = &(ok_seen_q | adr_chk_ok_i);
   assign setup_fire          = (state_q == ST_SETUP) | ((state_q == ST_V0) & v0_ready);
+  assign setup_unit          = setup_fire & ~elem_q;
 
   assign adr_chk_valid_o     = {2{state_q == ST_V0}} & ~ok_seen_q;
   assign adr_chk_id_o        = {id_q, id_q};
   assign adr_chk_eg_o        = {6'd1, 6'd0};
   assign adr_chk_write_o     = 2'b00;
 
-  assign adr_src_upd_valid_o = {src_upd_q, {(KDY_SRCS - 1) {1'b0}}};
+  assign adr_src_upd_valid_o = {src_upd_q, 1'b0, el_idx_upd_valid, 1'b0};
   assign adr_src_upd_id_o    = id_q;
-  assign adr_src_upd_prog_o  = {5'd2, {(KDY_SRCS - 1) * KDY_EGCNT_W{1'b0}}};
+  assign adr_src_upd_prog_o  = {5'd2, {KDY_EGCNT_W{1'b0}}, el_idx_upd_prog, {KDY_EGCNT_W{1'b0}}};
 
   // Capture the instruction
   always @(posedge clk_i or negedge rst_ni) begin
@@ -315,8 +360,10 @@ module kdy_adr (
       tlb_asid_q   <= {KDY_ASID_W{1'b0}};
       ok_seen_q    <= 2'b00;
       src_upd_q    <= 1'b0;
+      elem_q       <= 1'b0;
     end else begin
-      src_upd_q <= setup_fire & masked_q;
+      // Element mode reads v0 until its walk ends
+      src_upd_q <= masked_q & (setup_unit | (elem_q & el_walk_done));
 
       if (accept) begin
         id_q         <= seq_iss_id_i;
@@ -324,6 +371,7 @@ module kdy_adr (
         first_only_q <= (iss_mode == KDY_MEM_FF);
         masked_q     <= ~iss_vm & ~iss_whole;
         shift_q      <= iss_shift;
+        elem_q       <= iss_elem;
         vstart_q     <= iss_vstart;
         evl_q        <= (iss_whole | iss_mask) ? iss_mem_evl : iss_vl;
         priv_q       <= iss_priv;
@@ -346,11 +394,53 @@ module kdy_adr (
         state_q <= ST_RUN;
       end
 
-      if (out_accept & out_last_q) begin
+      if (req_accept & adr_req_last_o) begin
         state_q <= ST_IDLE;
       end
     end
   end
+
+  kdy_adr_elem u_elem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .accept_i       (accept),
+      .dsp_iss_bus_i  (dsp_iss_bus_i),
+      .start_i        (setup_fire & elem_q),
+      .masked_i       (masked_q),
+      .store_i        (store_q),
+      .xlate_i        (xlate_q),
+      .v0_i           (vrf_v0_i),
+      .look_vpn_o     (el_look_vpn),
+      .tlb_hit_i      (tlb_hit),
+      .tlb_ppn_i      (tlb_ppn),
+      .perm_fault_i   (perm_fault),
+      .tlb_fill_o     (el_tlb_fill),
+      .ptw_req_valid_o(el_ptw_req_valid),
+      .ptw_req_ready_i(ptw_req_ready_i),
+      .ptw_rsp_valid_i(ptw_rsp_valid_i),
+      .ptw_rsp_pf_i   (ptw_rsp_pf_i),
+      .ptw_rsp_af_i   (ptw_rsp_af_i),
+      .idx_chk_valid_o(adr_idx_chk_valid_o),
+      .idx_chk_eg_o   (adr_idx_chk_eg_o),
+      .idx_chk_ok_i   (adr_idx_chk_ok_i),
+      .idx_rd_req_o   (adr_rd_req_o),
+      .idx_rd_eg_o    (adr_rd_eg_o),
+      .idx_rd_gnt_i   (adr_rd_gnt_i),
+      .idx_rd_data_i  (adr_rd_data_i),
+      .idx_upd_valid_o(el_idx_upd_valid),
+      .idx_upd_prog_o (el_idx_upd_prog),
+      .walk_done_o    (el_walk_done),
+      .req_valid_o    (el_req_valid),
+      .req_ready_i    (el_req_ready),
+      .req_line_o     (el_req_line),
+      .req_be_o       (el_req_be),
+      .req_dst_off_o  (el_req_dst_off),
+      .req_last_o     (el_req_last),
+      .fault_o        (el_fault),
+      .fault_cause_o  (el_fault_cause),
+      .fault_tval_o   (el_fault_tval),
+      .fault_elem_o   (el_fault_elem)
+  );
 
   kdy_adr_gen u_gen (
       .vstart_i   (vstart_q),
@@ -390,7 +480,7 @@ module kdy_adr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .look_vpn_i (page_hi_q[26:0]),
+      .look_vpn_i (elem_q ? el_look_vpn : page_hi_q[26:0]),
       .look_hit_o (tlb_hit),
       .look_ppn_o (tlb_ppn),
       .look_r_o   (tlb_r),
@@ -400,7 +490,7 @@ module kdy_adr (
       .look_a_o   (tlb_a),
       .look_d_o   (tlb_d),
       .fill_i     (tlb_fill),
-      .fill_vpn_i (page_hi_q[26:0]),
+      .fill_vpn_i (elem_q ? el_look_vpn : page_hi_q[26:0]),
       .fill_size_i(ptw_rsp_size_i),
       .fill_ppn_i (ptw_rsp_ppn_i),
       .fill_perm_i({ptw_rsp_r_i, ptw_rsp_w_i, ptw_rsp_x_i, ptw_rsp_u_i, ptw_rsp_a_i, ptw_rsp_d_i})
@@ -429,7 +519,7 @@ module kdy_adr (
   assign look_ppn = xlate_q ? tlb_ppn : page_hi_q[KDY_PPN_W-1:0];
 
   assign walk_fault = ptw_rsp_pf_i | ptw_rsp_af_i;
-  assign tlb_fill = (pc_state_q == PC_WRSP) & ptw_rsp_valid_i & ~walk_fault;
+  assign tlb_fill = ((pc_state_q == PC_WRSP) & ptw_rsp_valid_i & ~walk_fault) | el_tlb_fill;
 
   // Select the fault cause
   always @* begin
@@ -449,8 +539,8 @@ module kdy_adr (
   end
 
   // Walk on a miss
-  assign ptw_req_valid_o = (pc_state_q == PC_WREQ);
-  assign ptw_req_vpn_o   = page_hi_q[26:0];
+  assign ptw_req_valid_o = (pc_state_q == PC_WREQ) | el_ptw_req_valid;
+  assign ptw_req_vpn_o   = elem_q ? el_look_vpn : page_hi_q[26:0];
 
   // Step through the pages
   always @(posedge clk_i or negedge rst_ni) begin
@@ -476,7 +566,7 @@ module kdy_adr (
 
       case (pc_state_q)
         PC_IDLE: begin
-          if (setup_fire) begin
+          if (setup_unit) begin
             has_b_q <= gen_has_b;
             if (gen_has_a) begin
               pc_state_q <= PC_LOOK;
@@ -602,7 +692,7 @@ module kdy_adr (
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
     end else begin
-      if (setup_fire) begin
+      if (setup_unit) begin
         remain_q    <= gen_line_has;
         emit_done_q <= 1'b0;
       end else if (emit) begin
@@ -634,22 +724,28 @@ module kdy_adr (
     end
   end
 
-  assign adr_req_valid_o   = out_valid_q;
+  // Select the request of the active mode
+  assign req_ready         = store_q ? stu_req_ready_i : ldu_req_ready_i;
+  assign el_req_ready      = elem_q & req_ready;
+  assign adr_req_valid_o   = elem_q ? el_req_valid : out_valid_q;
   assign adr_req_store_o   = store_q;
   assign adr_req_id_o      = id_q;
-  assign adr_req_line_o    = out_line_q;
-  assign adr_req_be_o      = out_be_q;
-  assign adr_req_dst_off_o = out_dst_off_q;
-  assign adr_req_last_o    = out_last_q;
+  assign adr_req_line_o    = elem_q ? el_req_line : out_line_q;
+  assign adr_req_be_o      = elem_q ? el_req_be : out_be_q;
+  assign adr_req_dst_off_o = elem_q ? el_req_dst_off : out_dst_off_q;
+  assign adr_req_last_o    = elem_q ? el_req_last : out_last_q;
+  assign req_accept        = adr_req_valid_o & req_ready;
 
   // Report the outcome with the last request
-  assign adr_xlt_done_o    = out_accept & out_last_q;
+  wire any_fault = elem_q ? el_fault : fault_q;
+  wire [7:0] any_elem = elem_q ? el_fault_elem : fault_elem_q;
+  assign adr_xlt_done_o    = req_accept & adr_req_last_o;
   assign adr_xlt_id_o      = id_q;
-  assign adr_xlt_trim_o    = fault_q & first_only_q & (|fault_elem_q);
-  assign adr_xlt_trap_o    = fault_q & ~adr_xlt_trim_o;
-  assign adr_xlt_cause_o   = fault_q ? fault_cause_q : 5'd0;
-  assign adr_xlt_tval_o    = fault_q ? fault_tval_q : 64'd0;
-  assign adr_xlt_elem_o    = fault_q ? fault_elem_q : 8'd0;
+  assign adr_xlt_trim_o    = any_fault & first_only_q & (|any_elem);
+  assign adr_xlt_trap_o    = any_fault & ~adr_xlt_trim_o;
+  assign adr_xlt_cause_o   = elem_q ? el_fault_cause : fault_q ? fault_cause_q : 5'd0;
+  assign adr_xlt_tval_o    = elem_q ? el_fault_tval : fault_q ? fault_tval_q : 64'd0;
+  assign adr_xlt_elem_o    = elem_q ? el_fault_elem : fault_q ? fault_elem_q : 8'd0;
   assign adr_idle_o        = (state_q == ST_IDLE);
 
 endmodule

@@ -82,6 +82,7 @@ localparam KDY_SB_LDU_W  = 5;
 localparam KDY_SB_STU_R  = 6;
 localparam KDY_SB_ADR_V0L = 7;
 localparam KDY_SB_ADR_V0H = 8;
+localparam KDY_SB_ADR_IDX = 9;
 
 // Source slots of an in-flight entry
 localparam KDY_SRC_S1 = 0;
@@ -95,6 +96,7 @@ localparam KDY_VRF_RD_ALU_A = 0;
 localparam KDY_VRF_RD_ALU_B = 1;
 localparam KDY_VRF_RD_ALU_C = 2;
 localparam KDY_VRF_RD_STU   = 3;
+localparam KDY_VRF_RD_ADR   = 4;
 localparam KDY_VRF_WR_ALU   = 0;
 localparam KDY_VRF_WR_LDU   = 1;
 

@@ -153,6 +153,8 @@ module kdy_vpu (
   wire [2*KDY_IFT_ID_W-1:0]              adr_chk_id;
   wire [2*KDY_EG_W-1:0]                  adr_chk_eg;
   wire [1:0]                             adr_chk_write;
+  wire                                   adr_idx_chk_valid;
+  wire [KDY_EG_W-1:0]                    adr_idx_chk_eg;
 
   // Progress and completion
   wire                              alu_dst_upd_valid;
@@ -202,6 +204,8 @@ module kdy_vpu (
   wire [3*KDY_EG_W-1:0]                alu_rd_eg;
   wire                                 stu_rd_req;
   wire [KDY_EG_W-1:0]                  stu_rd_eg;
+  wire                                 adr_rd_req;
+  wire [KDY_EG_W-1:0]                  adr_rd_eg;
   wire                                 alu_wr_req;
   wire [KDY_EG_W-1:0]                  alu_wr_eg;
   wire [KDY_DLEN-1:0]                  alu_wr_data;
@@ -266,14 +270,14 @@ module kdy_vpu (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Pack the check ports in port order
-  assign chk_valid = {adr_chk_valid, stu_chk_valid, ldu_chk_valid, alu_chk_valid};
-  assign chk_id    = {adr_chk_id, stu_chk_id, ldu_chk_id, alu_chk_id};
-  assign chk_eg    = {adr_chk_eg, stu_chk_eg, ldu_chk_eg, alu_chk_eg};
-  assign chk_write = {adr_chk_write, stu_chk_write, ldu_chk_write, alu_chk_write};
+  assign chk_valid = {adr_idx_chk_valid, adr_chk_valid, stu_chk_valid, ldu_chk_valid, alu_chk_valid};
+  assign chk_id    = {adr_chk_id[KDY_IFT_ID_W-1:0], adr_chk_id, stu_chk_id, ldu_chk_id, alu_chk_id};
+  assign chk_eg    = {adr_idx_chk_eg, adr_chk_eg, stu_chk_eg, ldu_chk_eg, alu_chk_eg};
+  assign chk_write = {1'b0, adr_chk_write, stu_chk_write, ldu_chk_write, alu_chk_write};
 
   // Pack the register file requesters
-  assign vrf_rd_req  = {stu_rd_req, alu_rd_req};
-  assign vrf_rd_eg   = {stu_rd_eg, alu_rd_eg};
+  assign vrf_rd_req  = {adr_rd_req, stu_rd_req, alu_rd_req};
+  assign vrf_rd_eg   = {adr_rd_eg, stu_rd_eg, alu_rd_eg};
   assign vrf_wr_req  = {ldu_wr_req, alu_wr_req};
   assign vrf_wr_eg   = {ldu_wr_eg, alu_wr_eg};
   assign vrf_wr_data = {ldu_wr_data, alu_wr_data};
@@ -457,6 +461,13 @@ module kdy_vpu (
       .adr_src_upd_valid_o (adr_src_upd_valid),
       .adr_src_upd_id_o    (adr_src_upd_id),
       .adr_src_upd_prog_o  (adr_src_upd_prog),
+      .adr_idx_chk_valid_o (adr_idx_chk_valid),
+      .adr_idx_chk_eg_o    (adr_idx_chk_eg),
+      .adr_idx_chk_ok_i    (chk_ok[KDY_SB_ADR_IDX]),
+      .adr_rd_req_o        (adr_rd_req),
+      .adr_rd_eg_o         (adr_rd_eg),
+      .adr_rd_gnt_i        (vrf_rd_gnt[KDY_VRF_RD_ADR]),
+      .adr_rd_data_i       (vrf_rd_data[KDY_VRF_RD_ADR*KDY_DLEN +: KDY_DLEN]),
       .ptw_req_valid_o     (ptw_req_valid_o),
       .ptw_req_ready_i     (ptw_req_ready_i),
       .ptw_req_vpn_o       (ptw_req_vpn_o),

@@ -67,6 +67,10 @@ module tb_adr;
   logic [7:0]    xlt_elem;
   logic          xlt_trim;
   logic          adr_idle;
+  logic          idx_chk_valid;
+  logic [5:0]    idx_chk_eg;
+  logic          idx_rd_req;
+  logic [5:0]    idx_rd_eg;
 
   kdy_adr u_dut (
       .clk_i               (clk),
@@ -84,6 +88,13 @@ module tb_adr;
       .adr_src_upd_valid_o (src_upd_valid),
       .adr_src_upd_id_o    (src_upd_id),
       .adr_src_upd_prog_o  (src_upd_prog),
+      .adr_idx_chk_valid_o (idx_chk_valid),
+      .adr_idx_chk_eg_o    (idx_chk_eg),
+      .adr_idx_chk_ok_i    (1'b0),
+      .adr_rd_req_o        (idx_rd_req),
+      .adr_rd_eg_o         (idx_rd_eg),
+      .adr_rd_gnt_i        (1'b0),
+      .adr_rd_data_i       (128'd0),
       .ptw_req_valid_o     (ptw_req_valid),
       .ptw_req_ready_i     (ptw_req_ready),
       .ptw_req_vpn_o       (ptw_req_vpn),
@@ -607,6 +618,7 @@ module tb_adr;
     iss_bus[KDY_ISS_V0_V]              = cur_masked;
     iss_bus[KDY_ISS_MEM_EEW+:2]        = 2'(eew);
     iss_bus[KDY_ISS_MEM_MODE+:3]       = mode;
+    iss_bus[KDY_ISS_MEM_NF+:3]         = 3'd0;
     iss_bus[KDY_ISS_MEM_ST]            = store;
     iss_bus[KDY_ISS_MEM_EVL+:9]        = 9'(evl);
     iss_bus[KDY_ISS_PRIV+:2]           = priv;

@@ -1,0 +1,500 @@
+// Address check, element mode
+
+module kdy_adr_elem (
+    clk_i,
+    rst_ni,
+    accept_i,
+    dsp_iss_bus_i,
+    start_i,
+    masked_i,
+    store_i,
+    xlate_i,
+    v0_i,
+    look_vpn_o,
+    tlb_hit_i,
+    tlb_ppn_i,
+    perm_fault_i,
+    tlb_fill_o,
+    ptw_req_valid_o,
+    ptw_req_ready_i,
+    ptw_rsp_valid_i,
+    ptw_rsp_pf_i,
+    ptw_rsp_af_i,
+    idx_chk_valid_o,
+    idx_chk_eg_o,
+    idx_chk_ok_i,
+    idx_rd_req_o,
+    idx_rd_eg_o,
+    idx_rd_gnt_i,
+    idx_rd_data_i,
+    idx_upd_valid_o,
+    idx_upd_prog_o,
+    walk_done_o,
+    req_valid_o,
+    req_ready_i,
+    req_line_o,
+    req_be_o,
+    req_dst_off_o,
+    req_last_o,
+    fault_o,
+    fault_cause_o,
+    fault_tval_o,
+    fault_elem_o
+);
+
+  // The shared include files hold more constants than one module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  `include "kdy_isa.vh"
+  `include "kdy_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // Instruction
+  input wire accept_i;
+  // The bus carries every issue field, most of which belong to other pipes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [KDY_ISS_W-1:0] dsp_iss_bus_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire start_i;
+  input wire masked_i;
+  input wire store_i;
+  input wire xlate_i;
+  input wire [KDY_VLEN-1:0] v0_i;
+
+  // Micro-TLB and walker
+  output wire [KDY_VPN_W-1:0] look_vpn_o;
+  input wire tlb_hit_i;
+  input wire [KDY_PPN_W-1:0] tlb_ppn_i;
+  input wire perm_fault_i;
+  output wire tlb_fill_o;
+  output wire ptw_req_valid_o;
+  input wire ptw_req_ready_i;
+  input wire ptw_rsp_valid_i;
+  input wire ptw_rsp_pf_i;
+  input wire ptw_rsp_af_i;
+
+  // Index reads
+  output wire idx_chk_valid_o;
+  output wire [KDY_EG_W-1:0] idx_chk_eg_o;
+  input wire idx_chk_ok_i;
+  output wire idx_rd_req_o;
+  output wire [KDY_EG_W-1:0] idx_rd_eg_o;
+  input wire idx_rd_gnt_i;
+  input wire [KDY_DLEN-1:0] idx_rd_data_i;
+  output wire idx_upd_valid_o;
+  output wire [KDY_EGCNT_W-1:0] idx_upd_prog_o;
+  output wire walk_done_o;
+
+  // Line requests
+  output wire req_valid_o;
+  input wire req_ready_i;
+  output wire [KDY_LINE_W-1:0] req_line_o;
+  output wire [KDY_LINE_BYTES-1:0] req_be_o;
+  output wire [8:0] req_dst_off_o;
+  output wire req_last_o;
+
+  // Fault
+  output wire fault_o;
+  output wire [4:0] fault_cause_o;
+  output wire [63:0] fault_tval_o;
+  output wire [KDY_VSTART_W-1:0] fault_elem_o;
+
+  localparam PAGE_HI_W = KDY_VA_W - 12;
+
+  localparam [1:0] CS_IDLE = 2'd0;
+  localparam [1:0] CS_LOOK = 2'd1;
+  localparam [1:0] CS_WREQ = 2'd2;
+  localparam [1:0] CS_WRSP = 2'd3;
+
+  // Decode the issue bus
+  wire [2:0] iss_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
+  wire [2:0] iss_nf = dsp_iss_bus_i[KDY_ISS_MEM_NF+:3];
+  wire [1:0] iss_eew = dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
+  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
+  wire [2:0] iss_lmul = dsp_iss_bus_i[KDY_ISS_LMUL+:3];
+  wire iss_index = (iss_mode == KDY_MEM_IDX_UNO) || (iss_mode == KDY_MEM_IDX_ORD);
+  wire [1:0] iss_dshift = iss_index ? iss_sew : iss_eew;
+  wire [6:0] iss_seg_bytes = {3'd0, 1'b0, iss_nf} + 7'd1 << iss_dshift;
+
+  // Size one field in whole registers, EMUL carried as log2 + 3
+  wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
+  wire [3:0] iss_emul_bias = iss_index ? iss_lmul_bias : iss_lmul_bias + {2'd0, iss_eew} - {2'd0, iss_sew};
+  wire [8:0] iss_field_bytes = (iss_emul_bias > 4'd3) ? (9'd32 << (iss_emul_bias - 4'd3)) : 9'd32;
+
+  // Instruction state
+  reg index_q;
+  reg [1:0] dshift_q;
+  reg [1:0] ishift_q;
+  reg [6:0] seg_last_q;
+  reg [2:0] nf_q;
+  reg [8:0] field_bytes_q;
+  reg [63:0] base_q;
+  reg [63:0] stride_q;
+  reg [KDY_VSTART_W-1:0] vstart_q;
+  reg [KDY_VL_W-1:0] evl_q;
+  reg [KDY_EG_W-1:0] idx_base_q;
+
+  always @(posedge clk_i) begin
+    if (accept_i) begin
+      index_q       <= iss_index;
+      dshift_q      <= iss_dshift;
+      ishift_q      <= iss_eew;
+      seg_last_q    <= iss_seg_bytes - 7'd1;
+      nf_q          <= iss_nf;
+      field_bytes_q <= iss_field_bytes;
+      base_q        <= dsp_iss_bus_i[KDY_ISS_SCALAR+:64];
+      stride_q      <= (iss_mode == KDY_MEM_STRIDE) ? dsp_iss_bus_i[KDY_ISS_RS2+:64] : {57'd0, iss_seg_bytes};
+      vstart_q      <= dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
+      evl_q         <= dsp_iss_bus_i[KDY_ISS_VL+:KDY_VL_W];
+      idx_base_q    <= dsp_iss_bus_i[KDY_ISS_S2_BASE+:KDY_EG_W];
+    end
+  end
+
+  // Walk state
+  reg g_run_q;
+  reg [KDY_VL_W-1:0] g_elem_q;
+  reg [63:0] g_acc_q;
+  reg fault_q;
+  reg walk_done_q;
+
+  // Index queue
+  reg f_run_q;
+  reg [4:0] f_eg_q;
+  reg [4:0] f_last_q;
+  reg [4:0] f_head_q;
+  reg [1:0] f_count_q;
+  reg f_inflight_q;
+  reg f_wr_q;
+  reg f_rd_q;
+  reg [KDY_DLEN-1:0] f_data_q[0:1];
+  reg upd_valid_q;
+  reg [KDY_EGCNT_W-1:0] upd_prog_q;
+
+  // Check stage
+  reg [1:0] c_state_q;
+  reg [63:0] c_va_q;
+  reg [PAGE_HI_W-1:0] c_page_q;
+  reg c_cross_q;
+  reg c_page_b_q;
+  reg [7:0] c_elem_q;
+  reg [KDY_PPN_W-1:0] c_ppn_a_q;
+
+  // Emit stage
+  reg e_valid_q;
+  reg [2:0] e_left_q;
+  reg [12:0] e_off_q;
+  reg [8:0] e_dst_q;
+  reg [KDY_PPN_W-1:0] e_ppn_a_q;
+  reg [KDY_PPN_W-1:0] e_ppn_b_q;
+  reg e_open_q;
+
+  // Output register
+  reg o_valid_q;
+  reg [KDY_LINE_W-1:0] o_line_q;
+  reg [KDY_LINE_BYTES-1:0] o_be_q;
+  reg [8:0] o_dst_q;
+  reg o_last_q;
+
+  reg [4:0] fault_cause_q;
+  reg [63:0] fault_tval_q;
+  reg [7:0] fault_elem_q;
+
+  // Pick the element's index from the head EG
+  wire [KDY_DLEN-1:0] f_head = f_data_q[f_rd_q];
+  wire [3:0] idx_pos_mask = 4'hf >> ishift_q;
+  wire [3:0] idx_pos = g_elem_q[3:0] & idx_pos_mask;
+  wire [6:0] idx_bit = {idx_pos, 3'd0} << ishift_q;
+  wire [KDY_DLEN-1:0] idx_shifted = f_head >> idx_bit;
+  reg [63:0] idx_value;
+  always @* begin
+    case (ishift_q)
+      2'd0: idx_value = {56'd0, idx_shifted[7:0]};
+      2'd1: idx_value = {48'd0, idx_shifted[15:0]};
+      2'd2: idx_value = {32'd0, idx_shifted[31:0]};
+      default: idx_value = idx_shifted[63:0];
+    endcase
+  end
+
+  // Walk the elements in order
+  wire g_end = (g_elem_q == evl_q);
+  wire g_below = (g_elem_q < {1'b0, vstart_q});
+  wire g_active = ~g_below & (~masked_i | v0_i[g_elem_q[7:0]]);
+  wire g_index_ok = ~index_q | g_below | (f_count_q != 2'd0);
+  wire c_free;
+  wire g_step = g_run_q & ~g_end & ~fault_q & g_index_ok & (~g_active | c_free);
+  wire g_to_check = g_step & g_active;
+  wire g_stop = g_run_q & (g_end | fault_q);
+  wire [63:0] g_va = index_q ? base_q + idx_value : g_acc_q;
+  wire g_eg_last = ((g_elem_q[3:0] & idx_pos_mask) == idx_pos_mask);
+  wire f_pop = index_q & g_step & ~g_below & g_eg_last;
+
+  // Start index reads at the EG of vstart
+  wire [11:0] f_first_byte = {4'd0, vstart_q} << ishift_q;
+  wire [11:0] f_last_byte = ({3'd0, evl_q} << ishift_q) - 12'd1;
+  wire f_room = ({1'b0, f_count_q} + {2'd0, f_inflight_q}) < 3'd2;
+  assign idx_chk_valid_o = f_run_q & (f_eg_q <= f_last_q) & f_room;
+  assign idx_chk_eg_o = idx_base_q + {1'b0, f_eg_q};
+  assign idx_rd_req_o = idx_chk_valid_o & idx_chk_ok_i;
+  assign idx_rd_eg_o = idx_chk_eg_o;
+  wire f_fire = idx_rd_req_o & idx_rd_gnt_i;
+  wire f_push = f_inflight_q & f_run_q;
+  assign idx_upd_valid_o = upd_valid_q;
+  assign idx_upd_prog_o  = upd_prog_q;
+
+  // Check the segment, both pages when it crosses one
+  wire misaligned = |(c_va_q[2:0] & ~(3'b111 << dshift_q));
+  // Compare bit 38 as well, because Sv39 requires bits 63 to 39 to equal it.
+  wire non_canonical = xlate_i & ~((&c_page_q[51:26]) | ~(|c_page_q[51:26]));
+  wire above_pa = ~xlate_i & (|c_page_q[51:28]);
+  wire look_fault = (misaligned & ~c_page_b_q) | non_canonical | above_pa | (xlate_i & tlb_hit_i & perm_fault_i);
+  wire look_pass = ~look_fault & (~xlate_i | tlb_hit_i);
+  wire [KDY_PPN_W-1:0] look_ppn = xlate_i ? tlb_ppn_i : c_page_q[KDY_PPN_W-1:0];
+  wire c_look = (c_state_q == CS_LOOK);
+  wire c_whole = ~c_cross_q | c_page_b_q;
+  wire walk_fault = ptw_rsp_pf_i | ptw_rsp_af_i;
+  wire walk_back = (c_state_q == CS_WRSP) & ptw_rsp_valid_i;
+  wire c_fault = (c_look & look_fault) | (walk_back & walk_fault);
+  wire e_free;
+  wire c_pass = c_look & look_pass & c_whole & e_free;
+  assign c_free = (c_state_q == CS_IDLE) | c_pass;
+
+  assign look_vpn_o = c_page_q[KDY_VPN_W-1:0];
+  assign tlb_fill_o = walk_back & ~walk_fault;
+  assign ptw_req_valid_o = (c_state_q == CS_WREQ);
+
+  reg [4:0] fault_cause;
+  always @* begin
+    if (walk_back) begin
+      fault_cause = ptw_rsp_pf_i ? (store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE)
+                                 : (store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS);
+    end else if (misaligned & ~c_page_b_q) begin
+      fault_cause = store_i ? KDY_CAUSE_ST_MISALIGN : KDY_CAUSE_LD_MISALIGN;
+    end else if (non_canonical | xlate_i) begin
+      fault_cause = store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE;
+    end else begin
+      fault_cause = store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS;
+    end
+  end
+
+  // Emit one request per field
+  wire o_free = ~o_valid_q | req_ready_i;
+  wire e_step = e_valid_q & o_free;
+  assign e_free = ~e_valid_q | (e_step & (e_left_q == 3'd0));
+  wire [KDY_PPN_W-1:0] e_ppn = e_off_q[12] ? e_ppn_b_q : e_ppn_a_q;
+  reg [7:0] e_ones;
+  always @* begin
+    case (dshift_q)
+      2'd0: e_ones = 8'h01;
+      2'd1: e_ones = 8'h03;
+      2'd2: e_ones = 8'h0f;
+      default: e_ones = 8'hff;
+    endcase
+  end
+  wire [KDY_LINE_BYTES-1:0] e_be = {56'd0, e_ones} << e_off_q[5:0];
+  // Mark the last field of the walk as last, or close with an empty request when
+  // the walk ended on inactive elements
+  wire e_final = e_step & (e_left_q == 3'd0) & ~g_run_q & (c_state_q == CS_IDLE);
+  wire e_close = e_open_q & ~g_run_q & (c_state_q == CS_IDLE) & ~e_valid_q & o_free;
+
+  // Control state
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_run_q      <= 1'b0;
+      g_elem_q     <= {KDY_VL_W{1'b0}};
+      fault_q      <= 1'b0;
+      walk_done_q  <= 1'b0;
+      f_run_q      <= 1'b0;
+      f_eg_q       <= 5'd0;
+      f_last_q     <= 5'd0;
+      f_head_q     <= 5'd0;
+      f_count_q    <= 2'd0;
+      f_inflight_q <= 1'b0;
+      f_wr_q       <= 1'b0;
+      f_rd_q       <= 1'b0;
+      upd_valid_q  <= 1'b0;
+      upd_prog_q   <= {KDY_EGCNT_W{1'b0}};
+      c_state_q    <= CS_IDLE;
+      c_page_b_q   <= 1'b0;
+      e_valid_q    <= 1'b0;
+      e_left_q     <= 3'd0;
+      e_open_q     <= 1'b0;
+      o_valid_q    <= 1'b0;
+      o_last_q     <= 1'b0;
+    end else begin
+      walk_done_q <= g_stop;
+
+      // Start the walk
+      if (start_i) begin
+        g_run_q      <= 1'b1;
+        g_elem_q     <= {KDY_VL_W{1'b0}};
+        fault_q      <= 1'b0;
+        e_open_q     <= 1'b1;
+        f_run_q      <= index_q;
+        f_eg_q       <= f_first_byte[8:4];
+        f_head_q     <= f_first_byte[8:4];
+        f_last_q     <= f_last_byte[8:4];
+        f_count_q    <= 2'd0;
+        f_inflight_q <= 1'b0;
+        f_wr_q       <= 1'b0;
+        f_rd_q       <= 1'b0;
+      end else begin
+        if (g_step) begin
+          g_elem_q <= g_elem_q + 1'b1;
+        end
+        if (g_stop) begin
+          g_run_q <= 1'b0;
+          f_run_q <= 1'b0;
+        end
+
+        // Fill and drain the index queue
+        if (f_fire) begin
+          f_eg_q <= f_eg_q + 5'd1;
+        end
+        f_inflight_q <= f_fire;
+        if (f_push) begin
+          f_wr_q <= ~f_wr_q;
+        end
+        if (f_pop) begin
+          f_rd_q   <= ~f_rd_q;
+          f_head_q <= f_head_q + 5'd1;
+        end
+        f_count_q <= f_count_q + {1'b0, f_push} - {1'b0, f_pop};
+      end
+
+      // Report each index EG once it is used up
+      upd_valid_q <= f_pop;
+      if (f_pop) begin
+        upd_prog_q <= f_head_q + 5'd1;
+      end
+
+      // Step the check stage
+      case (c_state_q)
+        CS_IDLE: ;
+        CS_LOOK: begin
+          if (look_fault) begin
+            c_state_q <= CS_IDLE;
+          end else if (look_pass) begin
+            if (~c_whole) begin
+              c_page_b_q <= 1'b1;
+            end else if (e_free) begin
+              c_state_q <= CS_IDLE;
+            end
+          end else begin
+            c_state_q <= CS_WREQ;
+          end
+        end
+        CS_WREQ: begin
+          if (ptw_req_ready_i) begin
+            c_state_q <= CS_WRSP;
+          end
+        end
+        default: begin
+          if (ptw_rsp_valid_i) begin
+            c_state_q <= walk_fault ? CS_IDLE : CS_LOOK;
+          end
+        end
+      endcase
+      if (c_fault) begin
+        fault_q <= 1'b1;
+      end
+      if (g_to_check) begin
+        c_state_q  <= CS_LOOK;
+        c_page_b_q <= 1'b0;
+      end
+
+      // Step the emit stage
+      if (c_pass) begin
+        e_valid_q <= 1'b1;
+        e_left_q  <= nf_q;
+      end else if (e_step) begin
+        e_left_q <= e_left_q - 3'd1;
+        if (e_left_q == 3'd0) begin
+          e_valid_q <= 1'b0;
+        end
+      end
+
+      if (e_step | e_close) begin
+        o_valid_q <= 1'b1;
+        o_last_q  <= e_close | e_final;
+      end else if (req_ready_i) begin
+        o_valid_q <= 1'b0;
+        o_last_q  <= 1'b0;
+      end
+      if (e_close | e_final) begin
+        e_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Datapath state
+  always @(posedge clk_i) begin
+    if (start_i) begin
+      g_acc_q <= base_q;
+    end else if (g_step) begin
+      g_acc_q <= g_acc_q + stride_q;
+    end
+
+    if (f_push) begin
+      f_data_q[f_wr_q] <= idx_rd_data_i;
+    end
+
+    if (g_to_check) begin
+      c_va_q    <= g_va;
+      c_page_q  <= g_va[63:12];
+      c_cross_q <= ({1'b0, g_va[11:0]} + {6'd0, seg_last_q}) > 13'hfff;
+      c_elem_q  <= g_elem_q[7:0];
+    end else if (c_look & look_pass & ~c_whole) begin
+      c_page_q <= c_page_q + 1'b1;
+    end
+
+    if (c_look & look_pass & ~c_page_b_q) begin
+      c_ppn_a_q <= look_ppn;
+    end
+
+    if (c_fault) begin
+      fault_cause_q <= fault_cause;
+      fault_tval_q  <= c_page_b_q ? {c_page_q, 12'd0} : c_va_q;
+      fault_elem_q  <= c_elem_q;
+    end
+
+    if (c_pass) begin
+      e_off_q   <= {1'b0, c_va_q[11:0]};
+      e_dst_q   <= {1'b0, c_elem_q} << dshift_q;
+      e_ppn_a_q <= c_page_b_q ? c_ppn_a_q : look_ppn;
+      e_ppn_b_q <= look_ppn;
+    end else if (e_step) begin
+      e_off_q <= e_off_q + ({12'd0, 1'b1} << dshift_q);
+      e_dst_q <= e_dst_q + field_bytes_q;
+    end
+
+    if (e_close) begin
+      o_line_q <= {KDY_LINE_W{1'b0}};
+      o_be_q   <= {KDY_LINE_BYTES{1'b0}};
+      o_dst_q  <= 9'd0;
+    end else if (e_step) begin
+      o_line_q <= {e_ppn, e_off_q[11:6]};
+      o_be_q   <= e_be;
+      o_dst_q  <= e_dst_q - {3'd0, e_off_q[5:0]};
+    end
+  end
+
+  assign walk_done_o   = walk_done_q;
+  assign req_valid_o   = o_valid_q;
+  assign req_line_o    = o_line_q;
+  assign req_be_o      = o_be_q;
+  assign req_dst_off_o = o_dst_q;
+  assign req_last_o    = o_last_q;
+  assign fault_o       = fault_q;
+  assign fault_cause_o = fault_q ? fault_cause_q : 5'd0;
+  assign fault_tval_o  = fault_q ? fault_tval_q : 64'd0;
+  assign fault_elem_o  = fault_q ? fault_elem_q : 8'd0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, f_first_byte[11:9], f_first_byte[3:0], f_last_byte[11:9], f_last_byte[3:0],
+                     idx_shifted[127:64]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
