@@ -168,6 +168,7 @@ module kdy_stu (
   reg     [         3:0] iq_id_q                                             [0:IQ_DEPTH-1];
   reg     [         5:0] iq_base_q                                           [0:IQ_DEPTH-1];
   reg     [IQ_DEPTH-1:0] iq_priv_q;
+  reg     [IQ_DEPTH-1:0] iq_seg_q;
 
   wire                   iss_fire = seq_stu_valid_i & ~iq_valid_q[iq_tail_q];
 
@@ -253,6 +254,7 @@ module kdy_stu (
   reg  [       3:0] gat_id_q;
   reg  [       5:0] gat_base_q;
   reg               gat_priv_q;
+  reg               gat_seg_q;
   reg  [       4:0] gat_eg_q;
   reg  [       4:0] gat_eg_last_q;
   reg               gat_read_done_q;
@@ -485,8 +487,8 @@ module kdy_stu (
         stt_sent_q[emt_idx_q] <= 1'b1;
       end
 
-      // Report source progress
-      upd_valid_q  <= rd_fire;
+      // Report source progress, except for segments, which read their fields out of order
+      upd_valid_q  <= rd_fire & ~gat_seg_q;
 
       // Retire the oldest instruction
       done_valid_q <= head_finish;
@@ -507,6 +509,8 @@ module kdy_stu (
       iq_id_q[iq_tail_q]   <= seq_iss_id_i;
       iq_base_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_S3_BASE+:6];
       iq_priv_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
+      iq_seg_q[iq_tail_q]  <= (dsp_iss_bus_i[KDY_ISS_MEM_NF+:3] != 3'd0) &&
+                              (dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3] != KDY_MEM_WHOLE);
     end
 
     if (req_alloc) begin
@@ -526,6 +530,7 @@ module kdy_stu (
       gat_id_q      <= iq_id_q[stt_slot_q[gat_ptr_q]];
       gat_base_q    <= iq_base_q[stt_slot_q[gat_ptr_q]];
       gat_priv_q    <= iq_priv_q[stt_slot_q[gat_ptr_q]];
+      gat_seg_q     <= iq_seg_q[stt_slot_q[gat_ptr_q]];
       gat_eg_q      <= load_first_byte[8:4];
       gat_eg_last_q <= load_final_byte[8:4];
     end else if (rd_fire && gat_eg_q != gat_eg_last_q) begin
