@@ -39,12 +39,23 @@ module kdy_ldu_sva (
     input logic [  1:0] win_count,
     input logic         iss_fire,
     input logic [  4:0] iss_first,
-    input logic [  4:0] iss_end
+    input logic [  4:0] iss_end,
+    input logic [  5:0] iss_base,
+    input logic         iss_seg,
+    input logic [  2:0] iss_nf,
+    input logic [  1:0] iss_fshift
 );
 
   logic [15:0] written_q[16];
   logic [4:0] bq_count;
   logic [15:0] body_q[16];
+  logic [5:0] base_q[16];
+  logic [4:0] wr_off;
+  logic [4:0] row_mask;
+
+  // Offset of the written EG in its group
+  assign wr_off = 5'(ldu_chk_eg_o - base_q[ldu_chk_id_o]);
+  assign row_mask = (5'd2 << iss_fshift) - 5'd1;
   logic [63:0] ar_bytes;
   logic [5:0] ar_bytes_each;
 
@@ -75,12 +86,18 @@ module kdy_ldu_sva (
       bq_count <= bq_count + 5'(bq_push) - 5'(bq_pop);
       if (iss_fire) begin
         written_q[seq_iss_id_i] <= '0;
+        base_q[seq_iss_id_i] <= iss_base;
         for (int e = 0; e < 16; e++) begin
-          body_q[seq_iss_id_i][e] <= (e >= iss_first) && (e <= iss_end);
+          if (iss_seg) begin
+            body_q[seq_iss_id_i][e] <= ((5'(e) & row_mask) >= iss_first) && ((5'(e) & row_mask) <= iss_end) &&
+                                       ((5'(e) >> (iss_fshift + 2'd1)) <= {2'd0, iss_nf});
+          end else begin
+            body_q[seq_iss_id_i][e] <= (e >= iss_first) && (e <= iss_end);
+          end
         end
       end
       if (ldu_wr_req_o && ldu_wr_gnt_i) begin
-        written_q[ldu_dst_upd_id_o][ldu_dst_upd_prog_o-5'd1] <= 1'b1;
+        written_q[ldu_dst_upd_id_o][wr_off[3:0]] <= 1'b1;
       end
     end
   end
@@ -106,7 +123,7 @@ module kdy_ldu_sva (
 
   // Queues
   lrq_no_overflow :
-  assert property (req_alloc |-> lrq_count < 5'd16);
+  assert property (req_alloc |-> lrq_count < 5'd16 || lrq_free);
   lrq_in_order :
   assert property (lrq_free |-> lrq_free_idx == lrq_head);
   bq_no_overflow :
@@ -129,11 +146,9 @@ module kdy_ldu_sva (
 
   // Writes
   wr_once :
-  assert property (ldu_wr_req_o && ldu_wr_gnt_i |->
-      !written_q[ldu_dst_upd_id_o][ldu_dst_upd_prog_o-5'd1]);
+  assert property (ldu_wr_req_o && ldu_wr_gnt_i |-> !written_q[ldu_dst_upd_id_o][wr_off[3:0]]);
   wr_in_body :
-  assert property (ldu_wr_req_o && ldu_wr_gnt_i |->
-      body_q[ldu_dst_upd_id_o][ldu_dst_upd_prog_o-5'd1]);
+  assert property (ldu_wr_req_o && ldu_wr_gnt_i |-> wr_off[4] == 1'b0 && body_q[ldu_dst_upd_id_o][wr_off[3:0]]);
   wr_all_body :
   assert property (ldu_done_valid_o |-> written_q[ldu_done_id_o] == body_q[ldu_done_id_o]);
 
@@ -178,5 +193,9 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .win_count         (win_count_q),
     .iss_fire          (iss_fire),
     .iss_first         (iss_start_byte[8:4]),
-    .iss_end           (iss_end_byte[8:4])
+    .iss_end           (iss_end_byte[8:4]),
+    .iss_base          (dsp_iss_bus_i[KDY_ISS_DST_BASE+:6]),
+    .iss_seg           (iss_seg),
+    .iss_nf            (iss_nf),
+    .iss_fshift        (iss_fshift[1:0])
 );

@@ -128,10 +128,24 @@ module kdy_ldu (
   reg [4:0] iq_end_q[0:IQ_DEPTH-1];
   reg [1:0] iq_eew_q[0:IQ_DEPTH-1];
   reg [IQ_DEPTH-1:0] iq_priv_q;
+  reg [IQ_DEPTH-1:0] iq_seg_q;
+  reg [2:0] iq_nf_q[0:IQ_DEPTH-1];
+  reg [1:0] iq_fshift_q[0:IQ_DEPTH-1];
 
-  // Decode the issue bus
-  wire [1:0] iss_eew = dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
+  // Decode the issue bus, taking SEW as the data width of indexed loads
   wire [2:0] iss_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
+  wire [2:0] iss_nf = dsp_iss_bus_i[KDY_ISS_MEM_NF+:3];
+  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
+  wire [2:0] iss_lmul = dsp_iss_bus_i[KDY_ISS_LMUL+:3];
+  wire iss_index = (iss_mode == KDY_MEM_IDX_UNO) || (iss_mode == KDY_MEM_IDX_ORD);
+  wire [1:0] iss_eew = iss_index ? iss_sew : dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
+  wire iss_seg = (iss_nf != 3'd0) && (iss_mode != KDY_MEM_WHOLE);
+
+  // Size one segment field in EGs, EMUL carried as log2 + 3
+  wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
+  wire [3:0] iss_emul_bias = iss_lmul_bias + {2'd0, iss_eew} - {2'd0, iss_sew};
+  wire [3:0] iss_data_bias = iss_index ? iss_lmul_bias : iss_emul_bias;
+  wire [3:0] iss_fshift = (iss_data_bias > 4'd3) ? iss_data_bias - 4'd3 : 4'd0;
   // Take the body end from MEM_EVL for whole-register and mask loads only
   wire iss_evl_sel = (iss_mode == KDY_MEM_WHOLE) || (iss_mode == KDY_MEM_MASK);
   wire [8:0]  iss_evl = iss_evl_sel ? dsp_iss_bus_i[KDY_ISS_MEM_EVL+:9] : dsp_iss_bus_i[KDY_ISS_VL+:9];
@@ -171,17 +185,23 @@ module kdy_ldu (
 
   // Accept line requests
   wire req_slot_ok = iq_valid_q[iq_req_q] & ~iq_last_q[iq_req_q];
-  assign ldu_req_ready_o = req_slot_ok & ~lrq_count_q[LRQ_W];
+  // A full queue takes a request in the cycle its head entry frees, and an empty
+  // request needs no entry at all
+  wire lrq_free_now;
+  assign ldu_req_ready_o = req_slot_ok & (~lrq_count_q[LRQ_W] | lrq_free_now | ~|adr_req_be_i);
   wire req_fire = adr_req_valid_i & ~adr_req_store_i & ldu_req_ready_o;
   wire req_alloc = req_fire & (|adr_req_be_i);
 
-  // Match older stores and loads of the same line
+  // Match older stores and loads of the same line. Within one instruction only a
+  // repeated byte waits (zero stride, duplicate indices), so that two reads of a
+  // byte are never in flight together.
   reg [LRQ_N-1:0] st_match;
   reg [LRQ_N-1:0] ld_match;
   always @* begin
     for (i = 0; i < LRQ_N; i = i + 1) begin
       st_match[i] = stu_stt_valid_i[i] & (stu_stt_line_i[i*LINE_W+:LINE_W] == adr_req_line_i);
-      ld_match[i] = lrq_valid_q[i] & (lrq_line_q[i] == adr_req_line_i) & (lrq_slot_q[i] != iq_req_q);
+      ld_match[i] = lrq_valid_q[i] & (lrq_line_q[i] == adr_req_line_i) &
+                    ((lrq_slot_q[i] != iq_req_q) | (|(lrq_be_q[i] & adr_req_be_i)));
     end
   end
 
@@ -237,7 +257,10 @@ module kdy_ldu (
   reg [LRQ_W:0] gen_pend_q;
   reg [LRQ_W-1:0] gen_ptr_q;
 
-  wire gen_load = ~gen_busy_q & (gen_pend_q != 0) & ~lrq_st_wait_q[gen_ptr_q] & ~lrq_ld_wait_q[gen_ptr_q];
+  // Load the next entry in the cycle the current one sends its last burst
+  wire gen_drain;
+  wire gen_load = (~gen_busy_q | gen_drain) & (gen_pend_q != 0) & ~lrq_st_wait_q[gen_ptr_q] &
+                  ~lrq_ld_wait_q[gen_ptr_q];
 
   // Split the remaining bytes into the next burst
   wire [63:0] burst_mask;
@@ -268,6 +291,7 @@ module kdy_ldu (
   wire             ar_fire = ar_valid_q & axi_ar_ready_i;
   wire             ar_slot_free = ~ar_valid_q | axi_ar_ready_i;
   wire             gen_emit = gen_busy_q & ar_slot_free;
+  assign gen_drain = gen_emit & (gen_rem_next == 64'd0);
 
   assign ldu_ar_valid_o = ar_valid_q;
   assign ldu_ar_addr_o  = ar_addr_q;
@@ -297,6 +321,7 @@ module kdy_ldu (
   wire [     31:0] rd_be = {16'd0, rd_lanes[15:0]} << rd_base[3:0];
   wire             rd_low_empty = ~|rd_be[15:0];
   wire             rd_entry_done = axi_rd_last_i & bq_last_q[bq_head_q];
+  assign lrq_free_now = rd_fire & rd_entry_done;
 
   // Two-entry window between return and assembly.
   // Two entries keep the register-file grant out of the path to RREADY.
@@ -348,19 +373,39 @@ module kdy_ldu (
   wire win_own = win_valid & (win_slot == head) & wb_active;
   wire [4:0] cur_next = wb_cur_q + 5'd1;
   wire wb_final = iq_last_q[head] & ~head_pending & ~win_own;
-  wire wb_merge = win_own & (win_eg == wb_cur_q);
-  wire wb_shift_in = win_own & (win_eg == cur_next) & wr_free;
-  wire wb_flush = wr_free & ((win_own & (win_eg > cur_next)) | (wb_active & wb_final));
-  wire wb_push = wb_shift_in | wb_flush;
+  wire seg_head = iq_seg_q[head];
+  wire wb_merge = ~seg_head & win_own & (win_eg == wb_cur_q);
+  wire wb_shift_in = ~seg_head & win_own & (win_eg == cur_next) & wr_free;
+  wire wb_flush = ~seg_head & wr_free & ((win_own & (win_eg > cur_next)) | (wb_active & wb_final));
+
+  // Deinterleave segment fields, one assembly EG per field.
+  // A row is written field by field once a later row arrives or the last data is in,
+  // so EG j of every field is written before EG j+1 of any field.
+  reg [127:0] seg_data_q[0:7];
+  reg [15:0] seg_be_q[0:7];
+  reg seg_flush_q;
+  reg [2:0] seg_field_q;
+  wire [1:0] seg_fshift = iq_fshift_q[head];
+  wire [4:0] seg_row_mask = (5'd2 << seg_fshift) - 5'd1;
+  wire [4:0] seg_row = win_eg & seg_row_mask;
+  wire [4:0] seg_win_field = win_eg >> (seg_fshift + 2'd1);
+  wire seg_merge = seg_head & win_own & ~seg_flush_q & (seg_row == wb_cur_q);
+  wire seg_start = seg_head & wb_active & ~seg_flush_q & ((win_own & (seg_row != wb_cur_q)) | wb_final);
+  wire seg_push = seg_head & wb_active & seg_flush_q & wr_free;
+  wire seg_row_done = seg_push & (seg_field_q == iq_nf_q[head]);
+  wire [5:0] seg_wr_off = ({3'd0, seg_field_q} << (seg_fshift + 2'd1)) + {1'b0, wb_cur_q};
+
+  wire wb_push = wb_shift_in | wb_flush | seg_push;
+  wire wb_advance = wb_shift_in | wb_flush | seg_row_done;
 
   // Hand over to the next instruction with the push of the last EG.
   // Its first window is merged in the same cycle to keep R at one transfer
   // per cycle across instruction boundaries.
   wire [IQ_W-1:0] next = head + 1'b1;
-  wire wb_finish = wb_flush & (wb_cur_q == iq_end_q[head]);
-  wire wb_switch_take = wb_finish & win_valid & (win_slot == next) & iq_valid_q[next] &
-                        (win_eg == iq_first_q[next]);
-  wire wb_take = wb_merge | wb_shift_in | wb_switch_take;
+  wire wb_finish = (wb_flush | seg_row_done) & (wb_cur_q == iq_end_q[head]);
+  wire wb_switch_take = wb_finish & ~seg_head & ~iq_seg_q[next] & win_valid & (win_slot == next) &
+                        iq_valid_q[next] & (win_eg == iq_first_q[next]);
+  wire wb_take = wb_merge | wb_shift_in | wb_switch_take | seg_merge;
 
   assign ldu_rd_ready_o = win_count_q != 2'd2;
 
@@ -422,6 +467,8 @@ module kdy_ldu (
       win_wr_q      <= 1'b0;
       wb_started_q  <= 1'b0;
       wb_cur_q      <= 5'd0;
+      seg_flush_q   <= 1'b0;
+      seg_field_q   <= 3'd0;
       wr_valid_q    <= 1'b0;
       wr_last_q     <= 1'b0;
       done_valid_q  <= 1'b0;
@@ -443,6 +490,11 @@ module kdy_ldu (
       // Allocate and release LRQ entries
       lrq_st_wait_q <= st_wait_next;
       lrq_ld_wait_q <= ld_wait_next;
+      // Free before allocating, because a full queue reuses the freed entry at once
+      if (lrq_free_now) begin
+        lrq_valid_q[rd_idx] <= 1'b0;
+        lrq_head_q          <= lrq_head_q + 1'b1;
+      end
       if (req_alloc) begin
         lrq_valid_q[lrq_tail_q]   <= 1'b1;
         lrq_gen_q[lrq_tail_q]     <= ~lrq_gen_q[lrq_tail_q];
@@ -452,11 +504,7 @@ module kdy_ldu (
         lrq_ld_gen_q[lrq_tail_q]  <= lrq_gen_q[ld_hit[LRQ_W-1:0]];
         lrq_tail_q                <= lrq_tail_q + 1'b1;
       end
-      if (rd_fire && rd_entry_done) begin
-        lrq_valid_q[rd_idx] <= 1'b0;
-        lrq_head_q          <= lrq_head_q + 1'b1;
-      end
-      lrq_count_q <= lrq_count_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, rd_fire & rd_entry_done};
+      lrq_count_q <= lrq_count_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, lrq_free_now};
 
       // Walk each entry into bursts
       gen_pend_q <= gen_pend_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, gen_load};
@@ -501,8 +549,18 @@ module kdy_ldu (
       end else if (wb_finish) begin
         wb_started_q <= iq_valid_q[next];
         wb_cur_q     <= iq_first_q[next];
-      end else if (wb_push) begin
+      end else if (wb_advance) begin
         wb_cur_q <= cur_next;
+      end
+
+      // Flush segment rows field by field
+      if (seg_start) begin
+        seg_flush_q <= 1'b1;
+        seg_field_q <= 3'd0;
+      end else if (seg_row_done) begin
+        seg_flush_q <= 1'b0;
+      end else if (seg_push) begin
+        seg_field_q <= seg_field_q + 3'd1;
       end
 
       if (wb_push) begin
@@ -535,6 +593,9 @@ module kdy_ldu (
       iq_end_q[iq_tail_q]   <= iss_end_byte[8:4];
       iq_eew_q[iq_tail_q]   <= iss_eew;
       iq_priv_q[iq_tail_q]  <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
+      iq_seg_q[iq_tail_q]   <= iss_seg;
+      iq_nf_q[iq_tail_q]    <= iss_nf;
+      iq_fshift_q[iq_tail_q] <= iss_fshift[1:0];
     end
 
     if (req_alloc) begin
@@ -606,10 +667,21 @@ module kdy_ldu (
       asm1_be_q   <= asm1_be_q | win_hi;
     end
 
+    if (seg_merge) begin
+      seg_data_q[seg_win_field[2:0]] <= merge_bytes(seg_data_q[seg_win_field[2:0]], win_data, win_lo);
+      seg_be_q[seg_win_field[2:0]]   <= seg_be_q[seg_win_field[2:0]] | win_lo;
+    end
+    if (!wb_started_q || seg_row_done) begin
+      for (i = 0; i < 8; i = i + 1) begin
+        seg_be_q[i] <= 16'd0;
+      end
+    end
+
+    // Segment loads report the written prefix of field 0 only
     if (wb_push) begin
-      wr_eg_q   <= iq_base_q[head] + {1'b0, wb_cur_q};
-      wr_data_q <= asm0_data_q;
-      wr_be_q   <= asm0_be_q;
+      wr_eg_q   <= iq_base_q[head] + (seg_head ? seg_wr_off : {1'b0, wb_cur_q});
+      wr_data_q <= seg_head ? seg_data_q[seg_field_q] : asm0_data_q;
+      wr_be_q   <= seg_head ? seg_be_q[seg_field_q] : asm0_be_q;
       wr_id_q   <= iq_id_q[head];
       wr_prog_q <= cur_next;
     end
@@ -618,7 +690,7 @@ module kdy_ldu (
   // Requests arrive in instruction order, so the request ID is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_start_byte, iss_end_byte,
-                     rd_lanes[31:16], rd_twice[127:0]};
+                     rd_lanes[31:16], rd_twice[127:0], iss_fshift[3:2], seg_win_field[4:3]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
