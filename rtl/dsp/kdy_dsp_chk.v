@@ -269,7 +269,9 @@ module kdy_dsp_chk (
   assign chk_scalar_o = (chk_opsrc_i != KDY_OPSRC_VI) ? chk_rs1_i :
                         chk_uimm_i ? {59'd0, vs1} : {{59{vs1[4]}}, vs1};
   assign chk_dst_v_o = chk_vd_dst_i && vd_used;
-  assign chk_dst_cnt_o = (chk_vd_kind_i == K_MASK) ? mask_egs : group_egs(vd_emul);
+  // Cover every field of a segment access, each field in whole registers
+  wire [4:0] vd_egs = segment ? {vd_span[3:0], 1'b0} : group_egs(vd_emul);
+  assign chk_dst_cnt_o = (chk_vd_kind_i == K_MASK) ? mask_egs : vd_egs;
   assign chk_dst_mask_o = (chk_vd_kind_i == K_MASK);
   assign chk_s1_v_o = vs1_used;
   assign chk_s1_cnt_o = (chk_vs1_kind_i == K_MASK) ? mask_egs : group_egs(vs1_emul);

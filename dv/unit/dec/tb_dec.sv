@@ -647,7 +647,7 @@ module tb_dec;
     case (mop)
       KDY_MOP_UNIT: begin
         if (umop == KDY_LUMOP_UNIT || (!store && umop == KDY_LUMOP_FF)) begin
-          accept(store ? GRP_STORE : GRP_LOAD, nf == 3'd0);
+          accept(store ? GRP_STORE : GRP_LOAD, 1);
           exp.mem_mode = (umop == KDY_LUMOP_FF) ? KDY_MEM_FF : KDY_MEM_UNIT;
           exp.vd_kind = SHAPE_MEM;
           exp.segment = (nf != 3'd0);
@@ -684,13 +684,13 @@ module tb_dec;
         end
       end
       KDY_MOP_STRIDE: begin
-        accept(store ? GRP_STORE : GRP_LOAD, 0);
+        accept(store ? GRP_STORE : GRP_LOAD, 1);
         exp.mem_mode = KDY_MEM_STRIDE;
         exp.vd_kind = SHAPE_MEM;
         exp.segment = (nf != 3'd0);
       end
       default: begin
-        accept(store ? GRP_STORE : GRP_LOAD, 0);
+        accept(store ? GRP_STORE : GRP_LOAD, 1);
         exp.mem_mode = (mop == KDY_MOP_IDX_ORD) ? KDY_MEM_IDX_ORD : KDY_MEM_IDX_UNO;
         exp.vd_kind = SHAPE_SEW;
         exp.vs2_kind = SHAPE_MEM;
