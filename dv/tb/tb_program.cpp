@@ -91,6 +91,9 @@ constexpr uint64_t LOOP_LIMIT = 240;
 constexpr uint64_t LOOP_A_BASE = PLAIN_BASE + 0x50000ull;
 constexpr uint64_t LOOP_B_BASE = PLAIN_BASE + 0x51000ull;
 constexpr uint64_t LOOP_C_BASE = PLAIN_BASE + 0x52000ull;
+constexpr unsigned RATE_LOADS = 8;
+constexpr double RATE_TARGET = 0.5;
+constexpr uint64_t RATE_BASE = PLAIN_BASE + 0x60000ull;
 
 unsigned sew_code_of(unsigned sew) {
   return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
@@ -954,6 +957,37 @@ void test_chain_timing(Builder& b) {
   };
 }
 
+void test_indexed_rate(Builder& b) {
+  b.program.fixed_memory = true;
+
+  // Bound the indices of v8-v15 to 64 KB, aligned to the element
+  b.set(32, 3, 64);
+  b.int_op(VAND, VX, 8, 8, 0, 0xFFFC, false);
+  b.settle_next();
+
+  // Run back-to-back vluxei32.v at m8
+  size_t first = b.next_step();
+  for (unsigned round = 0; round < RATE_LOADS; ++round)
+    b.emit(enc::load(0, false, 8, false, 12, enc::width_code(32), round % 2 ? 24 : 16) | 1u << 26,
+           RATE_BASE);
+  size_t last = b.next_step() - 1;
+
+  b.program.measure = [first, last](const Timeline& timeline) -> std::string {
+    auto start = timeline.dispatch.find(first);
+    auto end = timeline.last_read_beat.find(last);
+    if (start == timeline.dispatch.end() || end == timeline.last_read_beat.end())
+      return "the indexed loads left no dispatch or read record";
+    uint64_t cycles = end->second - start->second;
+    uint64_t elements = RATE_LOADS * 64;
+    std::printf("[tb] indexed_rate: %llu elements in %llu cycles, %.3f elements per cycle, target %.1f\n",
+                static_cast<unsigned long long>(elements), static_cast<unsigned long long>(cycles),
+                double(elements) / double(cycles), RATE_TARGET);
+    if (double(elements) < RATE_TARGET * double(cycles))
+      return "vluxei32.v sustained " + std::to_string(double(elements) / double(cycles)) + " elements per cycle";
+    return "";
+  };
+}
+
 void test_early_response(Builder& b) {
   b.program.fixed_memory = true;
 
@@ -1466,6 +1500,7 @@ void test_random_errors(Builder& b) {
 const std::map<std::string, TestBuilder>& tests() {
   static const std::map<std::string, TestBuilder> table = {
       {"vset", test_vset},
+      {"indexed_rate", test_indexed_rate},
       {"csr", test_csr},
       {"illegal", test_illegal},
       {"chain", test_chain},
