@@ -197,7 +197,9 @@ ruleset req: req_t; rsel: rsel_t; b_valid: boolean; grant: boolean do
     w_fire := stt[stt_send].valid & !stt[stt_send].sent
               & !stt[stt_send].ld_wait & wr_out < WR_MAX;
     b_fire := b_valid;
-    ld_accept := req != REQ_NONE & req <= LINES & lrq_count < LRQ_N;
+    -- A full queue takes a load in the cycle its head entry frees, and the
+    -- new request reuses that entry
+    ld_accept := req != REQ_NONE & req <= LINES & (lrq_count < LRQ_N | rd_fire);
     st_accept := req > LINES & stt_count < STT_N;
 
     -- Write back the load unit register
@@ -362,7 +364,9 @@ ruleset req: req_t; rsel: rsel_t; b_valid: boolean; grant: boolean do
     -- Free the released load request
     if rd_fire then
       gen := lrq[lrq_head].gen;
-      undefine lrq[lrq_head];
+      if !(ld_accept & lrq_tail = lrq_head) then
+        undefine lrq[lrq_head];
+      endif;
       lrq[lrq_head].valid := false;
       lrq[lrq_head].gen := gen;
       lrq_head := lrq_next(lrq_head);
