@@ -4,6 +4,9 @@
 GATESYN ?= gatesyn
 POPPY   ?= poppy
 
+# Commands of this flow that must be on PATH
+FLOW_TOOLS = $(GATESYN) $(POPPY)
+
 # Elaboration with the chip rules: no latch, loop, undriven or multiply driven net
 ELAB_CMD = set -o pipefail; \
   $(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(FILELIST) \
@@ -16,6 +19,7 @@ SIM_TOP_TESTS = VERILATOR="$(POPPY) verilate" dv/tb/run_tests.sh $(BUILD)/tb-sim
 SIM_UNIT_TEST = $(POPPY) sim -f dv/unit/$(1)/tb.f --top tb_$(1) --seed $(2)
 
 # Mutant runs on the simulator; {name} is the unit testbench
+MUTANT_UNIT_BUILD = $(POPPY) elab -f dv/unit/{name}/tb.f --top tb_{name}
 MUTANT_UNIT_TEST = $(POPPY) sim -f dv/unit/{name}/tb.f --top tb_{name} --seed 1
 MUTANT_TOP_TEST  = VERILATOR="$(POPPY) verilate" JOBS=1 STOP_ON_FAIL=1 dv/tb/run_tests.sh build/tb
 
