@@ -13,12 +13,21 @@ include tools/flow.mk
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab synth formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.DEFAULT_GOAL := all
+
+.PHONY: all ci tools-check lint test elab synth formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
 
 all: lint test elab
 
 # Everything CI runs
-ci: lint test elab mutants
+ci: tools-check lint test elab mutants
+
+# Fail early when a tool of the flow is missing
+tools-check:
+	@for tool in $(VERILATOR) $(SLANG) $(FLOW_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "tools-check: missing $$tool"; exit 1; }; \
+	done
+	@echo "tools-check: PASS"
 
 # Flatten the nested file lists for tools that take one level only
 $(BUILD)/$(TOP).flat.f: $(FILELIST) $(wildcard rtl/*/*.f)
@@ -93,7 +102,8 @@ synth:
 MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf
 
 mutants:
-	MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
+	MUTANT_UNIT_BUILD='$(MUTANT_UNIT_BUILD)' MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' \
+	  MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
 	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants
 
 # Formal checks of the scoreboard and the reorder buffer (outside CI); an

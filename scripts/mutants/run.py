@@ -9,6 +9,7 @@ import subprocess
 import sys
 
 # Test commands come from the Makefile, which takes them from the tool include
+UNIT_BUILD = os.environ.get("MUTANT_UNIT_BUILD", "")
 UNIT_COMMAND = os.environ.get("MUTANT_UNIT_TEST", "")
 TOP_COMMAND = os.environ.get("MUTANT_TOP_TEST", "")
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -56,6 +57,15 @@ def run(row, build):
     if lint.returncode != 0:
         return row, "build error"
     kind, name = row["test"].split(":")
+    # Build the unit testbench on its own, so that a compile error is never
+    # taken for a failing test
+    if kind == "unit":
+        build = subprocess.run(["bash", "-c", UNIT_BUILD.format(name=name)], cwd=root,
+                               capture_output=True, text=True)
+        if build.returncode != 0:
+            with open(os.path.join(root, "build.log"), "w") as log:
+                log.write(build.stdout + build.stderr)
+            return row, "build error"
     command = UNIT_COMMAND.format(name=name) if kind == "unit" else TOP_COMMAND
     try:
         result = subprocess.run(["bash", "-c", command], cwd=root, capture_output=True,
@@ -72,6 +82,11 @@ def run(row, build):
 
 
 def main():
+    for name, value in (("MUTANT_UNIT_BUILD", UNIT_BUILD), ("MUTANT_UNIT_TEST", UNIT_COMMAND),
+                        ("MUTANT_TOP_TEST", TOP_COMMAND)):
+        if not value:
+            print(f"mutants: {name} is not set")
+            return 1
     parser = argparse.ArgumentParser()
     parser.add_argument("table")
     parser.add_argument("--units", default="")
