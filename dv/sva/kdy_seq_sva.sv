@@ -1,7 +1,8 @@
 // Sequencer and scoreboard checker
 
 module kdy_seq_sva #(
-    parameter int IssW = 1
+    parameter int IssW  = 1,
+    parameter int Ports = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,6 +16,8 @@ module kdy_seq_sva #(
     input logic seq_alu_valid_i,
     input logic seq_ldu_valid_i,
     input logic seq_stu_valid_i,
+    input logic seq_fpu_valid_i,
+    input logic seq_prm_valid_i,
     input logic seq_adr_valid_i,
     input logic seq_rq_room_i,
     input logic seq_ift_room_i,
@@ -25,14 +28,15 @@ module kdy_seq_sva #(
     input logic [1:0] rsp_kind_i,
     input logic [63:0] rsp_scalar_i,
     input logic rsp_vxsat_i,
+    input logic [4:0] rsp_fflags_i,
     input logic [4:0] rsp_cause_i,
     input logic [63:0] rsp_tval_i,
     input logic [7:0] rsp_vstart_i,
-    input logic [8:0] chk_valid_i,
-    input logic [35:0] chk_id_i,
-    input logic [53:0] chk_eg_i,
-    input logic [8:0] chk_write_i,
-    input logic [8:0] chk_ok_i,
+    input logic [Ports-1:0] chk_valid_i,
+    input logic [Ports*4-1:0] chk_id_i,
+    input logic [Ports*6-1:0] chk_eg_i,
+    input logic [Ports-1:0] chk_write_i,
+    input logic [Ports-1:0] chk_ok_i,
     input logic [3:0] fpu_age_id_i,
     input logic fpu_age_ok_i,
     input logic [3:0] prm_age_id_i,
@@ -43,6 +47,12 @@ module kdy_seq_sva #(
     input logic ldu_dst_upd_valid_i,
     input logic [3:0] ldu_dst_upd_id_i,
     input logic [4:0] ldu_dst_upd_prog_i,
+    input logic fpu_dst_upd_valid_i,
+    input logic [3:0] fpu_dst_upd_id_i,
+    input logic [4:0] fpu_dst_upd_prog_i,
+    input logic prm_dst_upd_valid_i,
+    input logic [3:0] prm_dst_upd_id_i,
+    input logic [4:0] prm_dst_upd_prog_i,
     input logic [3:0] alu_src_upd_valid_i,
     input logic [3:0] alu_src_upd_id_i,
     input logic [19:0] alu_src_upd_prog_i,
@@ -52,6 +62,12 @@ module kdy_seq_sva #(
     input logic [3:0] adr_src_upd_valid_i,
     input logic [3:0] adr_src_upd_id_i,
     input logic [19:0] adr_src_upd_prog_i,
+    input logic [3:0] fpu_src_upd_valid_i,
+    input logic [3:0] fpu_src_upd_id_i,
+    input logic [19:0] fpu_src_upd_prog_i,
+    input logic [3:0] prm_src_upd_valid_i,
+    input logic [3:0] prm_src_upd_id_i,
+    input logic [19:0] prm_src_upd_prog_i,
     input logic alu_done_valid_i,
     input logic [3:0] alu_done_id_i,
     input logic alu_done_vxsat_i,
@@ -61,8 +77,11 @@ module kdy_seq_sva #(
     input logic [3:0] stu_done_id_i,
     input logic fpu_done_valid_i,
     input logic [3:0] fpu_done_id_i,
+    input logic [4:0] fpu_done_fflags_i,
     input logic prm_done_valid_i,
     input logic [3:0] prm_done_id_i,
+    input logic [4:0] prm_done_fflags_i,
+    input logic [63:0] prm_done_scalar_i,
     input logic adr_xlt_done_i,
     input logic [3:0] adr_xlt_id_i,
     input logic adr_xlt_trap_i,
@@ -79,7 +98,6 @@ module kdy_seq_sva #(
 
   localparam int Depth = KDY_IFT_DEPTH;
   localparam int RqDepth = KDY_RQ_DEPTH;
-  localparam int Ports = KDY_SB_PORTS;
   localparam int Groups = 4;
 
   // Decode the issue
@@ -121,6 +139,7 @@ module kdy_seq_sva #(
   logic [ 1:0] rq_kind     [RqDepth];
   logic [63:0] rq_data     [RqDepth];
   logic        rq_vxsat    [RqDepth];
+  logic [ 4:0] rq_fflags   [RqDepth];
   logic [ 4:0] rq_cause    [RqDepth];
   logic [ 7:0] rq_vstart   [RqDepth];
   logic [ 4:0] rq_head;
@@ -177,12 +196,20 @@ module kdy_seq_sva #(
     end else begin
       if (alu_dst_upd_valid_i) ift_dst_prog[alu_dst_upd_id_i[2:0]] <= alu_dst_upd_prog_i;
       if (ldu_dst_upd_valid_i) ift_dst_prog[ldu_dst_upd_id_i[2:0]] <= ldu_dst_upd_prog_i;
+      if (fpu_dst_upd_valid_i) ift_dst_prog[fpu_dst_upd_id_i[2:0]] <= fpu_dst_upd_prog_i;
+      if (prm_dst_upd_valid_i) ift_dst_prog[prm_dst_upd_id_i[2:0]] <= prm_dst_upd_prog_i;
       for (int s = 0; s < Groups; s++) begin
         if (alu_src_upd_valid_i[s]) begin
           ift_src_prog[alu_src_upd_id_i[2:0]][s] <= alu_src_upd_prog_i[s*5+:5];
         end
         if (adr_src_upd_valid_i[s]) begin
           ift_src_prog[adr_src_upd_id_i[2:0]][s] <= adr_src_upd_prog_i[s*5+:5];
+        end
+        if (fpu_src_upd_valid_i[s]) begin
+          ift_src_prog[fpu_src_upd_id_i[2:0]][s] <= fpu_src_upd_prog_i[s*5+:5];
+        end
+        if (prm_src_upd_valid_i[s]) begin
+          ift_src_prog[prm_src_upd_id_i[2:0]][s] <= prm_src_upd_prog_i[s*5+:5];
         end
       end
       if (stu_src_upd_valid_i)
@@ -196,8 +223,21 @@ module kdy_seq_sva #(
       end
       if (ldu_done_valid_i) ift_done[ldu_done_id_i[2:0]] <= 1'b1;
       if (stu_done_valid_i) ift_done[stu_done_id_i[2:0]] <= 1'b1;
-      if (fpu_done_valid_i) ift_done[fpu_done_id_i[2:0]] <= 1'b1;
-      if (prm_done_valid_i) ift_done[prm_done_id_i[2:0]] <= 1'b1;
+      if (fpu_done_valid_i) begin
+        ift_done[fpu_done_id_i[2:0]] <= 1'b1;
+        if (ift_late[fpu_done_id_i[2:0]]) begin
+          rq_final[ift_rq[fpu_done_id_i[2:0]][3:0]]  <= 1'b1;
+          rq_fflags[ift_rq[fpu_done_id_i[2:0]][3:0]] <= fpu_done_fflags_i;
+        end
+      end
+      if (prm_done_valid_i) begin
+        ift_done[prm_done_id_i[2:0]] <= 1'b1;
+        if (ift_late[prm_done_id_i[2:0]]) begin
+          rq_final[ift_rq[prm_done_id_i[2:0]][3:0]]  <= 1'b1;
+          rq_fflags[ift_rq[prm_done_id_i[2:0]][3:0]] <= prm_done_fflags_i;
+          rq_data[ift_rq[prm_done_id_i[2:0]][3:0]]   <= prm_done_scalar_i;
+        end
+      end
       if (adr_xlt_done_i) begin
         rq_final[ift_rq[adr_xlt_id_i[2:0]][3:0]]  <= 1'b1;
         rq_kind[ift_rq[adr_xlt_id_i[2:0]][3:0]]   <= adr_xlt_trap_i ? KDY_RSP_TRAP : KDY_RSP_DONE;
@@ -212,9 +252,11 @@ module kdy_seq_sva #(
       end
       if (dsp_iss_valid_i) begin
         rq_final[rq_tail[3:0]] <= !iss_vector || (!iss_mem && !iss_late);
-        rq_kind[rq_tail[3:0]] <= iss_vector ? KDY_RSP_DONE : dsp_iss_rsp_kind_i;
+        rq_kind[rq_tail[3:0]] <= (iss_vector && dsp_iss_rsp_kind_i != KDY_RSP_SCALAR) ?
+                                 KDY_RSP_DONE : dsp_iss_rsp_kind_i;
         rq_data[rq_tail[3:0]] <= dsp_iss_rsp_data_i;
         rq_vxsat[rq_tail[3:0]] <= 1'b0;
+        rq_fflags[rq_tail[3:0]] <= '0;
         rq_cause[rq_tail[3:0]] <= dsp_iss_rsp_cause_i;
         rq_vstart[rq_tail[3:0]] <= dsp_iss_rsp_vstart_i;
         rq_tail <= rq_tail + 1'b1;
@@ -356,6 +398,10 @@ module kdy_seq_sva #(
         (!prm_done_valid_i || live_in(prm_done_id_i, KDY_PIPE_PRM));
     upd_target_ok = (!alu_dst_upd_valid_i || live_in(alu_dst_upd_id_i, KDY_PIPE_ALU)) &&
         (!ldu_dst_upd_valid_i || live_in(ldu_dst_upd_id_i, KDY_PIPE_LDU)) &&
+        (!fpu_dst_upd_valid_i || live_in(fpu_dst_upd_id_i, KDY_PIPE_FPU)) &&
+        (!prm_dst_upd_valid_i || live_in(prm_dst_upd_id_i, KDY_PIPE_PRM)) &&
+        (!(|fpu_src_upd_valid_i) || live_in(fpu_src_upd_id_i, KDY_PIPE_FPU)) &&
+        (!(|prm_src_upd_valid_i) || live_in(prm_src_upd_id_i, KDY_PIPE_PRM)) &&
         (!(|alu_src_upd_valid_i) || live_in(alu_src_upd_id_i, KDY_PIPE_ALU)) &&
         (!stu_src_upd_valid_i || live_in(stu_src_upd_id_i, KDY_PIPE_STU)) &&
         (!(|adr_src_upd_valid_i) || live_mem(adr_src_upd_id_i)) &&
@@ -441,6 +487,8 @@ module kdy_seq_sva #(
       seq_alu_valid_i == (dsp_iss_valid_i && iss_pipe == KDY_PIPE_ALU) &&
       seq_ldu_valid_i == (dsp_iss_valid_i && iss_pipe == KDY_PIPE_LDU) &&
       seq_stu_valid_i == (dsp_iss_valid_i && iss_pipe == KDY_PIPE_STU) &&
+      seq_fpu_valid_i == (dsp_iss_valid_i && iss_pipe == KDY_PIPE_FPU) &&
+      seq_prm_valid_i == (dsp_iss_valid_i && iss_pipe == KDY_PIPE_PRM) &&
       seq_adr_valid_i == (dsp_iss_valid_i && iss_mem))
   else $error("issue routed to the wrong pipe");
 
@@ -453,6 +501,8 @@ module kdy_seq_sva #(
       rsp_scalar_i
   ) && $stable(
       rsp_vxsat_i
+  ) && $stable(
+      rsp_fflags_i
   ) && (rsp_kind_i != KDY_RSP_TRAP || ($stable(
       rsp_cause_i
   ) && $stable(
@@ -474,6 +524,7 @@ module kdy_seq_sva #(
   a_rsp_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pop |-> rsp_kind_i == rq_kind[rq_head[3:0]] && rsp_vxsat_i == rq_vxsat[rq_head[3:0]] &&
+      rsp_fflags_i == rq_fflags[rq_head[3:0]] &&
       (rsp_kind_i != KDY_RSP_SCALAR || rsp_scalar_i == rq_data[rq_head[3:0]]) &&
       (rsp_kind_i != KDY_RSP_TRAP || (rsp_tval_i == rq_data[rq_head[3:0]] &&
       rsp_cause_i == rq_cause[rq_head[3:0]] && rsp_vstart_i == rq_vstart[rq_head[3:0]])))
@@ -496,18 +547,13 @@ module kdy_seq_sva #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_target_ok)
   else $error("progress update for an ID or source that the pipe does not own");
 
-  // Issue late responses to the integer pipe only. The FP and permute done
-  // ports free their entries but cannot complete a response yet.
-  a_late_pipe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dsp_iss_valid_i && iss_vector && iss_late |-> iss_pipe == KDY_PIPE_ALU)
-  else $error("late response for a pipe whose done does not complete it");
 `endif
 
 endmodule
 
 bind kdy_seq kdy_seq_sva #(
-    .IssW(KDY_ISS_W)
+    .IssW (KDY_ISS_W),
+    .Ports(KDY_SB_PORTS)
 ) u_kdy_seq_sva (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -521,6 +567,8 @@ bind kdy_seq kdy_seq_sva #(
     .seq_alu_valid_i     (seq_alu_valid_o),
     .seq_ldu_valid_i     (seq_ldu_valid_o),
     .seq_stu_valid_i     (seq_stu_valid_o),
+    .seq_fpu_valid_i     (seq_fpu_valid_o),
+    .seq_prm_valid_i     (seq_prm_valid_o),
     .seq_adr_valid_i     (seq_adr_valid_o),
     .seq_rq_room_i       (seq_rq_room_o),
     .seq_ift_room_i      (seq_ift_room_o),
@@ -531,6 +579,7 @@ bind kdy_seq kdy_seq_sva #(
     .rsp_kind_i          (rsp_kind_o),
     .rsp_scalar_i        (rsp_scalar_o),
     .rsp_vxsat_i         (rsp_vxsat_o),
+    .rsp_fflags_i        (rsp_fflags_o),
     .rsp_cause_i         (rsp_cause_o),
     .rsp_tval_i          (rsp_tval_o),
     .rsp_vstart_i        (rsp_vstart_o),
@@ -549,6 +598,12 @@ bind kdy_seq kdy_seq_sva #(
     .ldu_dst_upd_valid_i (ldu_dst_upd_valid_i),
     .ldu_dst_upd_id_i    (ldu_dst_upd_id_i),
     .ldu_dst_upd_prog_i  (ldu_dst_upd_prog_i),
+    .fpu_dst_upd_valid_i (fpu_dst_upd_valid_i),
+    .fpu_dst_upd_id_i    (fpu_dst_upd_id_i),
+    .fpu_dst_upd_prog_i  (fpu_dst_upd_prog_i),
+    .prm_dst_upd_valid_i (prm_dst_upd_valid_i),
+    .prm_dst_upd_id_i    (prm_dst_upd_id_i),
+    .prm_dst_upd_prog_i  (prm_dst_upd_prog_i),
     .alu_src_upd_valid_i (alu_src_upd_valid_i),
     .alu_src_upd_id_i    (alu_src_upd_id_i),
     .alu_src_upd_prog_i  (alu_src_upd_prog_i),
@@ -558,6 +613,12 @@ bind kdy_seq kdy_seq_sva #(
     .adr_src_upd_valid_i (adr_src_upd_valid_i),
     .adr_src_upd_id_i    (adr_src_upd_id_i),
     .adr_src_upd_prog_i  (adr_src_upd_prog_i),
+    .fpu_src_upd_valid_i (fpu_src_upd_valid_i),
+    .fpu_src_upd_id_i    (fpu_src_upd_id_i),
+    .fpu_src_upd_prog_i  (fpu_src_upd_prog_i),
+    .prm_src_upd_valid_i (prm_src_upd_valid_i),
+    .prm_src_upd_id_i    (prm_src_upd_id_i),
+    .prm_src_upd_prog_i  (prm_src_upd_prog_i),
     .alu_done_valid_i    (alu_done_valid_i),
     .alu_done_id_i       (alu_done_id_i),
     .alu_done_vxsat_i    (alu_done_vxsat_i),
@@ -567,8 +628,11 @@ bind kdy_seq kdy_seq_sva #(
     .stu_done_id_i       (stu_done_id_i),
     .fpu_done_valid_i    (fpu_done_valid_i),
     .fpu_done_id_i       (fpu_done_id_i),
+    .fpu_done_fflags_i   (fpu_done_fflags_i),
     .prm_done_valid_i    (prm_done_valid_i),
     .prm_done_id_i       (prm_done_id_i),
+    .prm_done_fflags_i   (prm_done_fflags_i),
+    .prm_done_scalar_i   (prm_done_scalar_i),
     .adr_xlt_done_i      (adr_xlt_done_i),
     .adr_xlt_id_i        (adr_xlt_id_i),
     .adr_xlt_trap_i      (adr_xlt_trap_i),

@@ -27,6 +27,8 @@ module kdy_dsp (
     alu_room_i,
     ldu_room_i,
     stu_room_i,
+    fpu_room_i,
+    prm_room_i,
     stu_stt_empty_i,
     adr_xlt_done_i,
     adr_xlt_trap_i,
@@ -69,6 +71,8 @@ module kdy_dsp (
   input wire alu_room_i;
   input wire ldu_room_i;
   input wire stu_room_i;
+  input wire fpu_room_i;
+  input wire prm_room_i;
   input wire stu_stt_empty_i;
   input wire adr_xlt_done_i;
   input wire adr_xlt_trap_i;
@@ -417,7 +421,27 @@ module kdy_dsp (
   end
 
   wire iss_body_empty = ({1'b0, arch_vstart} >= iss_evl);
-  wire [2:0] iss_pipe = (iss_illegal_q || iss_body_empty) ? KDY_PIPE_NONE : iss_pipe_q;
+
+  // Classify late responses from the instruction word
+  wire [5:0] iss_funct6 = iss_bus_q[KDY_ISS_INSN+26+:6];
+  wire [2:0] iss_funct3 = iss_bus_q[KDY_ISS_INSN+12+:3];
+  wire iss_opi = (iss_funct3 == KDY_F3_OPIVV) || (iss_funct3 == KDY_F3_OPIVX) ||
+                 (iss_funct3 == KDY_F3_OPIVI);
+  wire iss_opf = (iss_funct3 == KDY_F3_OPFVV) || (iss_funct3 == KDY_F3_OPFVF);
+  wire iss_sat = (iss_pipe_q == KDY_PIPE_ALU) && iss_opi &&
+                 ((iss_funct6[5:2] == 4'b1000) || (iss_funct6 == KDY_F6_VSMUL) ||
+                  (iss_funct6 == KDY_F6_VNCLIPU) || (iss_funct6 == KDY_F6_VNCLIP));
+  wire iss_scalar_res = (iss_pipe_q == KDY_PIPE_PRM) && (iss_funct6 == 6'b010000) &&
+                        ((iss_funct3 == KDY_F3_OPMVV) || (iss_funct3 == KDY_F3_OPFVV));
+  wire iss_fp_red = (iss_pipe_q == KDY_PIPE_PRM) && (iss_funct3 == KDY_F3_OPFVV) &&
+                    ((iss_funct6[5:3] == 3'b000) || (iss_funct6[5:2] == 4'b1100)) &&
+                    iss_funct6[0];
+  wire iss_late = iss_sat || iss_scalar_res || iss_fp_red || (iss_pipe_q == KDY_PIPE_FPU) ||
+                  ((iss_pipe_q == KDY_PIPE_PRM) && iss_opf);
+
+  // A scalar result is read even from an empty body
+  wire [2:0] iss_pipe = (iss_illegal_q || (iss_body_empty && !iss_scalar_res)) ? KDY_PIPE_NONE :
+                        iss_pipe_q;
   wire iss_csr = !iss_illegal_q && iss_csr_q;
   wire iss_sfence = !iss_illegal_q && iss_sfence_q;
 
@@ -428,6 +452,8 @@ module kdy_dsp (
       KDY_PIPE_ALU: pipe_room = seq_ift_room_i && alu_room_i;
       KDY_PIPE_LDU: pipe_room = seq_ift_room_i && ldu_room_i;
       KDY_PIPE_STU: pipe_room = seq_ift_room_i && stu_room_i;
+      KDY_PIPE_FPU: pipe_room = seq_ift_room_i && fpu_room_i;
+      KDY_PIPE_PRM: pipe_room = seq_ift_room_i && prm_room_i;
       KDY_PIPE_NONE: pipe_room = 1'b1;
       default: pipe_room = 1'b0;
     endcase
@@ -451,7 +477,8 @@ module kdy_dsp (
     dsp_iss_bus_o[KDY_ISS_VSTART+:KDY_VSTART_W] = arch_vstart;
     dsp_iss_bus_o[KDY_ISS_VXRM+:2] = arch_vxrm;
     dsp_iss_bus_o[KDY_ISS_MEM_EVL+:KDY_VL_W] = iss_evl;
-    dsp_iss_bus_o[KDY_ISS_RSP_LATE] = 1'b0;
+    dsp_iss_bus_o[KDY_ISS_RSP_LATE] = iss_late;
+    dsp_iss_bus_o[KDY_ISS_FP_RED] = iss_fp_red;
   end
 
   // Build the issue-time response
@@ -467,6 +494,8 @@ module kdy_dsp (
     end else if (iss_csr_q) begin
       dsp_iss_rsp_kind_o = KDY_RSP_SCALAR;
       dsp_iss_rsp_data_o = csr_rdata;
+    end else if (iss_scalar_res) begin
+      dsp_iss_rsp_kind_o = KDY_RSP_SCALAR;
     end
   end
 

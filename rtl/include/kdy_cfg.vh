@@ -26,8 +26,8 @@ localparam KDY_BANKS         = 4;
 localparam KDY_BANK_W        = 2;
 localparam KDY_BANK_ROWS     = 16;
 localparam KDY_ROW_W         = 4;
-localparam KDY_VRF_RD_PORTS  = 4;
-localparam KDY_VRF_WR_PORTS  = 2;
+localparam KDY_VRF_RD_PORTS  = 11;
+localparam KDY_VRF_WR_PORTS  = 4;
 localparam KDY_VRF_WR_AGE    = 3;
 
 // Queues and tables
@@ -39,7 +39,7 @@ localparam KDY_IFT_IDX_W     = 3;
 localparam KDY_IFT_ID_W      = 4;
 localparam KDY_PQ_MEM_DEPTH  = 4;
 localparam KDY_PQ_DEPTH      = 2;
-localparam KDY_SB_PORTS      = 9;
+localparam KDY_SB_PORTS      = 20;
 
 // Memory path
 localparam KDY_PA_W          = 40;

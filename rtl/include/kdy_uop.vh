@@ -73,15 +73,26 @@ localparam [1:0] KDY_PAGE_2M = 2'd1;
 localparam [1:0] KDY_PAGE_1G = 2'd2;
 
 // Scoreboard check ports
-localparam KDY_SB_ALU_A  = 0;
-localparam KDY_SB_ALU_B  = 1;
-localparam KDY_SB_ALU_C  = 2;
-localparam KDY_SB_ALU_V0 = 3;
-localparam KDY_SB_ALU_W  = 4;
-localparam KDY_SB_LDU_W  = 5;
-localparam KDY_SB_STU_R  = 6;
+localparam KDY_SB_ALU_A   = 0;
+localparam KDY_SB_ALU_B   = 1;
+localparam KDY_SB_ALU_C   = 2;
+localparam KDY_SB_ALU_V0  = 3;
+localparam KDY_SB_ALU_W   = 4;
+localparam KDY_SB_LDU_W   = 5;
+localparam KDY_SB_STU_R   = 6;
 localparam KDY_SB_ADR_V0L = 7;
 localparam KDY_SB_ADR_V0H = 8;
+localparam KDY_SB_ADR_IDX = 9;
+localparam KDY_SB_FPU_A   = 10;
+localparam KDY_SB_FPU_B   = 11;
+localparam KDY_SB_FPU_C   = 12;
+localparam KDY_SB_FPU_V0  = 13;
+localparam KDY_SB_FPU_W   = 14;
+localparam KDY_SB_PRM_A   = 15;
+localparam KDY_SB_PRM_B   = 16;
+localparam KDY_SB_PRM_C   = 17;
+localparam KDY_SB_PRM_V0  = 18;
+localparam KDY_SB_PRM_W   = 19;
 
 // Source slots of an in-flight entry
 localparam KDY_SRC_S1 = 0;
@@ -95,8 +106,17 @@ localparam KDY_VRF_RD_ALU_A = 0;
 localparam KDY_VRF_RD_ALU_B = 1;
 localparam KDY_VRF_RD_ALU_C = 2;
 localparam KDY_VRF_RD_STU   = 3;
+localparam KDY_VRF_RD_ADR   = 4;
+localparam KDY_VRF_RD_FPU_A = 5;
+localparam KDY_VRF_RD_FPU_B = 6;
+localparam KDY_VRF_RD_FPU_C = 7;
+localparam KDY_VRF_RD_PRM_A = 8;
+localparam KDY_VRF_RD_PRM_B = 9;
+localparam KDY_VRF_RD_PRM_C = 10;
 localparam KDY_VRF_WR_ALU   = 0;
 localparam KDY_VRF_WR_LDU   = 1;
+localparam KDY_VRF_WR_FPU   = 2;
+localparam KDY_VRF_WR_PRM   = 3;
 
 // Issue bus fields (offset and width)
 localparam KDY_ISS_PIPE      = 0;

@@ -13,6 +13,8 @@ module kdy_seq (
     seq_alu_valid_o,
     seq_ldu_valid_o,
     seq_stu_valid_o,
+    seq_fpu_valid_o,
+    seq_prm_valid_o,
     seq_adr_valid_o,
     seq_rq_room_o,
     seq_ift_room_o,
@@ -43,6 +45,12 @@ module kdy_seq (
     ldu_dst_upd_valid_i,
     ldu_dst_upd_id_i,
     ldu_dst_upd_prog_i,
+    fpu_dst_upd_valid_i,
+    fpu_dst_upd_id_i,
+    fpu_dst_upd_prog_i,
+    prm_dst_upd_valid_i,
+    prm_dst_upd_id_i,
+    prm_dst_upd_prog_i,
     alu_src_upd_valid_i,
     alu_src_upd_id_i,
     alu_src_upd_prog_i,
@@ -52,6 +60,12 @@ module kdy_seq (
     adr_src_upd_valid_i,
     adr_src_upd_id_i,
     adr_src_upd_prog_i,
+    fpu_src_upd_valid_i,
+    fpu_src_upd_id_i,
+    fpu_src_upd_prog_i,
+    prm_src_upd_valid_i,
+    prm_src_upd_id_i,
+    prm_src_upd_prog_i,
     alu_done_valid_i,
     alu_done_id_i,
     alu_done_vxsat_i,
@@ -61,8 +75,11 @@ module kdy_seq (
     stu_done_id_i,
     fpu_done_valid_i,
     fpu_done_id_i,
+    fpu_done_fflags_i,
     prm_done_valid_i,
     prm_done_id_i,
+    prm_done_fflags_i,
+    prm_done_scalar_i,
     adr_xlt_done_i,
     adr_xlt_id_i,
     adr_xlt_trap_i,
@@ -100,6 +117,8 @@ module kdy_seq (
   output wire seq_alu_valid_o;
   output wire seq_ldu_valid_o;
   output wire seq_stu_valid_o;
+  output wire seq_fpu_valid_o;
+  output wire seq_prm_valid_o;
   output wire seq_adr_valid_o;
 
   output wire seq_rq_room_o;
@@ -135,6 +154,12 @@ module kdy_seq (
   input wire ldu_dst_upd_valid_i;
   input wire [KDY_IFT_ID_W-1:0] ldu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] ldu_dst_upd_prog_i;
+  input wire fpu_dst_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] fpu_dst_upd_id_i;
+  input wire [KDY_EGCNT_W-1:0] fpu_dst_upd_prog_i;
+  input wire prm_dst_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] prm_dst_upd_id_i;
+  input wire [KDY_EGCNT_W-1:0] prm_dst_upd_prog_i;
   input wire [KDY_SRCS-1:0] alu_src_upd_valid_i;
   input wire [KDY_IFT_ID_W-1:0] alu_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] alu_src_upd_prog_i;
@@ -144,6 +169,12 @@ module kdy_seq (
   input wire [KDY_SRCS-1:0] adr_src_upd_valid_i;
   input wire [KDY_IFT_ID_W-1:0] adr_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] adr_src_upd_prog_i;
+  input wire [KDY_SRCS-1:0] fpu_src_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] fpu_src_upd_id_i;
+  input wire [KDY_SRCS*KDY_EGCNT_W-1:0] fpu_src_upd_prog_i;
+  input wire [KDY_SRCS-1:0] prm_src_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] prm_src_upd_id_i;
+  input wire [KDY_SRCS*KDY_EGCNT_W-1:0] prm_src_upd_prog_i;
 
   input wire alu_done_valid_i;
   input wire [KDY_IFT_ID_W-1:0] alu_done_id_i;
@@ -154,8 +185,11 @@ module kdy_seq (
   input wire [KDY_IFT_ID_W-1:0] stu_done_id_i;
   input wire fpu_done_valid_i;
   input wire [KDY_IFT_ID_W-1:0] fpu_done_id_i;
+  input wire [4:0] fpu_done_fflags_i;
   input wire prm_done_valid_i;
   input wire [KDY_IFT_ID_W-1:0] prm_done_id_i;
+  input wire [4:0] prm_done_fflags_i;
+  input wire [63:0] prm_done_scalar_i;
 
   input wire adr_xlt_done_i;
   input wire [KDY_IFT_ID_W-1:0] adr_xlt_id_i;
@@ -184,8 +218,12 @@ module kdy_seq (
   wire                            rq_empty;
   wire                            ift_empty;
   wire [        KDY_RQ_IDX_W-1:0] xlt_slot;
-  wire                            late_done;
-  wire [        KDY_RQ_IDX_W-1:0] late_slot;
+  wire                            late_alu_done;
+  wire [        KDY_RQ_IDX_W-1:0] late_alu_slot;
+  wire                            late_fpu_done;
+  wire [        KDY_RQ_IDX_W-1:0] late_fpu_slot;
+  wire                            late_prm_done;
+  wire [        KDY_RQ_IDX_W-1:0] late_prm_slot;
   wire [       KDY_IFT_DEPTH-1:0] entry_live;
   wire [       KDY_IFT_DEPTH-1:0] entry_wrap;
   wire [       KDY_IFT_DEPTH-1:0] entry_fpu;
@@ -202,7 +240,8 @@ module kdy_seq (
   assign iss_vector = iss_pipe != KDY_PIPE_NONE;
   assign iss_alloc = dsp_iss_valid_i & iss_vector;
   assign iss_final = ~iss_vector | (~iss_late & ~iss_mem);
-  assign iss_kind = iss_vector ? KDY_RSP_DONE : dsp_iss_rsp_kind_i;
+  assign iss_kind = (iss_vector & (dsp_iss_rsp_kind_i != KDY_RSP_SCALAR)) ? KDY_RSP_DONE :
+                    dsp_iss_rsp_kind_i;
   assign iss_fpu = iss_pipe == KDY_PIPE_FPU;
   assign iss_fp_red = (iss_pipe == KDY_PIPE_PRM) & dsp_iss_bus_i[KDY_ISS_FP_RED];
 
@@ -224,6 +263,8 @@ module kdy_seq (
   assign seq_alu_valid_o = dsp_iss_valid_i & (iss_pipe == KDY_PIPE_ALU);
   assign seq_ldu_valid_o = dsp_iss_valid_i & (iss_pipe == KDY_PIPE_LDU);
   assign seq_stu_valid_o = dsp_iss_valid_i & (iss_pipe == KDY_PIPE_STU);
+  assign seq_fpu_valid_o = dsp_iss_valid_i & (iss_pipe == KDY_PIPE_FPU);
+  assign seq_prm_valid_o = dsp_iss_valid_i & (iss_pipe == KDY_PIPE_PRM);
   assign seq_adr_valid_o = dsp_iss_valid_i & iss_mem;
 
   kdy_seq_rspq u_rspq (
@@ -244,14 +285,22 @@ module kdy_seq (
       .xlt_cause_i  (adr_xlt_cause_i),
       .xlt_tval_i   (adr_xlt_tval_i),
       .xlt_elem_i   (adr_xlt_elem_i),
-      .late_done_i  (late_done),
-      .late_slot_i  (late_slot),
-      .late_vxsat_i (alu_done_vxsat_i),
+      .late_alu_done_i  (late_alu_done),
+      .late_alu_slot_i  (late_alu_slot),
+      .late_alu_vxsat_i (alu_done_vxsat_i),
+      .late_fpu_done_i  (late_fpu_done),
+      .late_fpu_slot_i  (late_fpu_slot),
+      .late_fpu_fflags_i(fpu_done_fflags_i),
+      .late_prm_done_i  (late_prm_done),
+      .late_prm_slot_i  (late_prm_slot),
+      .late_prm_fflags_i(prm_done_fflags_i),
+      .late_prm_scalar_i(prm_done_scalar_i),
       .rsp_valid_o  (rsp_valid_o),
       .rsp_ready_i  (rsp_ready_i),
       .rsp_kind_o   (rsp_kind_o),
       .rsp_scalar_o (rsp_scalar_o),
       .rsp_vxsat_o  (rsp_vxsat_o),
+      .rsp_fflags_o (rsp_fflags_o),
       .rsp_cause_o  (rsp_cause_o),
       .rsp_tval_o   (rsp_tval_o),
       .rsp_vstart_o (rsp_vstart_o)
@@ -281,6 +330,12 @@ module kdy_seq (
       .ldu_dst_upd_valid_i(ldu_dst_upd_valid_i),
       .ldu_dst_upd_id_i   (ldu_dst_upd_id_i),
       .ldu_dst_upd_prog_i (ldu_dst_upd_prog_i),
+      .fpu_dst_upd_valid_i(fpu_dst_upd_valid_i),
+      .fpu_dst_upd_id_i   (fpu_dst_upd_id_i),
+      .fpu_dst_upd_prog_i (fpu_dst_upd_prog_i),
+      .prm_dst_upd_valid_i(prm_dst_upd_valid_i),
+      .prm_dst_upd_id_i   (prm_dst_upd_id_i),
+      .prm_dst_upd_prog_i (prm_dst_upd_prog_i),
       .alu_src_upd_valid_i(alu_src_upd_valid_i),
       .alu_src_upd_id_i   (alu_src_upd_id_i),
       .alu_src_upd_prog_i (alu_src_upd_prog_i),
@@ -290,6 +345,12 @@ module kdy_seq (
       .adr_src_upd_valid_i(adr_src_upd_valid_i),
       .adr_src_upd_id_i   (adr_src_upd_id_i),
       .adr_src_upd_prog_i (adr_src_upd_prog_i),
+      .fpu_src_upd_valid_i(fpu_src_upd_valid_i),
+      .fpu_src_upd_id_i   (fpu_src_upd_id_i),
+      .fpu_src_upd_prog_i (fpu_src_upd_prog_i),
+      .prm_src_upd_valid_i(prm_src_upd_valid_i),
+      .prm_src_upd_id_i   (prm_src_upd_id_i),
+      .prm_src_upd_prog_i (prm_src_upd_prog_i),
       .alu_done_valid_i   (alu_done_valid_i),
       .alu_done_id_i      (alu_done_id_i),
       .ldu_done_valid_i   (ldu_done_valid_i),
@@ -302,8 +363,12 @@ module kdy_seq (
       .prm_done_id_i      (prm_done_id_i),
       .xlt_id_i           (adr_xlt_id_i),
       .xlt_slot_o         (xlt_slot),
-      .late_done_o        (late_done),
-      .late_slot_o        (late_slot),
+      .late_alu_done_o    (late_alu_done),
+      .late_alu_slot_o    (late_alu_slot),
+      .late_fpu_done_o    (late_fpu_done),
+      .late_fpu_slot_o    (late_fpu_slot),
+      .late_prm_done_o    (late_prm_done),
+      .late_prm_slot_o    (late_prm_slot),
       .entry_live_o       (entry_live),
       .entry_wrap_o       (entry_wrap),
       .entry_fpu_o        (entry_fpu),
@@ -352,6 +417,5 @@ module kdy_seq (
   assign seq_ift_empty_o = ift_empty;
   assign seq_idle_o      = rq_empty & ift_empty;
   assign seq_vxsat_set_o = alu_done_valid_i & alu_done_vxsat_i;
-  assign rsp_fflags_o    = 5'd0;
 
 endmodule

@@ -24,6 +24,12 @@ module kdy_seq_ift (
     ldu_dst_upd_valid_i,
     ldu_dst_upd_id_i,
     ldu_dst_upd_prog_i,
+    fpu_dst_upd_valid_i,
+    fpu_dst_upd_id_i,
+    fpu_dst_upd_prog_i,
+    prm_dst_upd_valid_i,
+    prm_dst_upd_id_i,
+    prm_dst_upd_prog_i,
     alu_src_upd_valid_i,
     alu_src_upd_id_i,
     alu_src_upd_prog_i,
@@ -33,6 +39,12 @@ module kdy_seq_ift (
     adr_src_upd_valid_i,
     adr_src_upd_id_i,
     adr_src_upd_prog_i,
+    fpu_src_upd_valid_i,
+    fpu_src_upd_id_i,
+    fpu_src_upd_prog_i,
+    prm_src_upd_valid_i,
+    prm_src_upd_id_i,
+    prm_src_upd_prog_i,
     alu_done_valid_i,
     alu_done_id_i,
     ldu_done_valid_i,
@@ -45,8 +57,12 @@ module kdy_seq_ift (
     prm_done_id_i,
     xlt_id_i,
     xlt_slot_o,
-    late_done_o,
-    late_slot_o,
+    late_alu_done_o,
+    late_alu_slot_o,
+    late_fpu_done_o,
+    late_fpu_slot_o,
+    late_prm_done_o,
+    late_prm_slot_o,
     entry_live_o,
     entry_wrap_o,
     entry_fpu_o,
@@ -97,6 +113,12 @@ module kdy_seq_ift (
   input wire ldu_dst_upd_valid_i;
   input wire [KDY_IFT_ID_W-1:0] ldu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] ldu_dst_upd_prog_i;
+  input wire fpu_dst_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] fpu_dst_upd_id_i;
+  input wire [KDY_EGCNT_W-1:0] fpu_dst_upd_prog_i;
+  input wire prm_dst_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] prm_dst_upd_id_i;
+  input wire [KDY_EGCNT_W-1:0] prm_dst_upd_prog_i;
   input wire [KDY_SRCS-1:0] alu_src_upd_valid_i;
   input wire [KDY_IFT_ID_W-1:0] alu_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] alu_src_upd_prog_i;
@@ -106,6 +128,12 @@ module kdy_seq_ift (
   input wire [KDY_SRCS-1:0] adr_src_upd_valid_i;
   input wire [KDY_IFT_ID_W-1:0] adr_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] adr_src_upd_prog_i;
+  input wire [KDY_SRCS-1:0] fpu_src_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] fpu_src_upd_id_i;
+  input wire [KDY_SRCS*KDY_EGCNT_W-1:0] fpu_src_upd_prog_i;
+  input wire [KDY_SRCS-1:0] prm_src_upd_valid_i;
+  input wire [KDY_IFT_ID_W-1:0] prm_src_upd_id_i;
+  input wire [KDY_SRCS*KDY_EGCNT_W-1:0] prm_src_upd_prog_i;
 
   input wire alu_done_valid_i;
   input wire [KDY_IFT_ID_W-1:0] alu_done_id_i;
@@ -121,8 +149,12 @@ module kdy_seq_ift (
   input wire [KDY_IFT_ID_W-1:0] xlt_id_i;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [KDY_RQ_IDX_W-1:0] xlt_slot_o;
-  output wire late_done_o;
-  output wire [KDY_RQ_IDX_W-1:0] late_slot_o;
+  output wire late_alu_done_o;
+  output wire [KDY_RQ_IDX_W-1:0] late_alu_slot_o;
+  output wire late_fpu_done_o;
+  output wire [KDY_RQ_IDX_W-1:0] late_fpu_slot_o;
+  output wire late_prm_done_o;
+  output wire [KDY_RQ_IDX_W-1:0] late_prm_slot_o;
 
   output wire [KDY_IFT_DEPTH-1:0] entry_live_o;
   output wire [KDY_IFT_DEPTH-1:0] entry_wrap_o;
@@ -145,13 +177,17 @@ module kdy_seq_ift (
   wire [             KDY_IFT_IDX_W-1:0] alloc_idx;
   wire [             KDY_IFT_IDX_W-1:0] free_idx;
   wire [             KDY_IFT_IDX_W-1:0] xlt_idx;
-  wire [             KDY_IFT_IDX_W-1:0] late_idx;
+  wire [             KDY_IFT_IDX_W-1:0] late_alu_idx;
+  wire [             KDY_IFT_IDX_W-1:0] late_fpu_idx;
+  wire [             KDY_IFT_IDX_W-1:0] late_prm_idx;
   wire                                  free_now;
 
   assign alloc_idx = alloc_ptr_q[KDY_IFT_IDX_W-1:0];
   assign free_idx  = free_ptr_q[KDY_IFT_IDX_W-1:0];
   assign xlt_idx   = xlt_id_i[KDY_IFT_IDX_W-1:0];
-  assign late_idx  = alu_done_id_i[KDY_IFT_IDX_W-1:0];
+  assign late_alu_idx = alu_done_id_i[KDY_IFT_IDX_W-1:0];
+  assign late_fpu_idx = fpu_done_id_i[KDY_IFT_IDX_W-1:0];
+  assign late_prm_idx = prm_done_id_i[KDY_IFT_IDX_W-1:0];
 
   // Free the oldest entry once it is done
   assign free_now  = valid_q[free_idx] & done_q[free_idx];
@@ -181,10 +217,14 @@ module kdy_seq_ift (
       wire                    done_hit;
       wire                    alu_dst_hit;
       wire                    ldu_dst_hit;
+      wire                    fpu_dst_hit;
+      wire                    prm_dst_hit;
       wire [ KDY_EGCNT_W-1:0] dst_prog;
       wire                    alu_src_hit;
       wire                    adr_src_hit;
       wire                    stu_src_hit;
+      wire                    fpu_src_hit;
+      wire                    prm_src_hit;
       reg  [    KDY_EG_W-1:0] dst_base_q;
       reg  [     BOUND_W-1:0] dst_next_q;
       reg  [     BOUND_W-1:0] dst_end_q;
@@ -203,10 +243,16 @@ module kdy_seq_ift (
                            (prm_done_valid_i & (prm_done_id_i[KDY_IFT_IDX_W-1:0] == IDX));
       assign alu_dst_hit = alu_dst_upd_valid_i & (alu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
       assign ldu_dst_hit = ldu_dst_upd_valid_i & (ldu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
-      assign dst_prog = alu_dst_hit ? alu_dst_upd_prog_i : ldu_dst_upd_prog_i;
+      assign fpu_dst_hit = fpu_dst_upd_valid_i & (fpu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
+      assign prm_dst_hit = prm_dst_upd_valid_i & (prm_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
+      assign dst_prog = alu_dst_hit ? alu_dst_upd_prog_i :
+                        fpu_dst_hit ? fpu_dst_upd_prog_i :
+                        prm_dst_hit ? prm_dst_upd_prog_i : ldu_dst_upd_prog_i;
       assign alu_src_hit = alu_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
       assign adr_src_hit = adr_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
       assign stu_src_hit = stu_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
+      assign fpu_src_hit = fpu_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
+      assign prm_src_hit = prm_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
 
       // Track entry state
       always @(posedge clk_i or negedge rst_ni) begin
@@ -261,7 +307,7 @@ module kdy_seq_ift (
           dst_base_q <= alloc_dst_base_i;
           dst_next_q <= {1'b0, alloc_dst_base_i};
           dst_end_q  <= {1'b0, alloc_dst_base_i} + (alloc_dst_v_i ? {2'b00, alloc_dst_cnt_i} : {BOUND_W{1'b0}});
-        end else if (alu_dst_hit | ldu_dst_hit) begin
+        end else if (alu_dst_hit | ldu_dst_hit | fpu_dst_hit | prm_dst_hit) begin
           dst_next_q <= {1'b0, dst_base_q} + {2'b00, dst_prog};
         end
       end
@@ -271,6 +317,8 @@ module kdy_seq_ift (
         wire                   alu_hit;
         wire                   adr_hit;
         wire                   stu_hit;
+        wire                   fpu_hit;
+        wire                   prm_hit;
         wire [KDY_EGCNT_W-1:0] prog;
         wire [   KDY_EG_W-1:0] base;
         wire [KDY_EGCNT_W-1:0] cnt;
@@ -281,8 +329,12 @@ module kdy_seq_ift (
         assign alu_hit = alu_src_upd_valid_i[s] & alu_src_hit;
         assign adr_hit = adr_src_upd_valid_i[s] & adr_src_hit;
         assign stu_hit = (s == KDY_SRC_S3) & stu_src_upd_valid_i & stu_src_hit;
+        assign fpu_hit = fpu_src_upd_valid_i[s] & fpu_src_hit;
+        assign prm_hit = prm_src_upd_valid_i[s] & prm_src_hit;
         assign prog    = alu_hit ? alu_src_upd_prog_i[s*KDY_EGCNT_W +: KDY_EGCNT_W] :
                          adr_hit ? adr_src_upd_prog_i[s*KDY_EGCNT_W +: KDY_EGCNT_W] :
+                         fpu_hit ? fpu_src_upd_prog_i[s*KDY_EGCNT_W +: KDY_EGCNT_W] :
+                         prm_hit ? prm_src_upd_prog_i[s*KDY_EGCNT_W +: KDY_EGCNT_W] :
                                    stu_src_upd_prog_i;
         assign base = alloc_src_base_i[s*KDY_EG_W+:KDY_EG_W];
         assign cnt = alloc_src_cnt_i[s*KDY_EGCNT_W+:KDY_EGCNT_W];
@@ -292,7 +344,7 @@ module kdy_seq_ift (
             base_q <= base;
             next_q <= {1'b0, base};
             end_q  <= {1'b0, base} + (alloc_src_v_i[s] ? {2'b00, cnt} : {BOUND_W{1'b0}});
-          end else if (alu_hit | adr_hit | stu_hit) begin
+          end else if (alu_hit | adr_hit | stu_hit | fpu_hit | prm_hit) begin
             next_q <= {1'b0, base_q} + {2'b00, prog};
           end
         end
@@ -304,9 +356,15 @@ module kdy_seq_ift (
       // Track v0 as both of its groups whatever vl is. The issue bus carries no
       // mask group count, and a wider range only delays writers of v0.
       assign v0_upd  = (alu_src_upd_valid_i[KDY_SRC_V0] & alu_src_hit) |
-                       (adr_src_upd_valid_i[KDY_SRC_V0] & adr_src_hit);
+                       (adr_src_upd_valid_i[KDY_SRC_V0] & adr_src_hit) |
+                       (fpu_src_upd_valid_i[KDY_SRC_V0] & fpu_src_hit) |
+                       (prm_src_upd_valid_i[KDY_SRC_V0] & prm_src_hit);
       assign v0_prog = (alu_src_upd_valid_i[KDY_SRC_V0] & alu_src_hit) ?
                        alu_src_upd_prog_i[KDY_SRC_V0*KDY_EGCNT_W +: KDY_EGCNT_W] :
+                       (fpu_src_upd_valid_i[KDY_SRC_V0] & fpu_src_hit) ?
+                       fpu_src_upd_prog_i[KDY_SRC_V0*KDY_EGCNT_W +: KDY_EGCNT_W] :
+                       (prm_src_upd_valid_i[KDY_SRC_V0] & prm_src_hit) ?
+                       prm_src_upd_prog_i[KDY_SRC_V0*KDY_EGCNT_W +: KDY_EGCNT_W] :
                        adr_src_upd_prog_i[KDY_SRC_V0*KDY_EGCNT_W +: KDY_EGCNT_W];
 
       always @(posedge clk_i) begin
@@ -332,8 +390,12 @@ module kdy_seq_ift (
 
   // Look up response slots
   assign xlt_slot_o   = entry_slot[xlt_idx*KDY_RQ_IDX_W+:KDY_RQ_IDX_W];
-  assign late_slot_o  = entry_slot[late_idx*KDY_RQ_IDX_W+:KDY_RQ_IDX_W];
-  assign late_done_o  = alu_done_valid_i & late_q[late_idx];
+  assign late_alu_slot_o = entry_slot[late_alu_idx*KDY_RQ_IDX_W+:KDY_RQ_IDX_W];
+  assign late_alu_done_o = alu_done_valid_i & late_q[late_alu_idx];
+  assign late_fpu_slot_o = entry_slot[late_fpu_idx*KDY_RQ_IDX_W+:KDY_RQ_IDX_W];
+  assign late_fpu_done_o = fpu_done_valid_i & late_q[late_fpu_idx];
+  assign late_prm_slot_o = entry_slot[late_prm_idx*KDY_RQ_IDX_W+:KDY_RQ_IDX_W];
+  assign late_prm_done_o = prm_done_valid_i & late_q[late_prm_idx];
 
   assign alloc_id_o   = alloc_ptr_q;
   assign ift_room_o   = ~(&valid_q);

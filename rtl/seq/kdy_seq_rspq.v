@@ -18,14 +18,22 @@ module kdy_seq_rspq (
     xlt_cause_i,
     xlt_tval_i,
     xlt_elem_i,
-    late_done_i,
-    late_slot_i,
-    late_vxsat_i,
+    late_alu_done_i,
+    late_alu_slot_i,
+    late_alu_vxsat_i,
+    late_fpu_done_i,
+    late_fpu_slot_i,
+    late_fpu_fflags_i,
+    late_prm_done_i,
+    late_prm_slot_i,
+    late_prm_fflags_i,
+    late_prm_scalar_i,
     rsp_valid_o,
     rsp_ready_i,
     rsp_kind_o,
     rsp_scalar_o,
     rsp_vxsat_o,
+    rsp_fflags_o,
     rsp_cause_o,
     rsp_tval_o,
     rsp_vstart_o
@@ -40,6 +48,7 @@ module kdy_seq_rspq (
   localparam PTR_W = KDY_RQ_IDX_W + 1;
   localparam DATA_W = 64;
   localparam CAUSE_W = 5;
+  localparam FLAGS_W = 5;
 
   input wire clk_i;
   input wire rst_ni;
@@ -61,15 +70,23 @@ module kdy_seq_rspq (
   input wire [DATA_W-1:0] xlt_tval_i;
   input wire [KDY_VSTART_W-1:0] xlt_elem_i;
 
-  input wire late_done_i;
-  input wire [KDY_RQ_IDX_W-1:0] late_slot_i;
-  input wire late_vxsat_i;
+  input wire late_alu_done_i;
+  input wire [KDY_RQ_IDX_W-1:0] late_alu_slot_i;
+  input wire late_alu_vxsat_i;
+  input wire late_fpu_done_i;
+  input wire [KDY_RQ_IDX_W-1:0] late_fpu_slot_i;
+  input wire [FLAGS_W-1:0] late_fpu_fflags_i;
+  input wire late_prm_done_i;
+  input wire [KDY_RQ_IDX_W-1:0] late_prm_slot_i;
+  input wire [FLAGS_W-1:0] late_prm_fflags_i;
+  input wire [DATA_W-1:0] late_prm_scalar_i;
 
   output wire rsp_valid_o;
   input wire rsp_ready_i;
   output wire [1:0] rsp_kind_o;
   output wire [DATA_W-1:0] rsp_scalar_o;
   output wire rsp_vxsat_o;
+  output wire [FLAGS_W-1:0] rsp_fflags_o;
   output wire [CAUSE_W-1:0] rsp_cause_o;
   output wire [DATA_W-1:0] rsp_tval_o;
   output wire [KDY_VSTART_W-1:0] rsp_vstart_o;
@@ -79,6 +96,7 @@ module kdy_seq_rspq (
   reg  [KDY_RQ_DEPTH-1:0] final_q;
   reg  [             1:0] kind_q        [0:KDY_RQ_DEPTH-1];
   reg  [KDY_RQ_DEPTH-1:0] vxsat_q;
+  reg  [     FLAGS_W-1:0] fflags_q      [0:KDY_RQ_DEPTH-1];
   reg  [      DATA_W-1:0] data_q        [0:KDY_RQ_DEPTH-1];
   reg  [     CAUSE_W-1:0] trap_cause_q;
   reg  [      DATA_W-1:0] trap_tval_q;
@@ -115,12 +133,16 @@ module kdy_seq_rspq (
 
       wire push_hit;
       wire xlt_hit;
-      wire late_hit;
+      wire alu_hit;
+      wire fpu_hit;
+      wire prm_hit;
       wire pop_hit;
 
       assign push_hit = push_valid_i & (tail_idx == IDX);
       assign xlt_hit  = xlt_done_i & (xlt_slot_i == IDX);
-      assign late_hit = late_done_i & (late_slot_i == IDX);
+      assign alu_hit  = late_alu_done_i & (late_alu_slot_i == IDX);
+      assign fpu_hit  = late_fpu_done_i & (late_fpu_slot_i == IDX);
+      assign prm_hit  = late_prm_done_i & (late_prm_slot_i == IDX);
       assign pop_hit  = pop & (head_idx == IDX);
 
       // Mark the slot final
@@ -129,7 +151,7 @@ module kdy_seq_rspq (
           final_q[i] <= 1'b0;
         end else if (push_hit) begin
           final_q[i] <= push_final_i;
-        end else if (xlt_hit | late_hit) begin
+        end else if (xlt_hit | alu_hit | fpu_hit | prm_hit) begin
           final_q[i] <= 1'b1;
         end else if (pop_hit) begin
           final_q[i] <= 1'b0;
@@ -140,14 +162,22 @@ module kdy_seq_rspq (
       always @(posedge clk_i) begin
         if (push_hit) begin
           kind_q[i]  <= push_kind_i;
-          vxsat_q[i] <= 1'b0;
-          data_q[i]  <= push_data_i;
+          vxsat_q[i]  <= 1'b0;
+          fflags_q[i] <= {FLAGS_W{1'b0}};
+          data_q[i]   <= push_data_i;
         end else begin
           if (xlt_hit) begin
             kind_q[i] <= xlt_trap_i ? KDY_RSP_TRAP : KDY_RSP_DONE;
           end
-          if (late_hit) begin
-            vxsat_q[i] <= late_vxsat_i;
+          if (alu_hit) begin
+            vxsat_q[i] <= late_alu_vxsat_i;
+          end
+          if (fpu_hit) begin
+            fflags_q[i] <= late_fpu_fflags_i;
+          end
+          if (prm_hit) begin
+            fflags_q[i] <= late_prm_fflags_i;
+            data_q[i]   <= late_prm_scalar_i;
           end
         end
       end
@@ -176,6 +206,7 @@ module kdy_seq_rspq (
   assign rsp_kind_o   = kind_q[head_idx];
   assign rsp_scalar_o = data_q[head_idx];
   assign rsp_vxsat_o  = vxsat_q[head_idx];
+  assign rsp_fflags_o = fflags_q[head_idx];
   assign rsp_cause_o  = trap_cause_q;
   assign rsp_tval_o   = trap_tval_q;
   assign rsp_vstart_o = trap_vstart_q;

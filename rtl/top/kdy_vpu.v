@@ -256,29 +256,156 @@ module kdy_vpu (
   wire                              stu_w_last;
   wire                              axi_b_done;
 
-  // FP lanes age rule and the pipes behind it, tied off until the FP and
-  // permute pipes exist
-  localparam [KDY_IFT_ID_W-1:0] NO_ID = {KDY_IFT_ID_W{1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
+  // FP and permute pipe ports
+  wire                              seq_fpu_valid;
+  wire                              seq_prm_valid;
+  wire                              fpu_room;
+  wire                              prm_room;
+  wire [4:0]                        fpu_chk_valid;
+  wire [5*KDY_IFT_ID_W-1:0]         fpu_chk_id;
+  wire [5*KDY_EG_W-1:0]             fpu_chk_eg;
+  wire [4:0]                        fpu_chk_write;
+  wire [4:0]                        prm_chk_valid;
+  wire [5*KDY_IFT_ID_W-1:0]         prm_chk_id;
+  wire [5*KDY_EG_W-1:0]             prm_chk_eg;
+  wire [4:0]                        prm_chk_write;
+  wire [2:0]                        fpu_rd_req;
+  wire [3*KDY_EG_W-1:0]             fpu_rd_eg;
+  wire [2:0]                        prm_rd_req;
+  wire [3*KDY_EG_W-1:0]             prm_rd_eg;
+  wire                              fpu_wr_req;
+  wire [KDY_EG_W-1:0]               fpu_wr_eg;
+  wire [KDY_DLEN-1:0]               fpu_wr_data;
+  wire [KDY_EG_BYTES-1:0]           fpu_wr_be;
+  wire                              prm_wr_req;
+  wire [KDY_EG_W-1:0]               prm_wr_eg;
+  wire [KDY_DLEN-1:0]               prm_wr_data;
+  wire [KDY_EG_BYTES-1:0]           prm_wr_be;
+  wire                              fpu_dst_upd_valid;
+  wire [KDY_IFT_ID_W-1:0]           fpu_dst_upd_id;
+  wire [KDY_EGCNT_W-1:0]            fpu_dst_upd_prog;
+  wire                              prm_dst_upd_valid;
+  wire [KDY_IFT_ID_W-1:0]           prm_dst_upd_id;
+  wire [KDY_EGCNT_W-1:0]            prm_dst_upd_prog;
+  wire [KDY_SRCS-1:0]               fpu_src_upd_valid;
+  wire [KDY_IFT_ID_W-1:0]           fpu_src_upd_id;
+  wire [KDY_SRCS*KDY_EGCNT_W-1:0]   fpu_src_upd_prog;
+  wire [KDY_SRCS-1:0]               prm_src_upd_valid;
+  wire [KDY_IFT_ID_W-1:0]           prm_src_upd_id;
+  wire [KDY_SRCS*KDY_EGCNT_W-1:0]   prm_src_upd_prog;
+  wire                              fpu_done_valid;
+  wire [KDY_IFT_ID_W-1:0]           fpu_done_id;
+  wire [4:0]                        fpu_done_fflags;
+  wire                              prm_done_valid;
+  wire [KDY_IFT_ID_W-1:0]           prm_done_id;
+  wire [4:0]                        prm_done_fflags;
+  wire [63:0]                       prm_done_scalar;
+  wire [KDY_IFT_ID_W-1:0]           fpu_age_id;
+  wire [KDY_IFT_ID_W-1:0]           prm_age_id;
+  wire                              fpu_idle;
+  wire                              prm_idle;
+
+  // Index reads of the address check
+  wire                              adr_idx_chk_valid;
+  wire [KDY_IFT_ID_W-1:0]           adr_idx_chk_id;
+  wire [KDY_EG_W-1:0]               adr_idx_chk_eg;
+  wire                              adr_idx_chk_write;
+  wire                              adr_rd_req;
+  wire [KDY_EG_W-1:0]               adr_rd_eg;
+
+  // Tie off the pipes and ports not built yet
   wire                              fpu_age_ok;
   wire                              prm_age_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unbuilt_sink = &{
+    seq_fpu_valid,
+    seq_prm_valid,
+    fpu_age_ok,
+    prm_age_ok,
+    chk_ok[KDY_SB_PRM_W:KDY_SB_ADR_IDX],
+    vrf_rd_gnt[KDY_VRF_RD_PRM_C:KDY_VRF_RD_ADR],
+    vrf_rd_data[KDY_VRF_RD_PORTS*KDY_DLEN-1:KDY_VRF_RD_ADR*KDY_DLEN],
+    vrf_wr_gnt[KDY_VRF_WR_PRM:KDY_VRF_WR_FPU]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
+  assign fpu_room          = 1'b0;
+  assign prm_room          = 1'b0;
+  assign fpu_chk_valid     = 5'd0;
+  assign fpu_chk_id        = {5 * KDY_IFT_ID_W{1'b0}};
+  assign fpu_chk_eg        = {5 * KDY_EG_W{1'b0}};
+  assign fpu_chk_write     = 5'd0;
+  assign prm_chk_valid     = 5'd0;
+  assign prm_chk_id        = {5 * KDY_IFT_ID_W{1'b0}};
+  assign prm_chk_eg        = {5 * KDY_EG_W{1'b0}};
+  assign prm_chk_write     = 5'd0;
+  assign fpu_rd_req        = 3'd0;
+  assign fpu_rd_eg         = {3 * KDY_EG_W{1'b0}};
+  assign prm_rd_req        = 3'd0;
+  assign prm_rd_eg         = {3 * KDY_EG_W{1'b0}};
+  assign fpu_wr_req        = 1'b0;
+  assign fpu_wr_eg         = {KDY_EG_W{1'b0}};
+  assign fpu_wr_data       = {KDY_DLEN{1'b0}};
+  assign fpu_wr_be         = {KDY_EG_BYTES{1'b0}};
+  assign prm_wr_req        = 1'b0;
+  assign prm_wr_eg         = {KDY_EG_W{1'b0}};
+  assign prm_wr_data       = {KDY_DLEN{1'b0}};
+  assign prm_wr_be         = {KDY_EG_BYTES{1'b0}};
+  assign fpu_dst_upd_valid = 1'b0;
+  assign fpu_dst_upd_id    = {KDY_IFT_ID_W{1'b0}};
+  assign fpu_dst_upd_prog  = {KDY_EGCNT_W{1'b0}};
+  assign prm_dst_upd_valid = 1'b0;
+  assign prm_dst_upd_id    = {KDY_IFT_ID_W{1'b0}};
+  assign prm_dst_upd_prog  = {KDY_EGCNT_W{1'b0}};
+  assign fpu_src_upd_valid = {KDY_SRCS{1'b0}};
+  assign fpu_src_upd_id    = {KDY_IFT_ID_W{1'b0}};
+  assign fpu_src_upd_prog  = {KDY_SRCS * KDY_EGCNT_W{1'b0}};
+  assign prm_src_upd_valid = {KDY_SRCS{1'b0}};
+  assign prm_src_upd_id    = {KDY_IFT_ID_W{1'b0}};
+  assign prm_src_upd_prog  = {KDY_SRCS * KDY_EGCNT_W{1'b0}};
+  assign fpu_done_valid    = 1'b0;
+  assign fpu_done_id       = {KDY_IFT_ID_W{1'b0}};
+  assign fpu_done_fflags   = 5'd0;
+  assign prm_done_valid    = 1'b0;
+  assign prm_done_id       = {KDY_IFT_ID_W{1'b0}};
+  assign prm_done_fflags   = 5'd0;
+  assign prm_done_scalar   = 64'd0;
+  assign fpu_age_id        = {KDY_IFT_ID_W{1'b0}};
+  assign prm_age_id        = {KDY_IFT_ID_W{1'b0}};
+  assign fpu_idle          = 1'b1;
+  assign prm_idle          = 1'b1;
+  assign adr_idx_chk_valid = 1'b0;
+  assign adr_idx_chk_id    = {KDY_IFT_ID_W{1'b0}};
+  assign adr_idx_chk_eg    = {KDY_EG_W{1'b0}};
+  assign adr_idx_chk_write = 1'b0;
+  assign adr_rd_req        = 1'b0;
+  assign adr_rd_eg         = {KDY_EG_W{1'b0}};
 
   // Pack the check ports in port order
-  assign chk_valid = {adr_chk_valid, stu_chk_valid, ldu_chk_valid, alu_chk_valid};
-  assign chk_id    = {adr_chk_id, stu_chk_id, ldu_chk_id, alu_chk_id};
-  assign chk_eg    = {adr_chk_eg, stu_chk_eg, ldu_chk_eg, alu_chk_eg};
-  assign chk_write = {adr_chk_write, stu_chk_write, ldu_chk_write, alu_chk_write};
+  assign chk_valid = {
+    prm_chk_valid, fpu_chk_valid, adr_idx_chk_valid, adr_chk_valid, stu_chk_valid,
+    ldu_chk_valid, alu_chk_valid
+  };
+  assign chk_id = {
+    prm_chk_id, fpu_chk_id, adr_idx_chk_id, adr_chk_id, stu_chk_id, ldu_chk_id, alu_chk_id
+  };
+  assign chk_eg = {
+    prm_chk_eg, fpu_chk_eg, adr_idx_chk_eg, adr_chk_eg, stu_chk_eg, ldu_chk_eg, alu_chk_eg
+  };
+  assign chk_write = {
+    prm_chk_write, fpu_chk_write, adr_idx_chk_write, adr_chk_write, stu_chk_write,
+    ldu_chk_write, alu_chk_write
+  };
 
   // Pack the register file requesters
-  assign vrf_rd_req  = {stu_rd_req, alu_rd_req};
-  assign vrf_rd_eg   = {stu_rd_eg, alu_rd_eg};
-  assign vrf_wr_req  = {ldu_wr_req, alu_wr_req};
-  assign vrf_wr_eg   = {ldu_wr_eg, alu_wr_eg};
-  assign vrf_wr_data = {ldu_wr_data, alu_wr_data};
-  assign vrf_wr_be   = {ldu_wr_be, alu_wr_be};
+  assign vrf_rd_req  = {prm_rd_req, fpu_rd_req, adr_rd_req, stu_rd_req, alu_rd_req};
+  assign vrf_rd_eg   = {prm_rd_eg, fpu_rd_eg, adr_rd_eg, stu_rd_eg, alu_rd_eg};
+  assign vrf_wr_req  = {prm_wr_req, fpu_wr_req, ldu_wr_req, alu_wr_req};
+  assign vrf_wr_eg   = {prm_wr_eg, fpu_wr_eg, ldu_wr_eg, alu_wr_eg};
+  assign vrf_wr_data = {prm_wr_data, fpu_wr_data, ldu_wr_data, alu_wr_data};
+  assign vrf_wr_be   = {prm_wr_be, fpu_wr_be, ldu_wr_be, alu_wr_be};
 
-  assign idle_o = dsp_idle & seq_idle & alu_idle & adr_idle & ldu_idle & stu_idle & axi_idle;
+  assign idle_o = dsp_idle & seq_idle & alu_idle & fpu_idle & prm_idle & adr_idle & ldu_idle &
+                  stu_idle & axi_idle;
 
   kdy_dsp u_dsp (
       .clk_i                (clk_i),
@@ -307,6 +434,8 @@ module kdy_vpu (
       .alu_room_i           (alu_room),
       .ldu_room_i           (ldu_room),
       .stu_room_i           (stu_room),
+      .fpu_room_i           (fpu_room),
+      .prm_room_i           (prm_room),
       .stu_stt_empty_i      (stu_stt_empty),
       .adr_xlt_done_i       (adr_xlt_done),
       .adr_xlt_trap_i       (adr_xlt_trap),
@@ -332,6 +461,8 @@ module kdy_vpu (
       .seq_alu_valid_o      (seq_alu_valid),
       .seq_ldu_valid_o      (seq_ldu_valid),
       .seq_stu_valid_o      (seq_stu_valid),
+      .seq_fpu_valid_o      (seq_fpu_valid),
+      .seq_prm_valid_o      (seq_prm_valid),
       .seq_adr_valid_o      (seq_adr_valid),
       .seq_rq_room_o        (seq_rq_room),
       .seq_ift_room_o       (seq_ift_room),
@@ -352,9 +483,9 @@ module kdy_vpu (
       .chk_eg_i             (chk_eg),
       .chk_write_i          (chk_write),
       .chk_ok_o             (chk_ok),
-      .fpu_age_id_i         (NO_ID),
+      .fpu_age_id_i         (fpu_age_id),
       .fpu_age_ok_o         (fpu_age_ok),
-      .prm_age_id_i         (NO_ID),
+      .prm_age_id_i         (prm_age_id),
       .prm_age_ok_o         (prm_age_ok),
       .alu_dst_upd_valid_i  (alu_dst_upd_valid),
       .alu_dst_upd_id_i     (alu_dst_upd_id),
@@ -362,6 +493,12 @@ module kdy_vpu (
       .ldu_dst_upd_valid_i  (ldu_dst_upd_valid),
       .ldu_dst_upd_id_i     (ldu_dst_upd_id),
       .ldu_dst_upd_prog_i   (ldu_dst_upd_prog),
+      .fpu_dst_upd_valid_i  (fpu_dst_upd_valid),
+      .fpu_dst_upd_id_i     (fpu_dst_upd_id),
+      .fpu_dst_upd_prog_i   (fpu_dst_upd_prog),
+      .prm_dst_upd_valid_i  (prm_dst_upd_valid),
+      .prm_dst_upd_id_i     (prm_dst_upd_id),
+      .prm_dst_upd_prog_i   (prm_dst_upd_prog),
       .alu_src_upd_valid_i  (alu_src_upd_valid),
       .alu_src_upd_id_i     (alu_src_upd_id),
       .alu_src_upd_prog_i   (alu_src_upd_prog),
@@ -371,6 +508,12 @@ module kdy_vpu (
       .adr_src_upd_valid_i  (adr_src_upd_valid),
       .adr_src_upd_id_i     (adr_src_upd_id),
       .adr_src_upd_prog_i   (adr_src_upd_prog),
+      .fpu_src_upd_valid_i  (fpu_src_upd_valid),
+      .fpu_src_upd_id_i     (fpu_src_upd_id),
+      .fpu_src_upd_prog_i   (fpu_src_upd_prog),
+      .prm_src_upd_valid_i  (prm_src_upd_valid),
+      .prm_src_upd_id_i     (prm_src_upd_id),
+      .prm_src_upd_prog_i   (prm_src_upd_prog),
       .alu_done_valid_i     (alu_done_valid),
       .alu_done_id_i        (alu_done_id),
       .alu_done_vxsat_i     (alu_done_vxsat),
@@ -378,10 +521,13 @@ module kdy_vpu (
       .ldu_done_id_i        (ldu_done_id),
       .stu_done_valid_i     (stu_done_valid),
       .stu_done_id_i        (stu_done_id),
-      .fpu_done_valid_i     (1'b0),
-      .fpu_done_id_i        (NO_ID),
-      .prm_done_valid_i     (1'b0),
-      .prm_done_id_i        (NO_ID),
+      .fpu_done_valid_i     (fpu_done_valid),
+      .fpu_done_id_i        (fpu_done_id),
+      .fpu_done_fflags_i    (fpu_done_fflags),
+      .prm_done_valid_i     (prm_done_valid),
+      .prm_done_id_i        (prm_done_id),
+      .prm_done_fflags_i    (prm_done_fflags),
+      .prm_done_scalar_i    (prm_done_scalar),
       .adr_xlt_done_i       (adr_xlt_done),
       .adr_xlt_id_i         (adr_xlt_id),
       .adr_xlt_trap_i       (adr_xlt_trap),

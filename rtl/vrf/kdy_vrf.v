@@ -34,14 +34,15 @@ module kdy_vrf (
   output wire [KDY_VRF_WR_PORTS-1:0] vrf_wr_gnt_o;
   output wire [KDY_VLEN-1:0] vrf_v0_o;
 
-  localparam RD_PTR_W = 2;
+  localparam RD_PTR_W = 4;
+  localparam EXE = 3;
 
   // Per-bank request vectors
   reg [KDY_BANKS*KDY_VRF_RD_PORTS-1:0] bank_rd_req;
   wire [KDY_BANKS*KDY_VRF_RD_PORTS-1:0] bank_rd_gnt;
-  reg [KDY_BANKS-1:0] bank_alu_wr_req;
+  reg [KDY_BANKS*EXE-1:0] bank_exe_wr_req;
   reg [KDY_BANKS-1:0] bank_ldu_wr_req;
-  wire [KDY_BANKS-1:0] bank_alu_wr_gnt;
+  wire [KDY_BANKS*EXE-1:0] bank_exe_wr_gnt;
   wire [KDY_BANKS-1:0] bank_ldu_wr_gnt;
 
   // Bank ports
@@ -63,11 +64,17 @@ module kdy_vrf (
   reg [KDY_VRF_RD_PORTS*KDY_BANK_W-1:0] rd_bank_q;
   reg [KDY_VRF_RD_PORTS*KDY_DLEN-1:0] rd_data;
 
-  wire [KDY_EG_W-1:0] alu_wr_eg = vrf_wr_eg_i[KDY_VRF_WR_ALU*KDY_EG_W+:KDY_EG_W];
+  // Execution writers in arbiter order
+  wire [EXE*2-1:0] exe_port = {
+    KDY_VRF_WR_PRM[1:0], KDY_VRF_WR_FPU[1:0], KDY_VRF_WR_ALU[1:0]
+  };
   wire [KDY_EG_W-1:0] ldu_wr_eg = vrf_wr_eg_i[KDY_VRF_WR_LDU*KDY_EG_W+:KDY_EG_W];
 
   integer bank;
   integer port;
+  integer exe;
+  reg [1:0] req_port;
+  reg [1:0] wport;
 
   // Sort requests by bank
   always @* begin
@@ -77,8 +84,12 @@ module kdy_vrf (
             vrf_rd_req_i[port] &&
             (vrf_rd_eg_i[port*KDY_EG_W+:KDY_BANK_W] == bank[KDY_BANK_W-1:0]);
       end
-      bank_alu_wr_req[bank] = vrf_wr_req_i[KDY_VRF_WR_ALU] &&
-                              (alu_wr_eg[KDY_BANK_W-1:0] == bank[KDY_BANK_W-1:0]);
+      for (exe = 0; exe < EXE; exe = exe + 1) begin
+        req_port = exe_port[exe*2+:2];
+        bank_exe_wr_req[bank*EXE+exe] =
+            vrf_wr_req_i[req_port] &&
+            (vrf_wr_eg_i[req_port*KDY_EG_W+:KDY_BANK_W] == bank[KDY_BANK_W-1:0]);
+      end
       bank_ldu_wr_req[bank] = vrf_wr_req_i[KDY_VRF_WR_LDU] &&
                               (ldu_wr_eg[KDY_BANK_W-1:0] == bank[KDY_BANK_W-1:0]);
     end
@@ -98,14 +109,15 @@ module kdy_vrf (
       );
 
       kdy_vrf_wrarb #(
+          .EXE  (EXE),
           .AGE  (KDY_VRF_WR_AGE),
           .AGE_W(2)
       ) u_wrarb (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
-          .alu_req_i(bank_alu_wr_req[b]),
+          .exe_req_i(bank_exe_wr_req[b*EXE+:EXE]),
           .ldu_req_i(bank_ldu_wr_req[b]),
-          .alu_gnt_o(bank_alu_wr_gnt[b]),
+          .exe_gnt_o(bank_exe_wr_gnt[b*EXE+:EXE]),
           .ldu_gnt_o(bank_ldu_wr_gnt[b])
       );
 
@@ -152,14 +164,19 @@ module kdy_vrf (
     bank_wr_data = {KDY_BANKS * KDY_DLEN{1'b0}};
     bank_wr_be   = {KDY_BANKS * KDY_EG_BYTES{1'b0}};
     for (bank = 0; bank < KDY_BANKS; bank = bank + 1) begin
-      if (bank_alu_wr_gnt[bank]) begin
-        wr_gnt[KDY_VRF_WR_ALU] = 1'b1;
-        bank_wr_en[bank] = 1'b1;
-        bank_wr_row[bank*KDY_ROW_W+:KDY_ROW_W] = alu_wr_eg[KDY_EG_W-1:KDY_BANK_W];
-        bank_wr_data[bank*KDY_DLEN+:KDY_DLEN] = vrf_wr_data_i[KDY_VRF_WR_ALU*KDY_DLEN+:KDY_DLEN];
-        bank_wr_be[bank*KDY_EG_BYTES+:KDY_EG_BYTES] =
-            vrf_wr_be_i[KDY_VRF_WR_ALU*KDY_EG_BYTES+:KDY_EG_BYTES];
-      end else if (bank_ldu_wr_gnt[bank]) begin
+      for (exe = 0; exe < EXE; exe = exe + 1) begin
+        wport = exe_port[exe*2+:2];
+        if (bank_exe_wr_gnt[bank*EXE+exe]) begin
+          wr_gnt[wport] = 1'b1;
+          bank_wr_en[bank] = 1'b1;
+          bank_wr_row[bank*KDY_ROW_W+:KDY_ROW_W] =
+              vrf_wr_eg_i[wport*KDY_EG_W+KDY_BANK_W+:KDY_ROW_W];
+          bank_wr_data[bank*KDY_DLEN+:KDY_DLEN] = vrf_wr_data_i[wport*KDY_DLEN+:KDY_DLEN];
+          bank_wr_be[bank*KDY_EG_BYTES+:KDY_EG_BYTES] =
+              vrf_wr_be_i[wport*KDY_EG_BYTES+:KDY_EG_BYTES];
+        end
+      end
+      if (bank_ldu_wr_gnt[bank]) begin
         wr_gnt[KDY_VRF_WR_LDU] = 1'b1;
         bank_wr_en[bank] = 1'b1;
         bank_wr_row[bank*KDY_ROW_W+:KDY_ROW_W] = ldu_wr_eg[KDY_EG_W-1:KDY_BANK_W];

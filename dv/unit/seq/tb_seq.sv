@@ -84,6 +84,11 @@ module tb_seq;
   logic [          3:0] fpu_done_id_i;
   logic                 prm_done_valid_i;
   logic [          3:0] prm_done_id_i;
+  logic                 seq_fpu_valid_o;
+  logic                 seq_prm_valid_o;
+  logic [          4:0] fpu_done_fflags_i = '0;
+  logic [          4:0] prm_done_fflags_i = '0;
+  logic [         63:0] prm_done_scalar_i = '0;
   logic                 adr_xlt_done_i;
   logic [          3:0] adr_xlt_id_i;
   logic                 adr_xlt_trap_i;
@@ -105,6 +110,8 @@ module tb_seq;
       .seq_alu_valid_o     (seq_alu_valid_o),
       .seq_ldu_valid_o     (seq_ldu_valid_o),
       .seq_stu_valid_o     (seq_stu_valid_o),
+      .seq_fpu_valid_o     (seq_fpu_valid_o),
+      .seq_prm_valid_o     (seq_prm_valid_o),
       .seq_adr_valid_o     (seq_adr_valid_o),
       .seq_rq_room_o       (seq_rq_room_o),
       .seq_ift_room_o      (seq_ift_room_o),
@@ -135,6 +142,12 @@ module tb_seq;
       .ldu_dst_upd_valid_i (ldu_dst_upd_valid_i),
       .ldu_dst_upd_id_i    (ldu_dst_upd_id_i),
       .ldu_dst_upd_prog_i  (ldu_dst_upd_prog_i),
+      .fpu_dst_upd_valid_i (1'b0),
+      .fpu_dst_upd_id_i    (4'd0),
+      .fpu_dst_upd_prog_i  (5'd0),
+      .prm_dst_upd_valid_i (1'b0),
+      .prm_dst_upd_id_i    (4'd0),
+      .prm_dst_upd_prog_i  (5'd0),
       .alu_src_upd_valid_i (alu_src_upd_valid_i),
       .alu_src_upd_id_i    (alu_src_upd_id_i),
       .alu_src_upd_prog_i  (alu_src_upd_prog_i),
@@ -144,6 +157,12 @@ module tb_seq;
       .adr_src_upd_valid_i (adr_src_upd_valid_i),
       .adr_src_upd_id_i    (adr_src_upd_id_i),
       .adr_src_upd_prog_i  (adr_src_upd_prog_i),
+      .fpu_src_upd_valid_i (4'd0),
+      .fpu_src_upd_id_i    (4'd0),
+      .fpu_src_upd_prog_i  (20'd0),
+      .prm_src_upd_valid_i (4'd0),
+      .prm_src_upd_id_i    (4'd0),
+      .prm_src_upd_prog_i  (20'd0),
       .alu_done_valid_i    (alu_done_valid_i),
       .alu_done_id_i       (alu_done_id_i),
       .alu_done_vxsat_i    (alu_done_vxsat_i),
@@ -153,8 +172,11 @@ module tb_seq;
       .stu_done_id_i       (stu_done_id_i),
       .fpu_done_valid_i    (fpu_done_valid_i),
       .fpu_done_id_i       (fpu_done_id_i),
+      .fpu_done_fflags_i   (fpu_done_fflags_i),
       .prm_done_valid_i    (prm_done_valid_i),
       .prm_done_id_i       (prm_done_id_i),
+      .prm_done_fflags_i   (prm_done_fflags_i),
+      .prm_done_scalar_i   (prm_done_scalar_i),
       .adr_xlt_done_i      (adr_xlt_done_i),
       .adr_xlt_id_i        (adr_xlt_id_i),
       .adr_xlt_trap_i      (adr_xlt_trap_i),
