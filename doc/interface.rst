@@ -359,9 +359,22 @@ can be long before the instruction has finished executing.
      - done
      - at issue, after every older instruction has finished and every
        store has its B
-   * - integer arithmetic
+   * - integer arithmetic, permutes and mask instructions without a
+       scalar result
      - done
      - at issue
+   * - vsadd, vsaddu, vssub, vssubu, vsmul, vnclip, vnclipu
+     - done, with ``rsp_vxsat_o`` high when any element of this
+       instruction saturated
+     - when execution ends
+   * - floating-point arithmetic, conversions, compares and FP reductions
+     - done, with ``rsp_fflags_o`` holding the flags that this instruction
+       raised
+     - when execution ends
+   * - vcpop.m, vfirst.m, vmv.x.s, vfmv.f.s
+     - scalar: the result (vfirst.m -1 when no bit is set, vmv.x.s
+       element 0 sign-extended, vfmv.f.s element 0, NaN-boxed at SEW 32)
+     - when execution ends, also at vl = 0
    * - load or store
      - done, or trap
      - when every active element has passed translation and the checks, or
@@ -372,6 +385,10 @@ can be long before the instruction has finished executing.
    * - illegal instruction
      - trap, cause 2, tval = the instruction, vstart unchanged
      - at issue
+
+The unit holds no fflags register. The core ORs ``rsp_fflags_o`` into its
+own fflags. The vxsat CSR of the unit is set by every instruction whose
+response has ``rsp_vxsat_o`` high, and stays set until software writes it.
 
 After a trap response the unit issues nothing until ``kill_i``. The core
 offers an instruction only in a cycle in which ``dsp_ready_o`` is high at
@@ -405,10 +422,11 @@ changes (vstart, vl, vtype, registers and memory keep their values):
 * memory instructions with mew = 1,
 * a write to vl, vtype or vlenb,
 * floating-point instructions whose FP operand EEW is not 32 or 64, or
-  whose rounding mode (dynamic frm 5 to 7, or rm) is reserved.
+  whose rounding mode (dynamic frm 5 to 7, or rm) is reserved,
+* reductions, vcompress.vm, viota.m, vcpop.m, vfirst.m, vmsbf.m, vmsif.m
+  and vmsof.m with vstart not 0.
 
-vstart may be non-zero for every instruction the unit implements now, and
-execution starts at that element.
+Every other instruction starts at element vstart.
 
 Execution
 ---------
@@ -421,6 +439,17 @@ vstart at least vl an instruction writes no register and touches no memory,
 and vstart becomes 0. Whole-register loads and stores use
 evl = nf x 256 / EEW in place of vl and are never masked. vlm.v and vsm.v
 use EEW 8 and evl = ceil(vl / 8).
+
+The integer pipe, which also holds the multiplier and the divider,
+executes its instructions in order. Independent integer work behind a
+divide therefore starts only after the divide's last EG is written.
+
+Floating-point results that are NaN are the canonical NaN (0x7fc00000 for
+binary32, 0x7ff8000000000000 for binary64). A binary32 scalar operand that
+is not NaN-boxed in its 64-bit register (bits 63 to 32 not all ones) is read
+as the canonical NaN. vfredusum and vfwredusum compute in exactly the order
+of vfredosum and vfwredosum: the running sum starts at element 0 of vs1 and
+adds the active elements in element order.
 
 For a mask destination the byte enables cover every byte that holds a
 body bit, and the bits of masked-off elements are written with their old
@@ -484,6 +513,17 @@ not undo performed elements. A load that traps or is trimmed changes only
 the body EGs that hold an element below the faulting one. The EGs of the
 original body beyond it are still written, with every byte enable low.
 
+Strided accesses with a stride of zero, rs2 = x0 included, access memory
+once for every active element. Indexed accesses, ordered and unordered,
+issue their requests in element order.
+
+A segment (the nf fields of one element index) is checked whole before any
+part of it is accessed. When any field of segment i faults, no field of
+that segment is read or written, the trap reports vstart = i, and every
+earlier active segment has been performed. A fault-only-first segment load
+traps only at segment 0. A fault at a later segment trims vl to that
+segment's index, and no field of it or of any later segment is written.
+
 Bus errors do not trap. A read beat with SLVERR or DECERR still delivers
 its data to the register file.
 
@@ -501,7 +541,10 @@ Ordering
      - the load returns the old data
    * - two vector stores to one byte
      - the younger store's data, and within one store the highest active
-       element, is left in memory
+       element, is left in memory. This holds for unordered indexed
+       stores with duplicate addresses too.
+   * - ordered indexed loads and stores
+     - AR or AW requests are issued in element order
    * - two vector loads of one byte
      - the younger load never returns an older value than the older load
    * - a vector instruction and an older vset or fault-only-first trim
