@@ -329,9 +329,14 @@ decodes and raises an illegal-instruction trap until its pipe is built.
        vmsbc, vzext.vf2/vf4/vf8, vsext.vf2/vf4/vf8, vmseq, vmsne, vmsltu,
        vmslt, vmsleu, vmsle, vmsgtu, vmsgt
    * - loads
-     - vle8/16/32/64.v, vle8/16/32/64ff.v, vl1re*.v to vl8re*.v, vlm.v
+     - vle8/16/32/64.v, vle8/16/32/64ff.v, vl1re*.v to vl8re*.v, vlm.v,
+       vlse*.v, vluxei*.v, vloxei*.v, and the segment forms
+       vlseg<nf>e*.v, vlseg<nf>e*ff.v, vlsseg<nf>e*.v, vluxseg<nf>ei*.v and
+       vloxseg<nf>ei*.v with nf 2 to 8
    * - stores
-     - vse8/16/32/64.v, vs1r.v to vs8r.v, vsm.v
+     - vse8/16/32/64.v, vs1r.v to vs8r.v, vsm.v, vsse*.v, vsuxei*.v,
+       vsoxei*.v, and the segment forms vsseg<nf>e*.v, vssseg<nf>e*.v,
+       vsuxseg<nf>ei*.v and vsoxseg<nf>ei*.v with nf 2 to 8
 
 Responses
 ---------
@@ -409,7 +414,12 @@ changes (vstart, vl, vtype, registers and memory keep their values):
 * any instruction that depends on vtype while vill = 1 (everything except
   vset, CSR accesses and whole-register loads and stores),
 * a register group that is not aligned to its EMUL, or an EMUL outside 1/8
-  to 8 (memory EEW/SEW x LMUL, vzext and vsext SEW/f),
+  to 8 (memory EEW/SEW x LMUL, the index group of an indexed access, vzext
+  and vsext SEW/f),
+* a segment access whose fields take more than eight registers (nf x EMUL,
+  each field counting at least one register) or run past v31,
+* an indexed segment load whose destination fields overlap its index
+  group,
 * a destination group that overlaps a source group other than as RVV 1.0
   section 5.2 allows (a mask destination may overlap only the lowest
   register of a source group; vzext and vsext only the highest part of the
@@ -513,19 +523,49 @@ not undo performed elements. A load that traps or is trimmed changes only
 the body EGs that hold an element below the faulting one. The EGs of the
 original body beyond it are still written, with every byte enable low.
 
-Strided accesses with a stride of zero, rs2 = x0 included, access memory
-once for every active element. Indexed accesses, ordered and unordered,
-issue their requests in element order.
-
-A segment (the nf fields of one element index) is checked whole before any
-part of it is accessed. When any field of segment i faults, no field of
-that segment is read or written, the trap reports vstart = i, and every
-earlier active segment has been performed. A fault-only-first segment load
-traps only at segment 0. A fault at a later segment trims vl to that
-segment's index, and no field of it or of any later segment is written.
-
 Bus errors do not trap. A read beat with SLVERR or DECERR still delivers
 its data to the register file.
+
+Strided, indexed and segment accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Element ``i`` of these accesses is a segment of nf fields (nf is 1 outside
+the segment forms). The data EEW is the width field for unit-stride and
+strided accesses and SEW for indexed accesses. Field ``f`` of segment ``i``
+lies at the segment address plus ``f`` times the data EEW in bytes, and is
+element ``i`` of register group ``vd + f`` x EMUL, where a fractional EMUL
+counts as one register. A segment load writes each body EG of every field
+once. The segment address is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Segment address of element ``i``
+   * - unit-stride segment
+     - base + ``i`` x nf x EEW
+   * - strided
+     - base + ``i`` x x[rs2], with x[rs2] signed
+   * - indexed
+     - base + index element ``i`` of vs2, zero-extended from the index EEW
+       (the width field, independent of SEW)
+
+A zero stride performs exactly one access per active element, and so does
+a strided access with rs2 = x0. Every field is read or written with its own
+transfer of the data EEW. Within one load, a byte that is read again is not
+read until its earlier read has returned.
+
+A segment is checked whole before any of its fields is accessed. The checks
+of the table above apply to the segment address (alignment), then to the
+page of field 0, then, when the segment crosses into the next page, to
+that page. A fault at segment ``i`` in any addressing mode leaves every
+field of segment ``i`` unaccessed and unwritten, every earlier active
+segment performed, and the trap reports vstart = ``i`` and tval = the
+address of the lowest field that fails its check. A unit-stride
+fault-only-first segment load traps only at segment 0. A fault at a later
+segment ``i`` trims vl to ``i`` instead, and no field of it or of any later
+segment is written. Restarting from vstart accesses exactly the remaining
+active segments.
 
 Ordering
 --------
@@ -543,8 +583,9 @@ Ordering
      - the younger store's data, and within one store the highest active
        element, is left in memory. This holds for unordered indexed
        stores with duplicate addresses too.
-   * - ordered indexed loads and stores
-     - AR or AW requests are issued in element order
+   * - the elements of a strided, indexed or segment access
+     - AR or AW requests are issued in element order, and the fields of a
+       segment in field order, for unordered indexed accesses too
    * - two vector loads of one byte
      - the younger load never returns an older value than the older load
    * - a vector instruction and an older vset or fault-only-first trim
