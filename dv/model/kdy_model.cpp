@@ -47,17 +47,6 @@ const PendingClass kPending[] = {
      [](uint32_t i) {
        return is_opv(i, 1u << 0) && (funct6(i) == 0x30 || funct6(i) == 0x31);
      }},
-    {"strided and indexed memory access",
-     [](uint32_t i) {
-       return is_vmem(i) && mop_field(i) != 0;
-     }},
-    {"segment memory access",
-     [](uint32_t i) {
-       if (!is_vmem(i) || mop_field(i) != 0 || nf_field(i) == 0) return false;
-       if (opcode(i) == kOpLoadFp)
-         return rs2_field(i) == 0x00 || rs2_field(i) == 0x10;
-       return opcode(i) == kOpStoreFp && rs2_field(i) == 0x00;
-     }},
 };
 
 }  // namespace
@@ -113,9 +102,7 @@ Outcome Model::execute(const Dispatch& d) {
       break;
     case kOpLoadFp:
     case kOpStoreFp:
-      if (is_vmem(insn) && mop_field(insn) == 0 &&
-          (nf_field(insn) == 0 || rs2_field(insn) == 0x08))
-        return opcode(insn) == kOpLoadFp ? execute_load(d) : execute_store(d);
+      if (is_vmem(insn)) return execute_memory(d, opcode(insn) == kOpStoreFp);
       break;
     case kOpSystem:
       return execute_system(d);

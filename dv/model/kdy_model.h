@@ -84,7 +84,8 @@ struct EgWrite {
 struct MemAccess {
   uint64_t pa = 0;
   bool write = false;
-  uint8_t value = 0;  // value written, or value the load returns
+  uint8_t value = 0;     // value written, or value the load returns
+  uint64_t element = 0;  // element index, or segment index for segments
 };
 
 struct Outcome {
@@ -93,6 +94,8 @@ struct Outcome {
   std::vector<EgWrite> writes;     // every body EG of the destination, in order
   std::vector<MemAccess> accesses; // every active byte, each once
 };
+
+struct AccessShape;
 
 class Model {
  public:
@@ -130,8 +133,9 @@ class Model {
   Outcome execute_system(const Dispatch& d);
   Outcome execute_integer(const Dispatch& d);
   Outcome execute_extend(const Dispatch& d);
-  Outcome execute_load(const Dispatch& d);
-  Outcome execute_store(const Dispatch& d);
+  Outcome execute_memory(const Dispatch& d, bool store);
+  bool decode_access(uint32_t insn, bool store, AccessShape& shape,
+                     Outcome& trap);
   Outcome illegal(uint32_t insn, const char* reason);
   Outcome finish_empty();
   bool translate(const Dispatch& d, uint64_t va, unsigned size, bool store,

@@ -1,4 +1,6 @@
 // Vector loads and stores
+#include <vector>
+
 #include "kdy_model.h"
 #include "kdy_model_util.h"
 
@@ -6,12 +8,17 @@ namespace kdy {
 
 namespace {
 
-enum class Mode { Unit, FaultFirst, Whole, Mask };
+enum class Mode { Unit, FaultFirst, Whole, Mask, Strided, Indexed };
 
 constexpr unsigned kUnitStride = 0x00;
 constexpr unsigned kWholeReg = 0x08;
 constexpr unsigned kMaskLs = 0x0b;
 constexpr unsigned kFaultFirst = 0x10;
+
+constexpr unsigned kMopUnit = 0;
+constexpr unsigned kMopIndexedUnordered = 1;
+constexpr unsigned kMopStrided = 2;
+constexpr unsigned kMopIndexedOrdered = 3;
 
 unsigned element_bytes(unsigned width) {
   return width == 0 ? 1 : 1u << (width - 4);
@@ -22,7 +29,22 @@ unsigned whole_regs(unsigned nf) {
   return (regs == 1 || regs == 2 || regs == 4 || regs == 8) ? regs : 0;
 }
 
+unsigned log2_of(unsigned value) { return unsigned(__builtin_ctz(value)); }
+
 }  // namespace
+
+// Decoded shape of one memory instruction
+struct AccessShape {
+  Mode mode = Mode::Unit;
+  unsigned reg = 0;            // vd or vs3
+  unsigned fields = 1;         // nf + 1 for segments, 1 otherwise
+  unsigned data_bytes = 1;     // bytes of one data element
+  unsigned field_regs = 1;     // registers of one field's group
+  unsigned index_reg = 0;
+  unsigned index_bytes = 0;
+  uint64_t evl = 0;
+  bool masked = false;
+};
 
 bool Model::translate(const Dispatch& d, uint64_t va, unsigned size, bool store,
                       uint64_t* pa, uint8_t* cause) const {
@@ -80,65 +102,134 @@ bool Model::translate(const Dispatch& d, uint64_t va, unsigned size, bool store,
   return true;
 }
 
-Outcome Model::execute_load(const Dispatch& d) {
-  uint32_t insn = d.insn;
-  unsigned vd = rd_field(insn), lumop = rs2_field(insn), width = funct3(insn);
-  bool vm = vm_bit(insn);
-  unsigned element_size = element_bytes(width);
+bool Model::decode_access(uint32_t insn, bool store, AccessShape& a, Outcome& trap) {
+  unsigned mop = mop_field(insn), mode_field = rs2_field(insn), width = funct3(insn);
+  unsigned nf = nf_field(insn);
   VType t = decode_vtype(vtype_);
+  a.reg = rd_field(insn);
+  a.masked = !vm_bit(insn);
+  a.data_bytes = element_bytes(width);
 
-  // Decode the addressing mode
-  Mode mode;
-  if (lumop == kUnitStride) mode = Mode::Unit;
-  else if (lumop == kFaultFirst) mode = Mode::FaultFirst;
-  else if (lumop == kWholeReg) mode = Mode::Whole;
-  else if (lumop == kMaskLs) mode = Mode::Mask;
-  else return illegal(insn, "reserved");
-
-  // Check the encoding and find evl
-  if (mew_bit(insn)) return illegal(insn, "reserved");
-  uint64_t evl;
-  switch (mode) {
-    case Mode::Whole: {
-      unsigned regs = whole_regs(nf_field(insn));
-      if (!vm || !regs) return illegal(insn, "reserved");
-      if (vd % regs) return illegal(insn, "alignment");
-      evl = regs * kVlenBytes / element_size;
-      break;
-    }
-    case Mode::Mask:
-      if (!vm || width != 0) return illegal(insn, "reserved");
-      if (t.vill) return illegal(insn, "vill");
-      evl = (vl_ + 7) / 8;
-      break;
-    default: {
-      if (t.vill) return illegal(insn, "vill");
-      int emul = t.lmul_log2 + __builtin_ctz(element_size * 8) - __builtin_ctz(t.sew);
-      if (emul < -3 || emul > 3) return illegal(insn, "EMUL out of range");
-      if (!aligned(vd, emul)) return illegal(insn, "alignment");
-      if (!vm && vd == 0) return illegal(insn, "v0 destination");
-      evl = vl_;
-      break;
-    }
+  // Pick the addressing mode
+  if (mew_bit(insn)) return trap = illegal(insn, "reserved"), false;
+  if (mop == kMopStrided) {
+    a.mode = Mode::Strided;
+  } else if (mop == kMopIndexedUnordered || mop == kMopIndexedOrdered) {
+    a.mode = Mode::Indexed;
+  } else if (mode_field == kUnitStride) {
+    a.mode = Mode::Unit;
+  } else if (mode_field == kFaultFirst && !store) {
+    a.mode = Mode::FaultFirst;
+  } else if (mode_field == kWholeReg) {
+    a.mode = Mode::Whole;
+  } else if (mode_field == kMaskLs) {
+    a.mode = Mode::Mask;
+  } else {
+    return trap = illegal(insn, "reserved"), false;
   }
 
-  if (vstart_ >= evl) return finish_empty();
+  // Whole-register accesses need no vtype
+  if (a.mode == Mode::Whole) {
+    unsigned regs = whole_regs(nf);
+    if (a.masked || !regs || (store && width != 0)) return trap = illegal(insn, "reserved"), false;
+    if (a.reg % regs) return trap = illegal(insn, "alignment"), false;
+    if (store) a.data_bytes = 1;
+    a.evl = regs * kVlenBytes / a.data_bytes;
+    return true;
+  }
+  if (a.mode == Mode::Mask) {
+    if (a.masked || width != 0 || nf != 0) return trap = illegal(insn, "reserved"), false;
+    if (t.vill) return trap = illegal(insn, "vill"), false;
+    a.evl = (vl_ + 7) / 8;
+    return true;
+  }
+  if (t.vill) return trap = illegal(insn, "vill"), false;
+
+  // Work out the data and index groups. Indexed accesses take SEW data and
+  // an index EEW from the width field.
+  a.fields = nf + 1;
+  int data_emul;
+  if (a.mode == Mode::Indexed) {
+    a.index_bytes = a.data_bytes;
+    a.index_reg = mode_field;
+    a.data_bytes = t.sew / 8;
+    data_emul = t.lmul_log2;
+    int index_emul = t.lmul_log2 + int(log2_of(a.index_bytes * 8)) - int(log2_of(t.sew));
+    if (index_emul < -3 || index_emul > 3) return trap = illegal(insn, "EMUL out of range"), false;
+    if (!aligned(a.index_reg, index_emul)) return trap = illegal(insn, "alignment"), false;
+  } else {
+    data_emul = t.lmul_log2 + int(log2_of(a.data_bytes * 8)) - int(log2_of(t.sew));
+    if (data_emul < -3 || data_emul > 3) return trap = illegal(insn, "EMUL out of range"), false;
+  }
+  a.field_regs = group_regs(data_emul);
+  if (a.fields * a.field_regs > 8) return trap = illegal(insn, "EMUL out of range"), false;
+  if (!aligned(a.reg, data_emul)) return trap = illegal(insn, "alignment"), false;
+  if (a.reg + a.fields * a.field_regs > kRegCount) return trap = illegal(insn, "register range"), false;
+  if (!store && a.masked && a.reg == 0) return trap = illegal(insn, "v0 destination"), false;
+
+  // Keep an indexed load destination off its index group (RVV 1.0 section 5.2)
+  if (!store && a.mode == Mode::Indexed) {
+    int index_emul = t.lmul_log2 + int(log2_of(a.index_bytes * 8)) - int(log2_of(t.sew));
+    unsigned index_regs = group_regs(index_emul);
+    unsigned dest_regs = a.fields * a.field_regs;
+    if (overlap(a.reg, dest_regs, a.index_reg, index_regs)) {
+      bool allowed;
+      if (a.fields > 1)
+        allowed = false;
+      else if (a.data_bytes == a.index_bytes)
+        allowed = true;
+      else if (a.data_bytes < a.index_bytes)
+        allowed = a.reg == a.index_reg;
+      else
+        allowed = index_emul >= 0 && a.index_reg + index_regs == a.reg + dest_regs;
+      if (!allowed) return trap = illegal(insn, "overlap"), false;
+    }
+  }
+  a.evl = vl_;
+  return true;
+}
+
+Outcome Model::execute_memory(const Dispatch& d, bool store) {
+  uint32_t insn = d.insn;
+  AccessShape a;
+  Outcome decode_trap;
+  if (!decode_access(insn, store, a, decode_trap)) return decode_trap;
+  if (vstart_ >= a.evl) return finish_empty();
+
+  // Read every index before any destination byte changes
+  std::vector<uint64_t> offsets(a.evl, 0);
+  if (a.mode == Mode::Indexed)
+    for (uint64_t i = vstart_; i < a.evl; ++i)
+      offsets[i] = get_elem(vrf_, a.index_reg, i, a.index_bytes);
 
   Outcome out;
   bool enabled[sizeof(vrf_)] = {};
   uint64_t first = vstart_;
-  uint64_t end = evl;
-  for (uint64_t i = first; i < evl; ++i) {
-    if (!vm && !get_bit(vrf_, 0, i)) continue;
+  uint64_t fault_at = a.evl;
+  int64_t stride = int64_t(d.rs2);
+  uint64_t segment_bytes = uint64_t(a.fields) * a.data_bytes;
+  std::vector<uint64_t> pas(a.fields);
 
-    // Translate and check the element
-    uint64_t va = d.rs1 + i * element_size;
-    uint64_t pa = 0;
-    uint8_t cause = 0;
-    if (!translate(d, va, element_size, false, &pa, &cause)) {
-      // Trim vl rather than trap past element 0
-      end = i;
-      if (mode == Mode::FaultFirst && i != 0) {
+  for (uint64_t i = first; i < a.evl; ++i) {
+    if (a.masked && !get_bit(vrf_, 0, i)) continue;
+
+    // Find the segment's first byte
+    uint64_t base;
+    switch (a.mode) {
+      case Mode::Strided: base = d.rs1 + uint64_t(int64_t(i) * stride); break;
+      case Mode::Indexed: base = d.rs1 + offsets[i]; break;
+      default: base = d.rs1 + i * segment_bytes; break;
+    }
+
+    // Check every field before any of the segment is performed
+    bool faulted = false;
+    for (unsigned f = 0; f < a.fields && !faulted; ++f) {
+      uint64_t va = base + uint64_t(f) * a.data_bytes;
+      uint8_t cause = 0;
+      if (translate(d, va, a.data_bytes, store, &pas[f], &cause)) continue;
+      faulted = true;
+      fault_at = i;
+      if (a.mode == Mode::FaultFirst && i != 0) {
         vl_ = i;
         break;
       }
@@ -146,84 +237,39 @@ Outcome Model::execute_load(const Dispatch& d) {
       out.rsp.cause = cause;
       out.rsp.tval = va;
       out.rsp.vstart = uint8_t(i);
-      break;
     }
+    if (faulted) break;
 
-    // Read the element bytes
-    for (unsigned k = 0; k < element_size; ++k) {
-      uint8_t value = mem_.read(pa + k);
-      out.accesses.push_back({pa + k, false, value});
-      unsigned byte = unsigned(vd * kVlenBytes + i * element_size + k);
-      vrf_[byte] = value;
-      vrf_known_[byte] = 0xff;
-      enabled[byte] = true;
-    }
-  }
-
-  // Keep the whole original body: EGs past a fault or trim are still written,
-  // with every byte enable low.
-  vstart_ = out.rsp.kind == RSP_TRAP ? end : 0;
-  collect_writes(out, vd, element_size * 8, first, evl, enabled);
-  return out;
-}
-
-Outcome Model::execute_store(const Dispatch& d) {
-  uint32_t insn = d.insn;
-  unsigned vs3 = rd_field(insn), sumop = rs2_field(insn), width = funct3(insn);
-  bool vm = vm_bit(insn);
-  unsigned element_size = element_bytes(width);
-  VType t = decode_vtype(vtype_);
-
-  // Decode the addressing mode and check it
-  if (mew_bit(insn)) return illegal(insn, "reserved");
-  uint64_t evl;
-  if (sumop == kWholeReg) {
-    unsigned regs = whole_regs(nf_field(insn));
-    if (!vm || !regs || width != 0) return illegal(insn, "reserved");
-    if (vs3 % regs) return illegal(insn, "alignment");
-    evl = regs * kVlenBytes;
-  } else if (sumop == kMaskLs) {
-    if (!vm || width != 0) return illegal(insn, "reserved");
-    if (t.vill) return illegal(insn, "vill");
-    evl = (vl_ + 7) / 8;
-  } else if (sumop == kUnitStride) {
-    if (t.vill) return illegal(insn, "vill");
-    int emul = t.lmul_log2 + __builtin_ctz(element_size * 8) - __builtin_ctz(t.sew);
-    if (emul < -3 || emul > 3) return illegal(insn, "EMUL out of range");
-    if (!aligned(vs3, emul)) return illegal(insn, "alignment");
-    evl = vl_;
-  } else {
-    return illegal(insn, "reserved");
-  }
-
-  if (vstart_ >= evl) return finish_empty();
-
-  Outcome out;
-  for (uint64_t i = vstart_; i < evl; ++i) {
-    if (!vm && !get_bit(vrf_, 0, i)) continue;
-
-    // Stop at the first faulting element
-    uint64_t va = d.rs1 + i * element_size;
-    uint64_t pa = 0;
-    uint8_t cause = 0;
-    if (!translate(d, va, element_size, true, &pa, &cause)) {
-      out.rsp.kind = RSP_TRAP;
-      out.rsp.cause = cause;
-      out.rsp.tval = va;
-      out.rsp.vstart = uint8_t(i);
-      vstart_ = i;
-      return out;
-    }
-
-    // Write the element bytes
-    for (unsigned k = 0; k < element_size; ++k) {
-      uint8_t value = vrf_[vs3 * kVlenBytes + i * element_size + k];
-      mem_.write(pa + k, value);
-      out.accesses.push_back({pa + k, true, value});
+    // Perform the fields in order
+    for (unsigned f = 0; f < a.fields; ++f) {
+      unsigned field_reg = a.reg + f * a.field_regs;
+      for (unsigned k = 0; k < a.data_bytes; ++k) {
+        unsigned byte = unsigned(field_reg * kVlenBytes + i * a.data_bytes + k);
+        MemAccess access;
+        access.pa = pas[f] + k;
+        access.write = store;
+        access.element = i;
+        if (store) {
+          access.value = vrf_[byte];
+          mem_.write(access.pa, access.value);
+        } else {
+          access.value = mem_.read(access.pa);
+          vrf_[byte] = access.value;
+          vrf_known_[byte] = 0xff;
+          enabled[byte] = true;
+        }
+        out.accesses.push_back(access);
+      }
     }
   }
 
-  vstart_ = 0;
+  vstart_ = out.rsp.kind == RSP_TRAP ? fault_at : 0;
+  if (store) return out;
+
+  // Keep every field's original body: EGs past a fault or trim are still
+  // written, with every byte enable low.
+  for (unsigned f = 0; f < a.fields; ++f)
+    collect_writes(out, a.reg + f * a.field_regs, a.data_bytes * 8, first, a.evl, enabled);
   return out;
 }
 

@@ -407,12 +407,8 @@ void test_illegal() {
   expect_illegal(opv(0x27, 1, 2, 0, kOpiImm, 8),
                  "fixed point, narrowing and whole-register move", "vmv1r.v");
   expect_illegal(opv(0x30, 1, 2, 4, kOpi, 8), "widening integer reduction", "vwredsumu");
-  expect_illegal(vmem(false, 0, 0, 2, 1, 5, 10, 0, 8),
-                 "strided and indexed memory access", "vlse8");
-  expect_illegal(vmem(true, 0, 0, 1, 1, 4, 10, 0, 8),
-                 "strided and indexed memory access", "vsuxei8");
-  expect_illegal(vmem(false, 1, 0, 0, 1, 0, 10, 0, 8), "segment memory access", "vlseg2e8");
-  expect_illegal(vmem(true, 1, 0, 0, 1, 0, 10, 0, 8), "segment memory access", "vsseg2e8");
+  expect_illegal(vmem(false, 1, 0, 0, 1, 0x0b, 10, 0, 8), "reserved", "vlm with nf 1");
+  expect_illegal(vmem(false, 0, 1, 2, 1, 5, 10, 0, 8), "reserved", "vlse8 with mew");
 
   // Check register groups
   expect_illegal(opv(kAdd, 1, 2, 4, kOpi, 9), "alignment", "vd v9 at m2");
@@ -1203,6 +1199,356 @@ void test_whole_and_mask() {
 }
 
 // Random instructions on a fixed seed, held to rules every outcome obeys
+// Strided, indexed and segment encoders
+constexpr unsigned kMopUnordered = 1, kMopStrided = 2, kMopOrdered = 3;
+constexpr unsigned kStrideReg = 11;
+
+uint32_t vlse(unsigned eew, unsigned vd, unsigned rs2, unsigned vm = 1, unsigned nf = 0) {
+  return vmem(false, nf, 0, kMopStrided, vm, rs2, 10, width_code(eew), vd);
+}
+uint32_t vsse(unsigned eew, unsigned vs3, unsigned rs2, unsigned vm = 1, unsigned nf = 0) {
+  return vmem(true, nf, 0, kMopStrided, vm, rs2, 10, width_code(eew), vs3);
+}
+uint32_t vlxei(bool ordered, unsigned index_eew, unsigned vd, unsigned vs2, unsigned vm = 1,
+               unsigned nf = 0) {
+  return vmem(false, nf, 0, ordered ? kMopOrdered : kMopUnordered, vm, vs2, 10,
+              width_code(index_eew), vd);
+}
+uint32_t vsxei(bool ordered, unsigned index_eew, unsigned vs3, unsigned vs2, unsigned vm = 1,
+               unsigned nf = 0) {
+  return vmem(true, nf, 0, ordered ? kMopOrdered : kMopUnordered, vm, vs2, 10,
+              width_code(index_eew), vs3);
+}
+uint32_t vlseg(unsigned fields, unsigned eew, unsigned vd, unsigned vm = 1) {
+  return vmem(false, fields - 1, 0, 0, vm, 0x00, 10, width_code(eew), vd);
+}
+uint32_t vlsegff(unsigned fields, unsigned eew, unsigned vd) {
+  return vmem(false, fields - 1, 0, 0, 1, 0x10, 10, width_code(eew), vd);
+}
+uint32_t vsseg(unsigned fields, unsigned eew, unsigned vs3) {
+  return vmem(true, fields - 1, 0, 0, 1, 0x00, 10, width_code(eew), vs3);
+}
+
+// Untranslated memory holding its own low address byte from 0x4000 on
+struct PlainBench : Bench {
+  PlainBench() {
+    for (unsigned k = 0; k < 256; ++k) mem.write(0x4000 + k, uint8_t(k));
+  }
+};
+
+void check_element(const Outcome& out, size_t index, uint64_t pa, uint64_t element,
+                   const std::string& what) {
+  check(index < out.accesses.size() && out.accesses[index].pa == pa &&
+            out.accesses[index].element == element,
+        what);
+}
+
+// Check that the outcome is a plain illegal-instruction trap for the reason
+void expect_reason(Bench& b, uint32_t insn, const char* reason, const char* what,
+                   uint64_t rs1 = 0x4000) {
+  Outcome out = b.run(insn, rs1);
+  check(is_illegal(out, insn), std::string("illegal: ") + what);
+  check(b.model.illegal_reason() == reason,
+        std::string("reason of ") + what + " is " + b.model.illegal_reason());
+  b.model.kill();
+}
+
+void expect_legal(Bench& b, uint32_t insn, const char* what, uint64_t rs1 = 0x4000) {
+  Outcome out = b.run(insn, rs1);
+  check(out.rsp.kind == RSP_DONE, std::string("legal: ") + what);
+  b.model.kill();
+}
+
+void test_strided() {
+  section("strided load and store");
+  PlainBench b;
+
+  // Load four words 12 bytes apart
+  b.set_vtype(32, 0, 4);
+  Outcome out = b.run(vlse(32, 8, kStrideReg), 0x4000, 12);
+  check(out.rsp.kind == RSP_DONE, "vlse32 done");
+  check_eq(out.accesses.size(), 16, "vlse32 reads 16 bytes");
+  check_element(out, 4, 0x400c, 1, "element 1 at base + 12");
+  check_element(out, 15, 0x4027, 3, "last byte of element 3");
+  check_eq(b.elem(8, 32, 0), 0x03020100, "element 0");
+  check_eq(b.elem(8, 32, 2), 0x1b1a1918, "element 2 at base + 24");
+  check_eq(b.elem(8, 32, 3), 0x27262524, "element 3 at base + 36");
+  check(out.writes.size() == 1 && out.writes[0].eg == 16 && out.writes[0].be == 0xffff,
+        "one full EG");
+
+  // Walk down with a negative stride
+  b.set_vtype(16, 0, 3);
+  b.fill_reg(9, 0xee);
+  out = b.run(vlse(16, 9, kStrideReg), 0x4030, uint64_t(-6));
+  check_eq(out.accesses.size(), 6, "negative stride reads 6 bytes");
+  check_element(out, 2, 0x402a, 1, "element 1 at base - 6");
+  check_eq(b.elem(9, 16, 0), 0x3130, "negative stride element 0");
+  check_eq(b.elem(9, 16, 2), 0x2524, "negative stride element 2 at base - 12");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x003f, "negative stride be");
+  check_eq(b.elem(9, 16, 3), 0xeeee, "tail element kept");
+
+  // Access one byte per element with a zero stride, from x0 or from a register
+  b.set_vtype(8, 0, 5);
+  out = b.run(vlse(8, 10, 0), 0x4007, 0);
+  check_eq(out.accesses.size(), 5, "rs2 = x0 makes one access per element");
+  bool same = true;
+  for (size_t k = 0; k < out.accesses.size(); ++k)
+    same = same && out.accesses[k].pa == 0x4007 && out.accesses[k].element == k;
+  check(same, "rs2 = x0 reads the base once per element in element order");
+  check_eq(b.elem(10, 8, 4), 0x07, "zero stride element 4");
+  out = b.run(vlse(8, 10, kStrideReg), 0x4009, 0);
+  check_eq(out.accesses.size(), 5, "zero in a register makes one access per element");
+  b.set_elems(11, 8, {0x61, 0x62, 0x63});
+  b.set_vtype(8, 0, 3);
+  out = b.run(vsse(8, 11, kStrideReg), 0x4100, 0);
+  check_eq(out.accesses.size(), 3, "zero-stride store writes each element");
+  check(out.accesses.size() == 3 && out.accesses[2].value == 0x63, "last element written last");
+  check_eq(b.mem.read(0x4100), 0x63, "zero-stride store leaves the last element");
+
+  // Store masked doublewords 16 bytes apart
+  b.set_elems(0, 8, {0x05});
+  b.set_elems(12, 64, {0x1111111111111111ull, 0x2222222222222222ull, 0x3333333333333333ull,
+                       0x4444444444444444ull});
+  b.set_vtype(64, 0, 4);
+  uint8_t before = b.mem.read(0x4210);
+  out = b.run(vsse(64, 12, kStrideReg, 0), 0x4200, 16);
+  check_eq(out.accesses.size(), 16, "masked vsse64 writes two elements");
+  check_element(out, 8, 0x4220, 2, "element 2 at base + 32");
+  check_eq(b.mem.read(0x4220), 0x33, "element 2 in memory");
+  check_eq(b.mem.read(0x4210), before, "masked-off element 1 untouched");
+
+  // Restart from vstart
+  b.set_vtype(32, 0, 4);
+  b.set_vstart(2);
+  out = b.run(vlse(32, 8, kStrideReg), 0x4000, 12);
+  check_eq(out.accesses.size(), 8, "vstart 2 reads two elements");
+  check_element(out, 0, 0x4018, 2, "restart at element 2");
+  check(out.writes.size() == 1 && out.writes[0].be == 0xff00, "restart writes elements 2 and 3");
+  check_eq(b.model.vstart(), 0, "vstart cleared");
+
+  // Trap on a misaligned stride at element 1
+  b.set_vtype(32, 0, 4);
+  out = b.run(vlse(32, 8, kStrideReg), 0x4000, 6);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 4 && out.rsp.tval == 0x4006 &&
+            out.rsp.vstart == 1,
+        "stride 6 at e32 misaligns element 1");
+  check_eq(out.accesses.size(), 4, "element 0 is performed before the trap");
+  b.model.kill();
+  b.set_vstart(0);
+}
+
+void test_indexed() {
+  section("indexed load and store");
+  PlainBench b;
+
+  // Read words through byte indices, one index repeated
+  b.set_vtype(32, 0, 4);
+  b.set_elems(4, 8, {8, 0, 4, 8});
+  for (bool ordered : {false, true}) {
+    Outcome out = b.run(vlxei(ordered, 8, 8, 4), 0x4000);
+    std::string name = ordered ? "vloxei8" : "vluxei8";
+    check(out.rsp.kind == RSP_DONE, name + " done");
+    check_eq(out.accesses.size(), 16, name + " reads every element, repeats included");
+    check_element(out, 4, 0x4000, 1, name + " element 1 at index 0");
+    check_element(out, 12, 0x4008, 3, name + " element 3 reads index 8 again");
+    check_eq(b.elem(8, 32, 0), 0x0b0a0908, name + " element 0");
+    check_eq(b.elem(8, 32, 2), 0x07060504, name + " element 2");
+    check_eq(b.elem(8, 32, 3), 0x0b0a0908, name + " element 3");
+  }
+
+  // Read 32 bytes through 64-bit indices at SEW 8 (index EMUL 8)
+  b.set_vtype(8, 0, 32);
+  for (unsigned reg = 0; reg < 8; ++reg) {
+    uint64_t first = reg * 4;
+    b.set_elems(16 + reg, 64, {3 * first, 3 * (first + 1), 3 * (first + 2), 3 * (first + 3)});
+  }
+  uint8_t data[32];
+  std::memcpy(data, b.model.vreg(17), 32);
+  uint64_t wide = 0x100000000ull + 15;
+  std::memcpy(data + 8, &wide, 8);
+  b.model.set_vreg(17, data);
+  Outcome out = b.run(vlxei(true, 64, 1, 16), 0x4000);
+  check(out.rsp.kind == RSP_DONE, "vloxei64 at e8 m1 done");
+  check_eq(out.accesses.size(), 32, "one byte per element");
+  check_element(out, 5, 0x10000400full, 5, "index 5 uses all 64 bits");
+  check_eq(b.elem(1, 8, 4), 12, "element 4 from index 12");
+  check_eq(b.elem(1, 8, 31), 93, "element 31 from the last index register");
+  expect_reason(b, vlxei(true, 64, 1, 20), "alignment", "index group v20 at index EMUL 8");
+  b.set_vtype(8, 1, 32);
+  expect_reason(b, vlxei(false, 64, 2, 16), "EMUL out of range", "vluxei64 at e8 m2");
+  b.set_vtype(16, 2, 1);
+  expect_reason(b, vlxei(false, 64, 2, 16), "EMUL out of range", "vluxei64 at e16 m4");
+
+  // Store three words to one address: the highest element stays
+  b.set_vtype(32, 0, 3);
+  b.set_elems(4, 16, {4, 4, 4});
+  b.set_elems(8, 32, {0xaaaaaaaa, 0xbbbbbbbb, 0xcccccccc});
+  out = b.run(vsxei(false, 16, 8, 4), 0x4300);
+  check_eq(out.accesses.size(), 12, "every duplicate element is stored");
+  check_element(out, 8, 0x4304, 2, "element 2 comes last");
+  check_eq(b.mem.read(0x4307), 0xcc, "memory keeps the highest element");
+
+  // Trap on a misaligned index at element 1
+  b.set_vtype(32, 0, 2);
+  b.set_elems(4, 8, {0, 2});
+  out = b.run(vlxei(false, 8, 8, 4), 0x4000);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 4 && out.rsp.tval == 0x4002 &&
+            out.rsp.vstart == 1,
+        "index 2 misaligns element 1");
+  check_eq(out.accesses.size(), 4, "element 0 is performed before the trap");
+  b.model.kill();
+  b.set_vstart(0);
+
+  // Apply the overlap rules of RVV 1.0 section 5.2 between data and index
+  for (unsigned reg = 0; reg < 32; ++reg) b.fill_reg(reg, 0);
+  b.set_vtype(8, 0, 8);
+  expect_legal(b, vlxei(false, 16, 8, 8), "e8 data on the low half of e16 indices");
+  expect_reason(b, vlxei(false, 16, 9, 8), "overlap", "e8 data on the high half of e16 indices");
+  b.set_vtype(16, 1, 8);
+  expect_legal(b, vlxei(false, 8, 10, 11), "e8 indices in the high half of e16 data");
+  expect_reason(b, vlxei(false, 8, 10, 10), "overlap", "e8 indices in the low half of e16 data");
+  b.set_vtype(32, 0, 4);
+  expect_reason(b, vlxei(false, 8, 8, 8), "overlap", "e8 indices at EMUL 1/4 under e32 data");
+  expect_legal(b, vlxei(false, 32, 8, 8), "data and indices of one EEW");
+  expect_reason(b, vlxei(false, 32, 0, 8, 0), "v0 destination", "masked vluxei32 to v0");
+  expect_legal(b, vsxei(false, 32, 0, 8, 0), "masked vsuxei32 from v0");
+}
+
+void test_segment() {
+  section("segment load and store");
+  PlainBench b;
+
+  // Split three halfword fields into three registers
+  b.set_vtype(16, 0, 2);
+  Outcome out = b.run(vlseg(3, 16, 4), 0x4000);
+  check(out.rsp.kind == RSP_DONE, "vlseg3e16 done");
+  check_eq(out.accesses.size(), 12, "two segments of six bytes");
+  check_element(out, 11, 0x400b, 1, "bytes in address order, segment 1 last");
+  check_eq(b.elem(4, 16, 0), 0x0100, "field 0 segment 0");
+  check_eq(b.elem(5, 16, 0), 0x0302, "field 1 segment 0");
+  check_eq(b.elem(6, 16, 0), 0x0504, "field 2 segment 0");
+  check_eq(b.elem(4, 16, 1), 0x0706, "field 0 segment 1");
+  check_eq(b.elem(6, 16, 1), 0x0b0a, "field 2 segment 1");
+  check(out.writes.size() == 3 && out.writes[0].eg == 8 && out.writes[1].eg == 10 &&
+            out.writes[2].eg == 12 && out.writes[2].be == 0x000f,
+        "one EG per field");
+
+  // Interleave two byte fields with a stride of five
+  b.set_vtype(8, 0, 3);
+  b.set_elems(20, 8, {0x10, 0x11, 0x12});
+  b.set_elems(21, 8, {0x20, 0x21, 0x22});
+  uint8_t between = b.mem.read(0x4402);
+  out = b.run(vsse(8, 20, kStrideReg, 1, 1), 0x4400, 5);
+  check_eq(out.accesses.size(), 6, "vssseg2e8 writes six bytes");
+  check_eq(b.mem.read(0x4401), 0x20, "field 1 of segment 0");
+  check_eq(b.mem.read(0x4405), 0x11, "field 0 of segment 1 at base + 5");
+  check_eq(b.mem.read(0x440b), 0x22, "field 1 of segment 2");
+  check_eq(b.mem.read(0x4402), between, "byte between segments untouched");
+
+  // Gather two-field segments through byte indices
+  b.set_vtype(16, 0, 2);
+  b.set_elems(4, 8, {0x10, 0x00});
+  out = b.run(vlxei(false, 8, 10, 4, 1, 1), 0x4000);
+  check_eq(out.accesses.size(), 8, "vluxseg2ei8 reads two segments");
+  check_eq(b.elem(10, 16, 0), 0x1110, "field 0 of segment 0 at index 16");
+  check_eq(b.elem(11, 16, 0), 0x1312, "field 1 follows field 0");
+  check_eq(b.elem(10, 16, 1), 0x0100, "field 0 of segment 1 at index 0");
+  check_eq(b.elem(11, 16, 1), 0x0302, "field 1 of segment 1");
+
+  // Segment interleave at LMUL 2 and 8 fields at a fraction
+  b.set_vtype(8, 1, 40);
+  out = b.run(vlseg(4, 8, 8), 0x4000);
+  check(out.rsp.kind == RSP_DONE && out.accesses.size() == 160, "vlseg4e8 at m2 reads 160 bytes");
+  check_eq(b.elem(14, 8, 33), (33 * 4 + 3) & 0xff, "field 3 segment 33 sits in v15");
+  check_eq(out.writes.size(), 12, "three EGs per field at vl 40");
+  b.set_vtype(8, -1, 16);
+  out = b.run(vlseg(8, 8, 24), 0x4000);
+  check(out.rsp.kind == RSP_DONE && out.writes.size() == 8, "vlseg8e8 at mf2 writes one EG per field");
+  check_eq(b.elem(31, 8, 15), 127, "field 7 segment 15");
+
+  // Reject groups that do not fit
+  b.set_vtype(8, 1, 8);
+  expect_reason(b, vlseg(5, 8, 8), "EMUL out of range", "vlseg5e8 at m2");
+  expect_reason(b, vlseg(4, 8, 3), "alignment", "vlseg4e8 v3 at m2");
+  b.set_vtype(8, 0, 8);
+  expect_reason(b, vlseg(4, 8, 30), "register range", "vlseg4e8 v30 past v31");
+  expect_reason(b, vlxei(false, 8, 4, 5, 1, 1), "overlap", "vluxseg2ei8 v4 over index v5");
+  expect_reason(b, vlseg(2, 8, 0, 0), "v0 destination", "masked vlseg2e8 to v0");
+  expect_reason(b, vmem(true, 1, 0, 0, 1, 0x10, 10, 0, 8), "reserved", "store with sumop 10000");
+}
+
+void test_segment_faults() {
+  section("segment faults and restart");
+  MemoryBench b;
+
+  // Fault on field 1 of segment 2, at the next page
+  b.set_vtype(32, 0, 6);
+  b.fill_reg(8, 0xee);
+  b.fill_reg(9, 0xee);
+  Outcome out = b.run(vlseg(2, 32, 8), 0x10001fec);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.tval == 0x10002000 &&
+            out.rsp.vstart == 2,
+        "field 1 of segment 2 faults with vstart 2");
+  check_eq(out.accesses.size(), 16, "segments 0 and 1 are performed");
+  check(out.accesses.size() == 16 && out.accesses[15].pa == 0x90005ffb,
+        "no byte of the faulting segment is read");
+  check_eq(b.elem(8, 32, 2), 0xeeeeeeee, "field 0 of the faulting segment not written");
+  check(out.writes.size() == 4 && out.writes[0].eg == 16 && out.writes[0].be == 0x00ff &&
+            out.writes[1].eg == 17 && out.writes[1].be == 0 && out.writes[2].eg == 18 &&
+            out.writes[2].be == 0x00ff && out.writes[3].be == 0,
+        "each field writes its body, enabled below the fault");
+  check_eq(b.model.vstart(), 2, "vstart holds the segment index");
+
+  // Resume from vstart once the page is mapped
+  b.model.kill();
+  b.pt.map(0x10002000, 0x90007000, PAGE_4K, true, true, false, false, true, true);
+  out = b.run(vlseg(2, 32, 8), 0x10001fec);
+  check(out.rsp.kind == RSP_DONE && b.model.vstart() == 0, "restart completes");
+  check_eq(out.accesses.size(), 32, "restart reads segments 2 to 5");
+  check_element(out, 0, 0x90005ffc, 2, "restart begins with field 0 of segment 2");
+  check_element(out, 4, 0x90007000, 2, "field 1 of segment 2 on the new page");
+  check(out.writes.size() == 4 && out.writes[0].be == 0xff00 && out.writes[1].be == 0x00ff,
+        "restart enables elements 2 to 5");
+
+  // Trim a fault-only-first segment load, or trap at segment 0
+  MemoryBench ff;
+  ff.set_vtype(32, 0, 6);
+  out = ff.run(vlsegff(2, 32, 8), 0x10001fec);
+  check(out.rsp.kind == RSP_DONE && ff.model.vl() == 2, "vlseg2e32ff trims vl to segment 2");
+  check_eq(out.accesses.size(), 16, "trimmed segments 0 and 1 only");
+  ff.set_vtype(32, 0, 6);
+  out = ff.run(vlsegff(2, 32, 8), 0x10001ffc);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.vstart == 0 &&
+            out.rsp.tval == 0x10002000,
+        "a fault in segment 0 traps");
+  check(out.accesses.empty(), "field 0 of segment 0 is not read");
+  ff.model.kill();
+
+  // A store stops before the segment whose later field faults
+  ff.set_vtype(32, 0, 4);
+  uint8_t kept = ff.mem.read(0x90005ffc);
+  out = ff.run(vsseg(2, 32, 8), 0x10001ff4);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 15 && out.rsp.vstart == 1,
+        "vsseg2e32 faults at segment 1");
+  check_eq(out.accesses.size(), 8, "segment 0 is stored");
+  check_eq(ff.mem.read(0x90005ffc), kept, "field 0 of segment 1 not stored");
+  ff.model.kill();
+
+  // Fault at element 37 of a strided load and at an index
+  ff.set_vtype(8, 3, 64);
+  out = ff.run(vlse(8, 16, kStrideReg), 0x10001fdb, 1);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.vstart == 37 && out.rsp.tval == 0x10002000,
+        "unit step stride faults at element 37");
+  ff.model.kill();
+  ff.set_vtype(8, 0, 4);
+  ff.set_elems(4, 8, {0, 0x30, 0x20, 0x10});
+  out = ff.run(vlxei(true, 8, 12, 4), 0x10001fe0);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.vstart == 1 && out.rsp.tval == 0x10002010,
+        "index 0x30 faults at element 1");
+  check_eq(out.accesses.size(), 1, "only element 0 is read");
+  ff.model.kill();
+}
+
 void test_random_sweep() {
   section("random sweep");
   const unsigned int_ops[] = {kAdd, kSub, kRsub, kMinu, kMin, kMaxu, kMax, kAnd, kOr,
@@ -1338,6 +1684,10 @@ int main() {
   test_unit_stride();
   test_faults();
   test_whole_and_mask();
+  test_strided();
+  test_indexed();
+  test_segment();
+  test_segment_faults();
   test_random_sweep();
   section(nullptr);
 
