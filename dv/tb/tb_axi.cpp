@@ -32,6 +32,7 @@ void Expectations::add(const kdy::MemAccess& access, uint64_t serial, bool privi
   expect.serial = serial;
   expect.privileged = privileged;
   expect.value = access.value;
+  expect.element = access.element;
   (access.write ? writes_ : reads_)[access.pa].push_back(expect);
   ++busy_lines_[access.pa / LINE_BYTES];
   ++pending_;
@@ -51,6 +52,34 @@ bool Expectations::take(uint64_t pa, bool write, ByteExpect& expect) {
   return true;
 }
 
+bool Expectations::peek(uint64_t pa, bool write, size_t depth, ByteExpect& expect) const {
+  const auto& table = write ? writes_ : reads_;
+  auto found = table.find(pa);
+  if (found == table.end() || found->second.size() <= depth) return false;
+  expect = found->second[depth];
+  return true;
+}
+
+// Fail when a burst carries an element below one that an earlier burst of its instruction carried
+void Expectations::check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address) {
+  std::unordered_map<uint64_t, std::pair<uint64_t, uint64_t>> span;
+  for (const ByteExpect& expect : burst) {
+    if (!element_order_.count(expect.serial)) continue;
+    auto inserted = span.emplace(expect.serial, std::make_pair(expect.element, expect.element));
+    auto& range = inserted.first->second;
+    range.first = std::min(range.first, expect.element);
+    range.second = std::max(range.second, expect.element);
+  }
+  for (const auto& [serial, range] : span) {
+    uint64_t& highest = element_order_[serial];
+    if (range.first < highest)
+      fail("%s at 0x%llx carries element %llu after element %llu of the same indexed access", channel,
+           static_cast<unsigned long long>(address), static_cast<unsigned long long>(range.first),
+           static_cast<unsigned long long>(highest));
+    highest = std::max(highest, range.second);
+  }
+}
+
 void Expectations::release_line(uint64_t pa) {
   auto found = busy_lines_.find(pa / LINE_BYTES);
   if (found == busy_lines_.end()) {
@@ -68,6 +97,7 @@ void Expectations::clear() {
   reads_.clear();
   writes_.clear();
   busy_lines_.clear();
+  element_order_.clear();
   pending_ = 0;
 }
 
@@ -228,6 +258,7 @@ void AxiSlave::write_beat() {
   if (top_.m_axi_wlast_o != (burst->beats == burst->length))
     fail("WLAST is %u on beat %u of a %u-beat burst", top_.m_axi_wlast_o, burst->beats, burst->length + 1);
 
+  std::vector<ByteExpect> taken;
   for (unsigned lane = 0; lane < 16; ++lane) {
     if (!(strobe >> lane & 1)) continue;
     uint64_t pa = container + lane;
@@ -237,6 +268,7 @@ void AxiSlave::write_beat() {
       fail("write of byte 0x%llx that no active element stores", static_cast<unsigned long long>(pa));
       continue;
     }
+    taken.push_back(expect);
     if (expect.value != value)
       fail("write of byte 0x%llx is 0x%02x, expected 0x%02x", static_cast<unsigned long long>(pa), value,
            expect.value);
@@ -249,6 +281,8 @@ void AxiSlave::write_beat() {
     burst->bytes.push_back(pa);
     burst->serials.push_back(expect.serial);
   }
+
+  expect_.check_order(taken, "W beat", container);
 
   burst->data_at = cycle + 1 + data_gap(burst->data_gap);
   if (++burst->beats > burst->length) {
@@ -308,13 +342,22 @@ void AxiSlave::sample() {
       burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
       burst.error_resp = pick_error();
     }
-    // A second read of a byte in flight could return on another ID ahead of the older one
+    // A second read of a byte in flight could return on another ID ahead of the older one. Reads of one
+    // byte by two elements of the same instruction (a zero stride or a repeated index) may overlap,
+    // because nothing can write the byte between them.
     bool overlap = false;
+    std::vector<ByteExpect> wanted;
     for (unsigned beat = 0; beat <= burst.length; ++beat) {
       for (uint64_t pa = beat_address(burst.address, burst.size, beat); pa < beat_end(burst.address, burst.size, beat); ++pa) {
         if (writing_.count(pa))
           fail("read of byte 0x%llx before the write of it has its B response", static_cast<unsigned long long>(pa));
-        if (reading_.count(pa) && !overlap) {
+        auto in_flight = reading_.find(pa);
+        size_t depth = in_flight == reading_.end() ? 0 : static_cast<size_t>(in_flight->second);
+        ByteExpect mine, oldest;
+        bool known = expect_.peek(pa, false, depth, mine);
+        if (known) wanted.push_back(mine);
+        bool same_instruction = known && expect_.peek(pa, false, 0, oldest) && oldest.serial == mine.serial;
+        if (depth > 0 && !same_instruction && !overlap) {
           fail("AR id %u at 0x%llx reads byte 0x%llx while an older read of it has not returned", ar.id,
                static_cast<unsigned long long>(ar.address), static_cast<unsigned long long>(pa));
           overlap = true;
@@ -322,6 +365,7 @@ void AxiSlave::sample() {
         ++reading_[pa];
       }
     }
+    expect_.check_order(wanted, "AR", ar.address);
     reads_.push_back(burst);
   }
   last_ar_ = ar;

@@ -25,12 +25,16 @@ struct ByteExpect {
   uint64_t serial = 0;
   bool privileged = false;
   uint8_t value = 0;
+  uint64_t element = 0;
 };
 
 class Expectations {
  public:
   void add(const kdy::MemAccess& access, uint64_t serial, bool privileged);
   bool take(uint64_t pa, bool write, ByteExpect& expect);
+  bool peek(uint64_t pa, bool write, size_t depth, ByteExpect& expect) const;
+  void keep_order(uint64_t serial) { element_order_[serial] = 0; }
+  void check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address);
   void release_line(uint64_t pa);
   bool line_busy(uint64_t pa) const;
   bool empty() const { return pending_ == 0 && busy_lines_.empty(); }
@@ -41,6 +45,7 @@ class Expectations {
  private:
   std::unordered_map<uint64_t, std::deque<ByteExpect>> reads_, writes_;
   std::unordered_map<uint64_t, int> busy_lines_;
+  std::unordered_map<uint64_t, uint64_t> element_order_;
   size_t pending_ = 0;
 };
 

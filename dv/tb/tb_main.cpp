@@ -224,6 +224,7 @@ void Bench::register_write(int eg, const svBitVecVal* data, const svBitVecVal* e
   queue.pop_front();
   ++writes_checked_;
   if (!queue_entry.prologue) timeline_.first_write.emplace(index, cycle);
+  if (!queue_entry.prologue && program_.measure) timeline_.writes.push_back({index, cycle});
   // A mask result may leave out bytes whose bits are all inactive
   bool enables_match = expected.be == be;
   if (queue_entry.mask_result) enables_match = (be & ~expected.be) == 0 && (queue_entry.required & ~be) == 0;
@@ -428,6 +429,7 @@ void Bench::accept_dispatch() {
     for (const kdy::EgWrite& write : outcome.writes)
       eg_queues_[write.eg & 63].push_back(
           {write, step.dispatch.insn, pc_, in_prologue_, mask_result, required[write.eg & 63]});
+    if (memory && is_indexed(step.dispatch.insn)) expect_.keep_order(serial_);
     for (const kdy::MemAccess& access : outcome.accesses) expect_.add(access, serial_, step.dispatch.priv != 0);
     if (memory && !outcome.accesses.empty()) memory_accepted_now_ = true;
     if (!in_prologue_) step_of_serial_[serial_] = pc_;

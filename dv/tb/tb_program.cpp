@@ -57,12 +57,22 @@ uint32_t sfence_vma(unsigned rs1, unsigned rs2) {
   return 0x09u << 25 | (rs2 & 31) << 20 | (rs1 & 31) << 15 | 0x73;
 }
 
+uint32_t access(bool store, unsigned nf, unsigned mop, unsigned mode, bool masked, unsigned width, unsigned reg) {
+  uint32_t insn = store ? enc::store(nf, false, mode, masked, 12, width, reg)
+                        : enc::load(nf, false, mode, masked, 12, width, reg);
+  return insn | (mop & 3) << 26;
+}
+
 }  // namespace enc
 
 bool is_vector_memory(uint32_t insn) {
   unsigned opcode = insn & 0x7F;
   unsigned width = (insn >> 12) & 7;
   return (opcode == 0x07 || opcode == 0x27) && (width == 0 || width >= 5);
+}
+
+bool is_indexed(uint32_t insn) {
+  return is_vector_memory(insn) && ((insn >> 26) & 1);
 }
 
 namespace {
@@ -431,7 +441,7 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 
 }  // namespace
 
-void random_program(Builder& builder, unsigned length, bool translate) {
+void random_program(Builder& builder, unsigned length, bool translate, bool every_mode) {
   GeneratorState state;
   builder.set(state.sew, state.lmul_code, 256);
   for (unsigned index = 0; index < length; ++index) {
@@ -447,7 +457,10 @@ void random_program(Builder& builder, unsigned length, bool translate) {
     } else if (roll < 54) {
       random_extend(builder, state);
     } else if (roll < 97) {
-      random_memory(builder, state, translate);
+      if (every_mode && builder.chance(0.6))
+        random_access(builder, state.sew, state.lmul_code, translate);
+      else
+        random_memory(builder, state, translate);
     } else {
       builder.sfence();
     }
@@ -1464,7 +1477,7 @@ void test_random_errors(Builder& b) {
 }  // namespace
 
 const std::map<std::string, TestBuilder>& tests() {
-  static const std::map<std::string, TestBuilder> table = {
+  static std::map<std::string, TestBuilder> table = {
       {"vset", test_vset},
       {"csr", test_csr},
       {"illegal", test_illegal},
@@ -1498,6 +1511,11 @@ const std::map<std::string, TestBuilder>& tests() {
       {"load_load", test_load_load},
       {"stalled_write", test_stalled_write},
   };
+  static bool extended = false;
+  if (!extended) {
+    add_access_tests(table);
+    extended = true;
+  }
   return table;
 }
 

@@ -61,6 +61,7 @@ struct Timeline {
   std::map<size_t, uint64_t> last_read_beat;
   std::map<size_t, uint64_t> last_write_response;
   std::vector<BusEvent> bus;
+  std::vector<std::pair<size_t, uint64_t>> writes;  // step and cycle of every register-file write
 };
 
 // Returns an empty string when the measured figure meets its limit
@@ -107,6 +108,7 @@ uint32_t vsetvl(unsigned rd, unsigned rs1, unsigned rs2);
 uint32_t width_code(unsigned eew);
 uint32_t load(unsigned nf, bool mew, unsigned lumop, bool masked, unsigned rs1, unsigned width, unsigned vd);
 uint32_t store(unsigned nf, bool mew, unsigned sumop, bool masked, unsigned rs1, unsigned width, unsigned vs3);
+uint32_t access(bool store, unsigned nf, unsigned mop, unsigned mode, bool masked, unsigned width, unsigned reg);
 uint32_t csr(unsigned number, unsigned funct3, unsigned rs1, unsigned rd);
 uint32_t sfence_vma(unsigned rs1, unsigned rs2);
 }  // namespace enc
@@ -165,6 +167,13 @@ class Builder {
   void whole_store(unsigned nf, unsigned vs3, uint64_t base);
   void mask_load(unsigned vd, uint64_t base);
   void mask_store(unsigned vs3, uint64_t base);
+  void strided(bool store, unsigned eew, unsigned reg, uint64_t base, unsigned stride_reg, int64_t stride, bool masked,
+               unsigned fields = 1);
+  void indexed(bool store, bool ordered, unsigned index_eew, unsigned reg, unsigned vs2, uint64_t base, bool masked,
+               unsigned fields = 1);
+  void segment(bool store, unsigned fields, unsigned eew, unsigned reg, uint64_t base, bool masked,
+               bool fault_first = false);
+  void limit_indices(unsigned index_eew, unsigned vs2, uint64_t avl, uint64_t mask, unsigned sew, unsigned lmul_code);
   void sfence();
 
   void map_plain_table();
@@ -187,9 +196,12 @@ class Builder {
 
 using TestBuilder = std::function<void(Builder&)>;
 const std::map<std::string, TestBuilder>& tests();
-void random_program(Builder& builder, unsigned length, bool translate);
+void random_program(Builder& builder, unsigned length, bool translate, bool every_mode = false);
+void random_access(Builder& builder, unsigned sew, unsigned lmul_code, bool translate);
+void add_access_tests(std::map<std::string, TestBuilder>& table);
 
 bool is_vector_memory(uint32_t insn);
+bool is_indexed(uint32_t insn);
 
 }  // namespace tb
 
