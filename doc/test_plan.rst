@@ -10,6 +10,82 @@ buffer and the instruction decoder also have testbenches of their own in
 simulation. ``dv/tb/README.rst`` lists the top-level tests and what each one
 covers, and ``make test`` runs all of them.
 
+Strided, indexed and segment accesses
+-------------------------------------
+
+Each case below is a top-level test in ``dv/tb/tests.txt``. The model gives
+the expected registers, bytes and responses, and the harness also checks
+that every AR and W beat of an indexed access carries its elements in
+element order, ordered and unordered alike. Reads of one byte by two
+elements of the same instruction may overlap on the bus, because no write
+can come between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected outcome
+   * - ``segment_restart``
+     - ``vlseg8e8.v`` to ``vlseg8e64.v`` at m1 with one segment straddling
+       a 4 KB page that faults, and the matching ``vsseg8`` stores across
+       another such page; each page is mapped after the trap and the
+       instruction is dispatched again
+     - the trap reports the straddling segment as vstart and its first
+       field on the faulting page as tval, and the restart accesses exactly
+       the remaining active segments
+   * - ``ff_element``
+     - ``vle8ff.v`` to ``vle64ff.v`` with element 37 (element 20 at e64)
+       first on a faulting page, then the same load with element 0 on it,
+       masked and unmasked, and ``vlseg2e8ff.v`` in both places
+     - vl is trimmed to 37 with a done response and a younger ``vadd``
+       uses it, while the element-0 fault traps with vstart 0 and leaves vl
+   * - ``stride_x0``
+     - ``vlse`` and ``vsse`` with rs2 = x0 at every EEW and LMUL, masked
+       and unmasked, with vstart, and two-field strided segments
+     - one access per active element, the store leaving the highest active
+       element in memory
+   * - ``stride_zero_reg``
+     - the same program with the stride in x13 holding zero
+     - as for rs2 = x0
+   * - ``stride_negative``
+     - the same program with strides of -1 to -8 elements, then translated
+       strided accesses that cross 4 KB pages downwards
+     - elements at base + i x stride, in element order
+   * - ``index64_sew8``
+     - ``vluxei64``, ``vloxei64``, ``vsuxei64`` and ``vsoxei64`` at e8 with
+       LMUL 1, 1/2, 1/4 and 1/8 (index EMUL 8, 4, 2 and 1), then
+       ``vluxei64.v`` at e8 m2 and an index group at v20 with EMUL 8
+     - every 64-bit index is used whole, and the last two are illegal
+       instructions
+   * - ``index_duplicates``
+     - ``vsuxei`` with indices folded onto a few addresses at five SEW and
+       index EEW pairs, then ``vle`` and ``vluxei`` of those bytes
+     - memory keeps the highest active element of each address, and both
+       loads return it only after the store's B responses
+   * - ``index_order``
+     - ordered and unordered indexed loads and stores, and ordered indexed
+       segments, with indices over four lines, at random SEW, LMUL and index
+       EEW, masked at random, under random and fixed memory
+     - AR and W beats in element order
+   * - ``segment_field_fault``
+     - unit-stride, strided and indexed segment loads and stores whose
+       fault is at field 1 or 2 of a segment, each load followed by a
+       whole-register store of its fields
+     - no field of the faulting segment is read, written or stored, and
+       vstart is its segment index
+   * - ``vluxei32_rate``
+     - three ``vluxei32.v`` at m8 with random indices over 64 KB, back to
+       back from a quiet unit, against the fixed 24-cycle memory
+     - at least 0.5 elements per cycle between the first and the last
+       register-file write of the three loads
+   * - ``random_access``, ``random_access_xlate``, ``random_access_errors``
+     - the generated programs of ``random``, ``random_xlate`` and
+       ``random_errors`` with strided, indexed, segment and fault-only-first
+       segment accesses mixed in, every EEW, nf 2 to 8, fractional LMUL to
+       8, vl 0 to VLMAX, masked and unmasked
+     - as the model gives
+
 Planned cases
 -------------
 
@@ -42,6 +118,3 @@ the landing that builds its part.
        ``vmsbf/sif/sof`` with vstart not 0
      - illegal instruction
      - permute pipe
-   * - ``vluxei32.v`` at m8 with random indices over 64 KB
-     - at least 0.5 elements per cycle
-     - indexed loads
