@@ -86,6 +86,25 @@ can come between them.
        8, vl 0 to VLMAX, masked and unmasked
      - as the model gives
 
+The address check testbench takes ``+element``, which mixes strided
+accesses and unit-stride, strided and fault-only-first segments into its
+random instructions. It expects one piece per segment and line in element
+order, accepts a request that joins consecutive pieces of one line whose
+bytes do not overlap, and checks every field of a segment before any piece
+of it, so that a fault at a later field sends nothing of that segment. It
+also counts segments split by a page and faults at a later field, and fails
+when either count is zero. The destination offset of these requests is not
+checked, because the specification leaves its encoding to the unit.
+Indexed accesses are not driven, because the unit has no input for the
+index EGs yet. You run it with::
+
+    make BUILD=build unit-test-adr
+    build/unit/adr/Vtb_adr +element +seed=3
+
+The run is not part of ``make test`` yet. It fails on the current address
+check at the first strided request, which the unit still treats as
+unit-stride.
+
 Planned cases
 -------------
 

@@ -122,6 +122,7 @@ module tb_adr;
   int          num_insns;
   int          fault_pct;
   int          ready_pct;
+  logic        element_runs;
 
   // Page tables, one generation per ASID so that sfence can change them
   logic [63:0] table_key;
@@ -138,6 +139,7 @@ module tb_adr;
   logic [7:0]  exp_elem;
   logic [3:0]  cur_id;
   logic        cur_store;
+  logic        cur_element;
   logic        cur_masked;
   logic [255:0] cur_v0;
   logic        insn_busy;
@@ -168,6 +170,10 @@ module tb_adr;
   int n_late_fault;
   int n_super;
   int n_flush;
+  int n_elem;
+  int n_split;
+  int n_merged;
+  int n_field_fault;
   logic exp_cross;
   string cur_desc;
   int    latency;
@@ -333,6 +339,77 @@ module tb_adr;
     end
   endtask
 
+  // Build the expected pieces of a strided or segment access, one per segment and line
+  task automatic model_element(input logic [2:0] mode, input logic store, input int eew_bytes,
+                               input int fields, input logic [63:0] stride, input int vstart,
+                               input int evl, input logic masked, input logic [255:0] v0,
+                               input logic [63:0] base, input logic xlate, input logic [15:0] asid,
+                               input logic [1:0] priv, input logic sum, input logic mxr);
+    logic [63:0] seg_va;
+    logic [63:0] va;
+    logic [39:0] pa [0:7];
+    logic [4:0]  cause;
+    logic        fault;
+    req_t        req;
+    logic        open;
+    logic [63:0] line_va;
+    exp_q.delete();
+    exp_fault = 1'b0;
+    exp_trim  = 1'b0;
+    exp_cause = 5'd0;
+    exp_tval  = 64'd0;
+    exp_elem  = 8'd0;
+    for (int i = vstart; i < evl; i++) begin
+      if (masked && !v0[i]) continue;
+      if (mode == KDY_MEM_STRIDE) seg_va = base + 64'(i) * stride;
+      else seg_va = base + 64'(i * fields * eew_bytes);
+
+      // Check every field before any piece of the segment
+      for (int f = 0; f < fields; f++) begin
+        va = seg_va + 64'(f * eew_bytes);
+        check_elem(va, eew_bytes, xlate, asid, priv, sum, mxr, store, fault, cause, pa[f]);
+        if (fault) begin
+          exp_fault = 1'b1;
+          exp_cause = cause;
+          exp_tval  = va;
+          exp_elem  = 8'(i);
+          exp_trim  = (mode == KDY_MEM_FF) && (i != 0);
+          if (f != 0) n_field_fault++;
+          break;
+        end
+      end
+      if (exp_fault) break;
+
+      // Cut the segment at line boundaries
+      open = 1'b0;
+      line_va = '0;
+      req = '0;
+      for (int f = 0; f < fields; f++) begin
+        va = seg_va + 64'(f * eew_bytes);
+        if (open && (va >> 6) != line_va) begin
+          exp_q.push_back(req);
+          open = 1'b0;
+          if ((va >> 12) != (line_va >> 6)) n_split++;
+        end
+        if (!open) begin
+          open    = 1'b1;
+          line_va = va >> 6;
+          req     = '0;
+          req.line = pa[f][39:6];
+        end
+        for (int b = 0; b < eew_bytes; b++) req.be[int'(va[5:0]) + b] = 1'b1;
+      end
+      exp_q.push_back(req);
+    end
+    if (!exp_fault && exp_q.size() != 0) begin
+      exp_q[exp_q.size()-1].last = 1'b1;
+    end else begin
+      req      = '0;
+      req.last = 1'b1;
+      exp_q.push_back(req);
+    end
+  endtask
+
   // Drive the walker, the ready inputs and the v0 view as registered outputs
   always @(posedge clk) begin
     ptw_req_ready <= ($urandom_range(99) < 70);
@@ -419,9 +496,19 @@ module tb_adr;
         if (!insn_busy) $fatal(1, "request with no instruction");
         if (exp_q.size() == 0) $fatal(1, "request beyond the expected list");
         exp = exp_q.pop_front();
+
+        // Let one request carry consecutive pieces of one line whose bytes do not overlap
+        while (cur_element && exp.be != 0 && req_be != exp.be && exp_q.size() != 0
+               && exp_q[0].be != 0 && exp_q[0].line == exp.line && (exp_q[0].be & exp.be) == 0
+               && ((exp_q[0].be | exp.be) & ~req_be) == 0) begin
+          exp.be   = exp.be | exp_q[0].be;
+          exp.last = exp_q[0].last;
+          void'(exp_q.pop_front());
+          n_merged++;
+        end
         if (req_store != cur_store || req_id != cur_id) $fatal(1, "bad request route or ID");
         if (req_be != exp.be || req_last != exp.last
-            || (exp.be != 0 && (req_line != exp.line || req_dst_off != exp.dst_off))) begin
+            || (exp.be != 0 && (req_line != exp.line || (!cur_element && req_dst_off != exp.dst_off)))) begin
           $display("got  line %h be %h dst %0d last %0d", req_line, req_be, req_dst_off, req_last);
           $display("want line %h be %h dst %0d last %0d", exp.line, exp.be, exp.dst_off, exp.last);
           $display("instruction: %s", cur_desc);
@@ -429,6 +516,7 @@ module tb_adr;
         end
         n_reqs++;
         if (req_be == 0) n_empty++;
+        if (cur_element) n_elem++;
       end
 
       if (xlt_done) begin
@@ -508,6 +596,9 @@ module tb_adr;
     logic        af;
     int          density;
     int          guard;
+    int          fields;
+    logic [63:0] stride;
+    logic        element;
 
     case ($urandom_range(9))
       0, 1, 2, 3: mode = KDY_MEM_UNIT;
@@ -515,6 +606,20 @@ module tb_adr;
       6, 7:       mode = KDY_MEM_WHOLE;
       default:    mode = KDY_MEM_MASK;
     endcase
+    fields  = 1;
+    stride  = '0;
+    element = 1'b0;
+
+    // Draw strided accesses and segments in half of the element-mode runs
+    if (element_runs && $urandom_range(1) == 1) begin
+      element = 1'b1;
+      case ($urandom_range(3))
+        0, 1:    mode = KDY_MEM_STRIDE;
+        2:       mode = KDY_MEM_UNIT;
+        default: mode = KDY_MEM_FF;
+      endcase
+      fields = (mode != KDY_MEM_STRIDE || $urandom_range(2) == 0) ? 2 + $urandom_range(6) : 1;
+    end
     store = (mode != KDY_MEM_FF) && ($urandom_range(1) == 1);
     eew   = (mode == KDY_MEM_MASK) ? 0 : $urandom_range(3);
     eew_bytes = 1 << eew;
@@ -539,6 +644,22 @@ module tb_adr;
         vm  = 1'($urandom_range(1));
       end
     endcase
+    // Keep every field group within eight registers
+    if (element) begin
+      evl = 256 / (fields * eew_bytes);
+      vl  = ($urandom_range(3) == 0) ? evl : $urandom_range(evl);
+      evl = vl;
+      case ($urandom_range(5))
+        0:       stride = '0;
+        1:       stride = 64'(fields * eew_bytes * $urandom_range(4));
+        2:       stride = -64'(fields * eew_bytes * (1 + $urandom_range(4)));
+        3:       stride = 64'(4096 - fields * eew_bytes * $urandom_range(3));
+        4:       stride = 64'(eew_bytes) * (64'($urandom_range(2000)) - 64'd1000);
+        default: stride = 64'(64 * $urandom_range(70));
+      endcase
+      if ($urandom_range(39) == 0) stride = stride + 64'd1;
+    end
+
     case ($urandom_range(9))
       0, 1, 2, 3, 4, 5: vstart = 0;
       6, 7, 8:          vstart = (evl == 0) ? 0 : $urandom_range(evl - 1);
@@ -588,15 +709,20 @@ module tb_adr;
       base   = 64'h0000_0012_3456_7000;
     end
 
-    cur_masked = !vm && (mode != KDY_MEM_WHOLE);
-    cur_store  = store;
-    cur_id     = 4'($urandom);
-    model(mode, store, eew_bytes, vstart, (mode == KDY_MEM_WHOLE || mode == KDY_MEM_MASK) ? evl : vl,
-          cur_masked, cur_v0, base, xlate, asid_pool[cur_asid_idx], priv, sum, mxr);
+    cur_masked  = !vm && (mode != KDY_MEM_WHOLE);
+    cur_store   = store;
+    cur_element = element;
+    cur_id      = 4'($urandom);
+    if (element)
+      model_element(mode, store, eew_bytes, fields, stride, vstart, vl, cur_masked, cur_v0, base, xlate,
+                    asid_pool[cur_asid_idx], priv, sum, mxr);
+    else
+      model(mode, store, eew_bytes, vstart, (mode == KDY_MEM_WHOLE || mode == KDY_MEM_MASK) ? evl : vl,
+            cur_masked, cur_v0, base, xlate, asid_pool[cur_asid_idx], priv, sum, mxr);
     if (cur_masked) n_masked = n_masked + 1;
 
-    cur_desc = $sformatf("mode %0d store %0d eew %0d vstart %0d vl %0d evl %0d masked %0d base %h xlate %0d priv %0d sum %0d mxr %0d",
-                         mode, store, eew, vstart, vl, evl, cur_masked, base, xlate, priv, sum, mxr);
+    cur_desc = $sformatf("mode %0d store %0d eew %0d fields %0d stride %h vstart %0d vl %0d evl %0d masked %0d base %h xlate %0d priv %0d sum %0d mxr %0d",
+                         mode, store, eew, fields, stride, vstart, vl, evl, cur_masked, base, xlate, priv, sum, mxr);
 
     // Present the instruction for one cycle only
     iss_bus = 305'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -607,6 +733,8 @@ module tb_adr;
     iss_bus[KDY_ISS_V0_V]              = cur_masked;
     iss_bus[KDY_ISS_MEM_EEW+:2]        = 2'(eew);
     iss_bus[KDY_ISS_MEM_MODE+:3]       = mode;
+    iss_bus[KDY_ISS_MEM_NF+:3]         = 3'(fields - 1);
+    iss_bus[KDY_ISS_RS2+:64]           = stride;
     iss_bus[KDY_ISS_MEM_ST]            = store;
     iss_bus[KDY_ISS_MEM_EVL+:9]        = 9'(evl);
     iss_bus[KDY_ISS_PRIV+:2]           = priv;
@@ -654,6 +782,7 @@ module tb_adr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("insns=%d", num_insns)) num_insns = 4000;
+    element_runs = $test$plusargs("element");
     void'($urandom(seed));
     table_key = {$urandom, $urandom};
     fault_pct = 6;
@@ -680,7 +809,9 @@ module tb_adr;
     ptw_rsp_valid = 1'b0;
     {n_reqs, n_traps, n_trims, n_walks, n_empty, n_masked} = '0;
     {n_cross, n_late_fault, n_super, n_flush} = '0;
-    $display("address check test, seed %0d, %0d instructions", seed, num_insns);
+    {n_elem, n_split, n_merged, n_field_fault} = '0;
+    $display("address check test, seed %0d, %0d instructions%s", seed, num_insns,
+             element_runs ? ", strided and segment accesses included" : "");
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -733,6 +864,11 @@ module tb_adr;
     if (n_traps == 0 || n_trims == 0 || n_walks == 0 || n_empty == 0 || n_cross == 0
         || n_late_fault == 0 || n_super == 0 || n_flush == 0)
       $fatal(1, "random mix missed a case");
+    if (element_runs) begin
+      $display("element requests %0d, merged pieces %0d, segments split by a page %0d, faults at a later field %0d",
+               n_elem, n_merged, n_split, n_field_fault);
+      if (n_elem == 0 || n_split == 0 || n_field_fault == 0) $fatal(1, "element mix missed a case");
+    end
     $display("%0d cycles", cycle);
     $display("PASS tb_adr seed %0d", seed);
     $finish;
