@@ -1549,6 +1549,138 @@ void test_segment_faults() {
   ff.model.kill();
 }
 
+// Random strided, indexed and segment accesses against their address formulas
+void test_access_sweep() {
+  section("strided, indexed and segment sweep");
+  std::mt19937_64 rng(2);
+  Bench b;
+  unsigned counts[4] = {};
+  unsigned bad_illegal = 0, bad_causes = 0, bad_vstart = 0, bad_count = 0, bad_address = 0;
+  unsigned bad_order = 0, stale_egs = 0, bad_bodies = 0, bad_enables = 0;
+
+  for (unsigned n = 0; n < 20000; ++n) {
+    if (n % 64 == 0) {
+      for (unsigned r = 0; r < 32; ++r) {
+        uint8_t data[32];
+        for (uint8_t& byte : data) byte = uint8_t(rng());
+        b.model.set_vreg(r, data);
+      }
+    }
+    if (rng() % 3 == 0) {
+      unsigned sew = 8u << (rng() % 4);
+      int lmul = int(rng() % 7) - 3;
+      b.run(vsetvli(1, 2, vtype_code(sew, lmul)), rng() % 300);
+    }
+    if (rng() % 4 == 0) b.set_vstart(rng() % 40);
+
+    // Draw one access of a new kind
+    unsigned mop = 1 + rng() % 3;
+    bool segment_only = rng() % 4 == 0;
+    if (segment_only) mop = 0;
+    bool store = rng() % 2;
+    bool fault_first = segment_only && !store && rng() % 3 == 0;
+    unsigned nf = rng() % 2 ? unsigned(rng() % 8) : 0;
+    if (segment_only && nf == 0) nf = 1;
+    unsigned vm = rng() % 3 != 0;
+    unsigned width = width_code(8u << (rng() % 4));
+    unsigned reg = rng() % 32, vs2 = rng() % 32;
+    unsigned mode = mop == 2 ? kStrideReg : mop == 0 ? (fault_first ? 0x10 : 0x00) : vs2;
+    uint32_t insn = vmem(store, nf, 0, mop, vm, mode, 10, width, reg);
+
+    // Fold the index registers onto small offsets now and then so that accesses complete
+    uint64_t base = 0x20000 + (rng() % 0x1000) * 8;
+    int64_t stride = int64_t(rng() % 64) * 8 - 256;
+    if (rng() % 2) {
+      for (unsigned r = 0; r < 32; ++r) {
+        uint8_t data[32];
+        std::memcpy(data, b.model.vreg(r), 32);
+        for (unsigned k = 0; k < 32; ++k) data[k] &= (k % 2 == 0) ? 0xf8 : 0x00;
+        b.model.set_vreg(r, data);
+      }
+    }
+
+    uint64_t vstart = b.model.vstart(), vl = b.model.vl();
+    unsigned sew = 8u << ((b.model.vtype() >> 3) & 7);
+    bool indexed = mop == 1 || mop == 3;
+    unsigned data_bytes = indexed ? sew / 8 : (width == 0 ? 1 : 1u << (width - 4));
+    unsigned index_bytes = width == 0 ? 1 : 1u << (width - 4);
+    unsigned fields = nf + 1;
+    uint8_t before[32 * 32];
+    for (unsigned r = 0; r < 32; ++r) std::memcpy(before + 32 * r, b.model.vreg(r), 32);
+    Outcome out = b.run(insn, base, uint64_t(stride));
+    ++counts[out.rsp.kind == RSP_TRAP ? (out.rsp.cause == 2 ? 2 : 3) : store];
+
+    if (out.rsp.kind == RSP_TRAP) {
+      b.model.kill();
+      if (out.rsp.cause == 2) {
+        if (!out.writes.empty() || !out.accesses.empty() || b.model.vl() != vl || b.model.vstart() != vstart)
+          ++bad_illegal;
+        continue;
+      }
+      bool listed = out.rsp.cause == 4 || out.rsp.cause == 5 || out.rsp.cause == 6 || out.rsp.cause == 7;
+      if (!listed || out.rsp.vstart < vstart || out.rsp.vstart >= vl || b.model.vstart() != out.rsp.vstart)
+        ++bad_causes;
+    } else if (b.model.vstart() != 0) {
+      ++bad_vstart;
+    }
+    uint64_t end = out.rsp.kind == RSP_TRAP ? out.rsp.vstart : b.model.vl();
+
+    // Recompute every address from the formulas of RVV 1.0 section 7
+    std::vector<uint64_t> want;
+    for (uint64_t i = vstart; i < end && i < vl; ++i) {
+      if (!vm && !((before[i / 8] >> (i % 8)) & 1)) continue;
+      uint64_t segment;
+      if (mop == 2) {
+        segment = base + uint64_t(int64_t(i) * stride);
+      } else if (indexed) {
+        uint64_t offset = 0;
+        for (unsigned k = 0; k < index_bytes; ++k)
+          offset |= uint64_t(before[vs2 * 32 + i * index_bytes + k]) << (8 * k);
+        segment = base + offset;
+      } else {
+        segment = base + i * fields * data_bytes;
+      }
+      for (unsigned f = 0; f < fields; ++f)
+        for (unsigned k = 0; k < data_bytes; ++k) want.push_back(segment + f * data_bytes + k);
+    }
+    if (out.rsp.kind != RSP_DONE && out.rsp.kind != RSP_TRAP) continue;
+    if (vstart < vl && out.accesses.size() != want.size()) ++bad_count;
+    for (size_t k = 0; k < out.accesses.size() && k < want.size(); ++k) {
+      if (out.accesses[k].pa != want[k] || out.accesses[k].write != store) ++bad_address;
+      if (k && out.accesses[k].element < out.accesses[k - 1].element) ++bad_order;
+    }
+
+    // Check each field's body and that loads enable exactly the bytes read
+    unsigned enabled = 0;
+    for (const EgWrite& write : out.writes) {
+      const uint8_t* now = b.model.vreg(write.eg / 2) + 16 * (write.eg % 2);
+      if (std::memcmp(now, write.data, 16) != 0) ++stale_egs;
+      enabled += __builtin_popcount(write.be);
+    }
+    if (!store && vstart < vl && enabled != out.accesses.size()) ++bad_enables;
+    if (store && !out.writes.empty()) ++bad_bodies;
+    if (!store && vstart < vl) {
+      uint64_t first_byte = vstart * data_bytes, last_byte = vl * data_bytes - 1;
+      size_t body = size_t(last_byte / 16 - first_byte / 16 + 1) * fields;
+      if (out.writes.size() != body) ++bad_bodies;
+    }
+  }
+
+  std::printf("  %u loads and %u stores done, %u illegal, %u faults\n", counts[0], counts[1], counts[2],
+              counts[3]);
+  check(counts[0] > 500 && counts[1] > 500 && counts[2] > 500 && counts[3] > 100,
+        "sweep reaches every outcome");
+  check_eq(bad_illegal, 0, "illegal outcomes change nothing");
+  check_eq(bad_causes, 0, "traps use a listed cause and a vstart in the body");
+  check_eq(bad_vstart, 0, "completed accesses leave vstart 0");
+  check_eq(bad_count, 0, "every active element of every field is accessed once");
+  check_eq(bad_address, 0, "addresses follow the strided, indexed and segment formulas");
+  check_eq(bad_order, 0, "accesses come in element order");
+  check_eq(stale_egs, 0, "EG data is the register after the write");
+  check_eq(bad_enables, 0, "loads enable exactly the bytes they read");
+  check_eq(bad_bodies, 0, "loads write every field's body once and stores write none");
+}
+
 void test_random_sweep() {
   section("random sweep");
   const unsigned int_ops[] = {kAdd, kSub, kRsub, kMinu, kMin, kMaxu, kMax, kAnd, kOr,
@@ -1688,6 +1820,7 @@ int main() {
   test_indexed();
   test_segment();
   test_segment_faults();
+  test_access_sweep();
   test_random_sweep();
   section(nullptr);
 
