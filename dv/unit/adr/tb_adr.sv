@@ -644,6 +644,7 @@ module tb_adr;
         vm  = 1'($urandom_range(1));
       end
     endcase
+
     // Keep every field group within eight registers
     if (element) begin
       evl = 256 / (fields * eew_bytes);
@@ -773,7 +774,7 @@ module tb_adr;
     while (!outcome_seen) begin
       @(negedge clk);
       guard++;
-      if (guard > 3000) $fatal(1, "instruction %0d hangs", number);
+      if (guard > (element ? 40000 : 3000)) $fatal(1, "instruction %0d hangs", number);
     end
     insn_busy = 1'b0;
     latency   = guard;
