@@ -79,11 +79,12 @@ can come between them.
        back from a quiet unit, against the fixed 24-cycle memory
      - at least 0.5 elements per cycle between the first and the last
        register-file write of the three loads
-   * - ``random_access``, ``random_access_xlate``, ``random_access_errors``
-     - the generated programs of ``random``, ``random_xlate`` and
-       ``random_errors`` with strided, indexed, segment and fault-only-first
-       segment accesses mixed in, every EEW, nf 2 to 8, fractional LMUL to
-       8, vl 0 to VLMAX, masked and unmasked
+   * - ``random_access``, ``random_access_xlate``,
+       ``random_access_errors``, ``reset_access``
+     - the generated programs of ``random``, ``random_xlate``,
+       ``random_errors`` and ``reset_traffic`` with strided, indexed,
+       segment and fault-only-first segment accesses mixed in, every EEW,
+       nf 2 to 8, fractional LMUL to 8, vl 0 to VLMAX, masked and unmasked
      - as the model gives
 
 The address check testbench takes ``+element``, which mixes strided

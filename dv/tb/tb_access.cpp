@@ -461,6 +461,13 @@ void test_random_access_errors(Builder& b) {
   random_program(b, 600, true, true);
 }
 
+void test_reset_access(Builder& b) {
+  b.program.resets = 4;
+  b.map_plain_table();
+  b.context = translated();
+  random_program(b, 600, true, true);
+}
+
 }  // namespace
 
 void add_access_tests(std::map<std::string, TestBuilder>& table) {
@@ -477,6 +484,7 @@ void add_access_tests(std::map<std::string, TestBuilder>& table) {
   table["random_access"] = test_random_access;
   table["random_access_xlate"] = test_random_access_xlate;
   table["random_access_errors"] = test_random_access_errors;
+  table["reset_access"] = test_reset_access;
 }
 
 }  // namespace tb
