@@ -54,7 +54,7 @@ Context translated() {
   return context;
 }
 
-// Map a page and make the next one fault, fixed on the first trap when asked; returns the boundary
+// Map a page and make the next one fault, with a fix for the first trap when asked
 uint64_t fault_boundary(Builder& b, unsigned pair, bool fixable) {
   uint64_t va = FAULT_PAIR_VA + pair * 0x2000ull;
   Mapping page;
@@ -185,7 +185,7 @@ void random_access(Builder& b, unsigned sew, unsigned lmul_code, bool translate)
 
 namespace {
 
-// A page-straddling segment load of eight fields at each EEW, faulted and resumed from vstart
+// Load eight-field segments across a faulting page at each EEW, then resume from vstart
 void test_segment_restart(Builder& b) {
   b.map_plain_table();
   b.context = translated();
@@ -211,7 +211,7 @@ void test_segment_restart(Builder& b) {
   b.program.min_restarts = static_cast<int>(pair);
 }
 
-// Fault-only-first loads trimmed at element 37 and trapped at element 0
+// Trim fault-only-first loads at element 37 and trap them at element 0
 void test_ff_element(Builder& b) {
   b.map_plain_table();
   b.context = translated();
@@ -293,7 +293,7 @@ void test_stride_negative(Builder& b) {
   strided_program(b, StrideKind::Negative);
 }
 
-// 64-bit indices at SEW 8, with the index group eight times the data group
+// Use 64-bit indices at SEW 8, with the index group up to eight times the data group
 void test_index64_sew8(Builder& b) {
   for (unsigned lmul_code : {0u, 7u, 6u, 5u}) {
     uint64_t vlmax = vlmax_of(8, lmul_code);
@@ -316,7 +316,7 @@ void test_index64_sew8(Builder& b) {
   b.indexed(false, true, 64, 1, 20, ACCESS_BASE, false);
 }
 
-// Unordered indexed stores with repeated addresses, then loads of those bytes
+// Store through repeated unordered indices, then load those bytes
 void test_index_duplicates(Builder& b) {
   struct Shape {
     unsigned sew, lmul_code, index_eew;
@@ -335,7 +335,7 @@ void test_index_duplicates(Builder& b) {
   }
 }
 
-// Ordered and unordered indexed accesses over a few lines, in element order on the bus
+// Run ordered and unordered indexed accesses over a few lines
 void test_index_order(Builder& b) {
   for (unsigned trial = 0; trial < 32; ++trial) {
     unsigned sew = 8u << b.pick(4);
@@ -364,7 +364,7 @@ void test_index_order(Builder& b) {
   }
 }
 
-// Faults at a later field of a segment leave every field of that segment alone
+// Fault at a later field of a segment
 void test_segment_field_fault(Builder& b) {
   b.map_plain_table();
   b.context = translated();
@@ -393,7 +393,7 @@ void test_segment_field_fault(Builder& b) {
   b.indexed(true, true, 16, 12, 24, boundary - 0x100, false, 2);
 }
 
-// Throughput of vluxei32.v at m8 with random indices over 64 KB against the fixed memory
+// Measure vluxei32.v at m8 with random indices over 64 KB against the fixed memory
 void test_vluxei32_rate(Builder& b) {
   b.program.fixed_memory = true;
   b.program.query_rate = 0.0;
