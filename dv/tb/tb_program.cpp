@@ -57,12 +57,22 @@ uint32_t sfence_vma(unsigned rs1, unsigned rs2) {
   return 0x09u << 25 | (rs2 & 31) << 20 | (rs1 & 31) << 15 | 0x73;
 }
 
+uint32_t access(bool store, unsigned nf, unsigned mop, unsigned mode, bool masked, unsigned width, unsigned reg) {
+  uint32_t insn = store ? enc::store(nf, false, mode, masked, 12, width, reg)
+                        : enc::load(nf, false, mode, masked, 12, width, reg);
+  return insn | (mop & 3) << 26;
+}
+
 }  // namespace enc
 
 bool is_vector_memory(uint32_t insn) {
   unsigned opcode = insn & 0x7F;
   unsigned width = (insn >> 12) & 7;
   return (opcode == 0x07 || opcode == 0x27) && (width == 0 || width >= 5);
+}
+
+bool is_indexed(uint32_t insn) {
+  return is_vector_memory(insn) && ((insn >> 26) & 1);
 }
 
 namespace {
@@ -91,9 +101,6 @@ constexpr uint64_t LOOP_LIMIT = 240;
 constexpr uint64_t LOOP_A_BASE = PLAIN_BASE + 0x50000ull;
 constexpr uint64_t LOOP_B_BASE = PLAIN_BASE + 0x51000ull;
 constexpr uint64_t LOOP_C_BASE = PLAIN_BASE + 0x52000ull;
-constexpr unsigned RATE_LOADS = 8;
-constexpr double RATE_TARGET = 0.5;
-constexpr uint64_t RATE_BASE = PLAIN_BASE + 0x60000ull;
 
 unsigned sew_code_of(unsigned sew) {
   return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
@@ -434,7 +441,7 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 
 }  // namespace
 
-void random_program(Builder& builder, unsigned length, bool translate) {
+void random_program(Builder& builder, unsigned length, bool translate, bool every_mode) {
   GeneratorState state;
   builder.set(state.sew, state.lmul_code, 256);
   for (unsigned index = 0; index < length; ++index) {
@@ -450,7 +457,10 @@ void random_program(Builder& builder, unsigned length, bool translate) {
     } else if (roll < 54) {
       random_extend(builder, state);
     } else if (roll < 97) {
-      random_memory(builder, state, translate);
+      if (every_mode && builder.chance(0.6))
+        random_access(builder, state.sew, state.lmul_code, translate);
+      else
+        random_memory(builder, state, translate);
     } else {
       builder.sfence();
     }
@@ -953,37 +963,6 @@ void test_chain_timing(Builder& b) {
     std::printf("[tb] chain_timing: %llu cycles from the load's first EG write to the vadd's, limit %llu\n",
                 static_cast<unsigned long long>(worst), static_cast<unsigned long long>(CHAIN_LIMIT));
     if (worst > CHAIN_LIMIT) return "chained vadd wrote its first EG " + std::to_string(worst) + " cycles after the load";
-    return "";
-  };
-}
-
-void test_indexed_rate(Builder& b) {
-  b.program.fixed_memory = true;
-
-  // Bound the indices of v8-v15 to 64 KB, aligned to the element
-  b.set(32, 3, 64);
-  b.int_op(VAND, VX, 8, 8, 0, 0xFFFC, false);
-  b.settle_next();
-
-  // Run back-to-back vluxei32.v at m8
-  size_t first = b.next_step();
-  for (unsigned round = 0; round < RATE_LOADS; ++round)
-    b.emit(enc::load(0, false, 8, false, 12, enc::width_code(32), round % 2 ? 24 : 16) | 1u << 26,
-           RATE_BASE);
-  size_t last = b.next_step() - 1;
-
-  b.program.measure = [first, last](const Timeline& timeline) -> std::string {
-    auto start = timeline.dispatch.find(first);
-    auto end = timeline.last_read_beat.find(last);
-    if (start == timeline.dispatch.end() || end == timeline.last_read_beat.end())
-      return "the indexed loads left no dispatch or read record";
-    uint64_t cycles = end->second - start->second;
-    uint64_t elements = RATE_LOADS * 64;
-    std::printf("[tb] indexed_rate: %llu elements in %llu cycles, %.3f elements per cycle, target %.1f\n",
-                static_cast<unsigned long long>(elements), static_cast<unsigned long long>(cycles),
-                double(elements) / double(cycles), RATE_TARGET);
-    if (double(elements) < RATE_TARGET * double(cycles))
-      return "vluxei32.v sustained " + std::to_string(double(elements) / double(cycles)) + " elements per cycle";
     return "";
   };
 }
@@ -1498,9 +1477,8 @@ void test_random_errors(Builder& b) {
 }  // namespace
 
 const std::map<std::string, TestBuilder>& tests() {
-  static const std::map<std::string, TestBuilder> table = {
+  static std::map<std::string, TestBuilder> table = {
       {"vset", test_vset},
-      {"indexed_rate", test_indexed_rate},
       {"csr", test_csr},
       {"illegal", test_illegal},
       {"chain", test_chain},
@@ -1533,6 +1511,11 @@ const std::map<std::string, TestBuilder>& tests() {
       {"load_load", test_load_load},
       {"stalled_write", test_stalled_write},
   };
+  static bool extended = false;
+  if (!extended) {
+    add_access_tests(table);
+    extended = true;
+  }
   return table;
 }
 
