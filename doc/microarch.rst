@@ -194,6 +194,8 @@ older than that ID:
      - store unit data read
    * - 7, 8
      - address check v0 low and high EG
+   * - 9
+     - address check index EG of an indexed access
 
 Each port is ``chk_valid``, ``chk_id`` (4 bits), ``chk_eg`` (6 bits) and
 ``chk_write`` into ``kdy_seq``, and ``chk_ok`` back, packed as vectors with
@@ -215,7 +217,7 @@ Progress and completion ports into ``kdy_seq``:
    * - ``stu_src_upd_valid``, ``_id``, ``_prog``
      - store data source (S3)
    * - ``adr_src_upd_valid`` (4), ``_id``, ``_prog`` (4 x 5)
-     - address check sources (V0 now, S2 for indexed accesses later)
+     - address check sources (V0, and S2 for the index group)
    * - ``alu_done_valid``, ``_id``, ``_vxsat``
      - integer pipe finished an instruction
    * - ``ldu_done_valid``, ``_id``
@@ -257,6 +259,8 @@ cycle.
      - read 0, 1, 2
    * - store unit data
      - read 3
+   * - address check index
+     - read 4
    * - integer pipe result
      - write 0
    * - load unit writeback
@@ -361,13 +365,39 @@ Address check details:
   ``dsp_sfence`` only while the unit is idle. ``adr_xlt_done`` depends
   combinationally on the target's request ready.
 
+Element mode. Strided, indexed and segment accesses (every addressing mode
+with nf above 1) are walked by ``kdy_adr_elem`` one element per cycle, in
+three registered stages:
+
+* The walk steps through elements 0 to vl - 1 and passes on the active
+  ones (from vstart, v0 bit set when masked). A strided or unit-stride
+  segment address is kept in an accumulator that adds the stride every
+  element, so a restart from vstart walks the skipped elements at one per
+  cycle. An indexed address is the base plus the index element, taken from
+  a two-EG queue that reads the index group in order through read port 4
+  and check port 9, from the EG of vstart on. Index source progress is
+  reported as each index EG is used up, and v0 progress when the walk ends.
+* The check looks up the page of the segment address in the micro-TLB,
+  with the walker on a miss, and checks alignment and permissions in the
+  order of the unit-stride path. When the segment crosses a page, it then
+  checks the next page, so a crossing segment takes two cycles.
+* The emit stage sends one request per field, with the field's bytes
+  enabled and ``dst_off`` placing them at element ``i`` of field ``f``.
+
+The last field of the walk carries ``last``. A walk that ends on inactive
+elements, or with a fault, closes with an empty request. The ports of the
+unit-stride path serve both modes, and the micro-TLB and walker port are
+shared.
+
 Load and store units record their hazards when they accept a request, so a
 request never waits for a younger one:
 
 * a load request records the youngest valid store-table entry of its line
   and waits until that entry is freed (B received),
 * a load request also records the youngest older load request of its line
-  that has not returned its data, and waits for it,
+  that has not returned its data, and waits for it. Within one instruction
+  it does so only when the two share a byte (zero stride, repeated
+  indices), which keeps two reads of one byte out of flight together,
 * a store-table entry records the youngest load request of its line that
   has not returned its data, and its write waits for that request.
 
@@ -391,9 +421,20 @@ bytes.
 The burst queue keeps one entry per reorder-buffer slot, which is why a
 slot is not reused before the load unit has taken its last transfer.
 Narrow bursts never leave their 16-byte beat. The unit issues one burst per
-cycle within an LRQ entry, with one idle cycle between entries, and buffers
-up to two returned transfers, so RREADY never waits for a register-file
-grant. The youngest store-table and LRQ entries are found from the
+cycle, also across LRQ entries, and buffers up to two returned transfers, so
+RREADY never waits for a register-file grant. A full LRQ accepts a request
+in the cycle its head entry frees, and the request takes that entry. A
+request with no enabled byte needs no entry and is accepted when the LRQ is
+full.
+
+Indexed loads use SEW as their element width. Segment loads go through the
+deinterleave buffer, one assembly EG per field. Returned fields of row
+``j`` (EG ``j`` of each field) merge into their field's EG. When a field of
+a later row arrives, or the last data of the instruction is in, row ``j`` is
+written field by field, one EG per cycle, so EG ``j`` of every field is
+written before EG ``j+1`` of any field. Destination progress of a segment
+load counts rows of field 0 only, so only a consumer of field 0 chains.
+The other fields are released by ``ldu_done``. The youngest store-table and LRQ entries are found from the
 generation bits (``kdy_lsu_gen_tail`` and ``kdy_lsu_youngest``, shared by
 both units), which requires both tables to allocate in index order from
 entry 0 after reset. The load-after-load wait looks only at entries of
@@ -409,7 +450,11 @@ beats that carry an active byte, with strobes on exactly the active bytes.
 It also holds the query port.
 
 The store unit offers AW and W together, and its request ready is low
-while the table is full. Store source progress is reported in the cycle
+while the table is full. Segment stores read their fields out of order and
+report no source progress, so their data group is released by
+``stu_done``. Each store-table entry and each LRQ entry also keeps its line
+minus one (``ldu_lrq_prev``), so that a query crossing into the next line
+is compared without an adder on the query address. Store source progress is reported in the cycle
 after each read grant. A line's last EG counts as unread, because the next
 line may read it again. The query hit also counts a request with active
 bytes that is offered in the query cycle, load or store, and ignores
