@@ -61,14 +61,17 @@ Architecture review
      - Reads carry only active bytes: full beats where all 16 bytes are
        active, element-sized INCR bursts elsewhere.
      - the harness's bus-byte monitor in every test, ``unit_stride``,
-       ``offgrid``
+       ``offgrid``; for strided, indexed and segment accesses
+       ``stride_negative``, ``index64_sew8``, ``random_access_*``
    * - 6
      - A younger ``vsetvli`` changed vtype while an older load was still
        in translation, and a ``vle8ff.v`` trim raced younger instructions.
      - high
      - Every instruction waits at the issue gate while a memory instruction
        is in translation; a trim reaches vl before the gate reopens.
-     - ``ff_trim``, ``fault_restart``, ``random_xlate_*``
+     - ``ff_trim``, ``fault_restart``, ``random_xlate_*``; for strided,
+       indexed and segment accesses ``ff_element``, ``segment_restart``,
+       ``segment_field_fault``, ``random_access_xlate_*``
    * - 7
      - A new ASID without ``sfence.vma`` hit a micro-TLB entry of the old
        process.
@@ -162,7 +165,8 @@ Second review
        a vector load request waits for older outstanding reads of its line.
      - ``query``, ``load_load`` and the harness's bus-ordering check in
        every test (no read of a byte while an older read of it is still
-       outstanding)
+       outstanding); within one instruction ``stride_x0``,
+       ``stride_zero_reg`` and ``index_duplicates``
 
 Ordering models
 ---------------
