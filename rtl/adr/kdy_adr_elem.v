@@ -156,13 +156,16 @@ module kdy_adr_elem (
   // Walk state
   reg g_run_q;
   reg [KDY_VL_W-1:0] g_elem_q;
-  reg [63:0] g_acc_q;
+  reg [31:0] g_acc_low_q;
+  reg [31:0] g_acc_high_q;
+  reg g_acc_carry_q;
   reg fault_q;
   reg walk_done_q;
 
   // Index queue
   reg f_run_q;
   reg [4:0] f_eg_q;
+  reg [KDY_EG_W-1:0] f_abs_q;
   reg [4:0] f_last_q;
   reg [4:0] f_head_q;
   reg [1:0] f_count_q;
@@ -224,10 +227,30 @@ module kdy_adr_elem (
   wire g_active = ~g_below & (~masked_i | v0_i[g_elem_q[7:0]]);
   wire g_index_ok = ~index_q | g_below | (f_count_q != 2'd0);
   wire c_free;
-  wire g_step = g_run_q & ~g_end & ~fault_q & g_index_ok & (~g_active | c_free);
-  wire g_to_check = g_step & g_active;
+  wire r_free;
+  wire g_step = g_run_q & ~g_end & ~fault_q & g_index_ok & (~g_active | r_free);
+  wire g_to_addr = g_step & g_active;
   wire g_stop = g_run_q & (g_end | fault_q);
-  wire [63:0] g_va = index_q ? base_q + idx_value : g_acc_q;
+
+  // Build the address over two stages after the walk: the low half of the index add
+  // in one, the high half with the low half's carry in the next, so neither the
+  // index select nor a 64-bit adder shares a stage with another adder. The
+  // accumulated strided address keeps its carry into the high half pending.
+  reg r_valid_q;
+  reg [32:0] r_low_q;
+  reg [31:0] r_high_q;
+  reg [7:0] r_elem_q;
+  reg x_valid_q;
+  reg [32:0] x_low_q;
+  reg [31:0] x_high_q;
+  reg [7:0] x_elem_q;
+  wire x_to_check = x_valid_q & c_free & ~fault_q;
+  wire x_free = ~x_valid_q | x_to_check;
+  wire r_to_x = r_valid_q & x_free & ~fault_q;
+  assign r_free = ~r_valid_q | r_to_x;
+  wire [32:0] r_low = index_q ? {1'b0, base_q[31:0]} + {1'b0, r_low_q[31:0]} : r_low_q;
+  wire [31:0] x_high = (index_q ? base_q[63:32] : 32'd0) + x_high_q + {31'd0, x_low_q[32]};
+  wire [63:0] x_va = {x_high, x_low_q[31:0]};
   wire g_eg_last = ((g_elem_q[3:0] & idx_pos_mask) == idx_pos_mask);
   wire f_pop = index_q & g_step & ~g_below & g_eg_last;
 
@@ -236,7 +259,7 @@ module kdy_adr_elem (
   wire [11:0] f_last_byte = ({3'd0, evl_q} << ishift_q) - 12'd1;
   wire f_room = ({1'b0, f_count_q} + {2'd0, f_inflight_q}) < 3'd2;
   assign idx_chk_valid_o = f_run_q & (f_eg_q <= f_last_q) & f_room;
-  assign idx_chk_eg_o = idx_base_q + {1'b0, f_eg_q};
+  assign idx_chk_eg_o = f_abs_q;
   assign idx_rd_req_o = idx_chk_valid_o & idx_chk_ok_i;
   assign idx_rd_eg_o = idx_chk_eg_o;
   wire f_fire = idx_rd_req_o & idx_rd_gnt_i;
@@ -296,8 +319,9 @@ module kdy_adr_elem (
   wire [KDY_LINE_BYTES-1:0] e_be = {56'd0, e_ones} << e_off_q[5:0];
   // Mark the last field of the walk as last, or close with an empty request when
   // the walk ended on inactive elements
-  wire e_final = e_step & (e_left_q == 3'd0) & ~g_run_q & (c_state_q == CS_IDLE);
-  wire e_close = e_open_q & ~g_run_q & (c_state_q == CS_IDLE) & ~e_valid_q & o_free;
+  wire walk_empty = ~g_run_q & ~r_valid_q & ~x_valid_q & (c_state_q == CS_IDLE);
+  wire e_final = e_step & (e_left_q == 3'd0) & walk_empty;
+  wire e_close = e_open_q & walk_empty & ~e_valid_q & o_free;
 
   // Control state
   always @(posedge clk_i or negedge rst_ni) begin
@@ -316,6 +340,8 @@ module kdy_adr_elem (
       f_rd_q       <= 1'b0;
       upd_valid_q  <= 1'b0;
       upd_prog_q   <= {KDY_EGCNT_W{1'b0}};
+      r_valid_q    <= 1'b0;
+      x_valid_q    <= 1'b0;
       c_state_q    <= CS_IDLE;
       c_page_b_q   <= 1'b0;
       e_valid_q    <= 1'b0;
@@ -370,6 +396,23 @@ module kdy_adr_elem (
         upd_prog_q <= f_head_q + 5'd1;
       end
 
+      // Drop the held elements once a fault is found
+      if (c_fault | fault_q) begin
+        r_valid_q <= 1'b0;
+        x_valid_q <= 1'b0;
+      end else begin
+        if (g_to_addr) begin
+          r_valid_q <= 1'b1;
+        end else if (r_to_x) begin
+          r_valid_q <= 1'b0;
+        end
+        if (r_to_x) begin
+          x_valid_q <= 1'b1;
+        end else if (x_to_check) begin
+          x_valid_q <= 1'b0;
+        end
+      end
+
       // Step the check stage
       case (c_state_q)
         CS_IDLE: ;
@@ -400,7 +443,7 @@ module kdy_adr_elem (
       if (c_fault) begin
         fault_q <= 1'b1;
       end
-      if (g_to_check) begin
+      if (x_to_check) begin
         c_state_q  <= CS_LOOK;
         c_page_b_q <= 1'b0;
       end
@@ -430,22 +473,47 @@ module kdy_adr_elem (
   end
 
   // Datapath state
+  wire [32:0] acc_low = {1'b0, g_acc_low_q} + {1'b0, stride_q[31:0]};
+  wire [31:0] acc_high = g_acc_high_q + stride_q[63:32] + {31'd0, g_acc_carry_q};
+
   always @(posedge clk_i) begin
     if (start_i) begin
-      g_acc_q <= base_q;
+      g_acc_low_q   <= base_q[31:0];
+      g_acc_high_q  <= base_q[63:32];
+      g_acc_carry_q <= 1'b0;
     end else if (g_step) begin
-      g_acc_q <= g_acc_q + stride_q;
+      g_acc_low_q   <= acc_low[31:0];
+      g_acc_high_q  <= acc_high;
+      g_acc_carry_q <= acc_low[32];
     end
 
     if (f_push) begin
       f_data_q[f_wr_q] <= idx_rd_data_i;
     end
 
-    if (g_to_check) begin
-      c_va_q    <= g_va;
-      c_page_q  <= g_va[63:12];
-      c_cross_q <= ({1'b0, g_va[11:0]} + {6'd0, seg_last_q}) > 13'hfff;
-      c_elem_q  <= g_elem_q[7:0];
+    if (g_to_addr) begin
+      r_low_q  <= index_q ? {1'b0, idx_value[31:0]} : {g_acc_carry_q, g_acc_low_q};
+      r_high_q <= index_q ? idx_value[63:32] : g_acc_high_q;
+      r_elem_q <= g_elem_q[7:0];
+    end
+
+    if (r_to_x) begin
+      x_low_q  <= r_low;
+      x_high_q <= r_high_q;
+      x_elem_q <= r_elem_q;
+    end
+
+    if (start_i) begin
+      f_abs_q <= idx_base_q + {1'b0, f_first_byte[8:4]};
+    end else if (f_fire) begin
+      f_abs_q <= f_abs_q + 1'b1;
+    end
+
+    if (x_to_check) begin
+      c_va_q    <= x_va;
+      c_page_q  <= x_va[63:12];
+      c_cross_q <= ({1'b0, x_va[11:0]} + {6'd0, seg_last_q}) > 13'hfff;
+      c_elem_q  <= x_elem_q;
     end else if (c_look & look_pass & ~c_whole) begin
       c_page_q <= c_page_q + 1'b1;
     end
