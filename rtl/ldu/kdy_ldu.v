@@ -129,6 +129,7 @@ module kdy_ldu (
   reg [1:0] iq_eew_q[0:IQ_DEPTH-1];
   reg [IQ_DEPTH-1:0] iq_priv_q;
   reg [IQ_DEPTH-1:0] iq_seg_q;
+  reg [IQ_DEPTH-1:0] iq_elem_q;
   reg [2:0] iq_nf_q[0:IQ_DEPTH-1];
   reg [1:0] iq_fshift_q[0:IQ_DEPTH-1];
 
@@ -140,6 +141,7 @@ module kdy_ldu (
   wire iss_index = (iss_mode == KDY_MEM_IDX_UNO) || (iss_mode == KDY_MEM_IDX_ORD);
   wire [1:0] iss_eew = iss_index ? iss_sew : dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
   wire iss_seg = (iss_nf != 3'd0) && (iss_mode != KDY_MEM_WHOLE);
+  wire iss_elem = iss_seg || iss_index || (iss_mode == KDY_MEM_STRIDE);
 
   // Size one segment field in EGs, EMUL carried as log2 + 3
   wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
@@ -254,10 +256,12 @@ module kdy_ldu (
   reg [LINE_W-1:0] gen_line_q;
   reg [LRQ_W-1:0] gen_idx_q;
   reg gen_priv_q;
+  reg gen_single_q;
   reg [LRQ_W:0] gen_pend_q;
   reg [LRQ_W-1:0] gen_ptr_q;
 
-  // Load the next entry in the cycle the current one sends its last burst
+  // Load the next entry in the cycle the current one sends its burst, when every
+  // entry of the instruction is one element and so one burst
   wire gen_drain;
   wire gen_load = (~gen_busy_q | gen_drain) & (gen_pend_q != 0) & ~lrq_st_wait_q[gen_ptr_q] &
                   ~lrq_ld_wait_q[gen_ptr_q];
@@ -291,7 +295,7 @@ module kdy_ldu (
   wire             ar_fire = ar_valid_q & axi_ar_ready_i;
   wire             ar_slot_free = ~ar_valid_q | axi_ar_ready_i;
   wire             gen_emit = gen_busy_q & ar_slot_free;
-  assign gen_drain = gen_emit & (gen_rem_next == 64'd0);
+  assign gen_drain = gen_emit & gen_single_q;
 
   assign ldu_ar_valid_o = ar_valid_q;
   assign ldu_ar_addr_o  = ar_addr_q;
@@ -348,13 +352,21 @@ module kdy_ldu (
   reg  [     15:0] asm0_be_q;
   reg  [    127:0] asm1_data_q;
   reg  [     15:0] asm1_be_q;
-  reg              wr_valid_q;
-  reg              wr_last_q;
-  reg  [      5:0] wr_eg_q;
-  reg  [    127:0] wr_data_q;
-  reg  [     15:0] wr_be_q;
-  reg  [      3:0] wr_id_q;
-  reg  [      4:0] wr_prog_q;
+  // Two-entry write queue. Its full flag, not the write grant, gates new pushes,
+  // which keeps the grant out of the assembly and window controls.
+  reg  [      1:0] wq_count_q;
+  reg              wq_head_q;
+  reg              wq_tail_q;
+  reg  [      1:0] wq_last_q;
+  reg  [      5:0] wq_eg_q                                                           [     0:1];
+  reg  [    127:0] wq_data_q                                                         [     0:1];
+  reg  [     15:0] wq_be_q                                                           [     0:1];
+  reg  [      3:0] wq_id_q                                                           [     0:1];
+  reg  [      4:0] wq_prog_q                                                         [     0:1];
+  wire             wr_valid = wq_count_q != 2'd0;
+  wire             wr_last = wq_last_q[wq_head_q];
+  wire [      5:0] wr_eg = wq_eg_q[wq_head_q];
+  wire [      3:0] wr_id = wq_id_q[wq_head_q];
   reg              done_valid_q;
   reg  [      3:0] done_id_q;
 
@@ -367,8 +379,8 @@ module kdy_ldu (
     end
   end
 
-  wire wr_fire = wr_valid_q & ldu_chk_ok_i & ldu_wr_gnt_i;
-  wire wr_free = ~wr_valid_q | wr_fire;
+  wire wr_fire = wr_valid & ldu_chk_ok_i & ldu_wr_gnt_i;
+  wire wr_free = wq_count_q != 2'd2;
   wire wb_active = iq_valid_q[head] & wb_started_q;
   wire win_own = win_valid & (win_slot == head) & wb_active;
   wire [4:0] cur_next = wb_cur_q + 5'd1;
@@ -423,20 +435,20 @@ module kdy_ldu (
   endfunction
 
   // Write port and progress
-  assign ldu_chk_valid_o     = wr_valid_q;
-  assign ldu_chk_id_o        = wr_id_q;
-  assign ldu_chk_eg_o        = wr_eg_q;
+  assign ldu_chk_valid_o     = wr_valid;
+  assign ldu_chk_id_o        = wr_id;
+  assign ldu_chk_eg_o        = wr_eg;
   assign ldu_chk_write_o     = 1'b1;
-  assign ldu_wr_req_o        = wr_valid_q & ldu_chk_ok_i;
-  assign ldu_wr_eg_o         = wr_eg_q;
-  assign ldu_wr_data_o       = wr_data_q;
-  assign ldu_wr_be_o         = wr_be_q;
+  assign ldu_wr_req_o        = wr_valid & ldu_chk_ok_i;
+  assign ldu_wr_eg_o         = wr_eg;
+  assign ldu_wr_data_o       = wq_data_q[wq_head_q];
+  assign ldu_wr_be_o         = wq_be_q[wq_head_q];
   assign ldu_dst_upd_valid_o = wr_fire;
-  assign ldu_dst_upd_id_o    = wr_id_q;
-  assign ldu_dst_upd_prog_o  = wr_prog_q;
+  assign ldu_dst_upd_id_o    = wr_id;
+  assign ldu_dst_upd_prog_o  = wq_prog_q[wq_head_q];
   assign ldu_done_valid_o    = done_valid_q;
   assign ldu_done_id_o       = done_id_q;
-  assign ldu_idle_o          = ~|iq_valid_q & (lrq_count_q == 0) & ~wr_valid_q;
+  assign ldu_idle_o          = ~|iq_valid_q & (lrq_count_q == 0) & ~wr_valid;
 
   // Control state
   always @(posedge clk_i or negedge rst_ni) begin
@@ -469,8 +481,10 @@ module kdy_ldu (
       wb_cur_q      <= 5'd0;
       seg_flush_q   <= 1'b0;
       seg_field_q   <= 3'd0;
-      wr_valid_q    <= 1'b0;
-      wr_last_q     <= 1'b0;
+      wq_count_q    <= 2'd0;
+      wq_head_q     <= 1'b0;
+      wq_tail_q     <= 1'b0;
+      wq_last_q     <= 2'b00;
       done_valid_q  <= 1'b0;
       done_id_q     <= 4'd0;
     end else begin
@@ -564,11 +578,13 @@ module kdy_ldu (
       end
 
       if (wb_push) begin
-        wr_valid_q <= 1'b1;
-        wr_last_q  <= wb_finish;
-      end else if (wr_fire) begin
-        wr_valid_q <= 1'b0;
+        wq_last_q[wq_tail_q] <= wb_finish;
+        wq_tail_q            <= ~wq_tail_q;
       end
+      if (wr_fire) begin
+        wq_head_q <= ~wq_head_q;
+      end
+      wq_count_q <= wq_count_q + {1'b0, wb_push} - {1'b0, wr_fire};
 
       // Release the queue slot once its last EG is handed to the write port
       if (wb_finish) begin
@@ -577,9 +593,9 @@ module kdy_ldu (
       end
 
       // Report done after the last write
-      done_valid_q <= wr_fire & wr_last_q;
-      if (wr_fire && wr_last_q) begin
-        done_id_q <= wr_id_q;
+      done_valid_q <= wr_fire & wr_last;
+      if (wr_fire && wr_last) begin
+        done_id_q <= wr_id;
       end
     end
   end
@@ -594,6 +610,7 @@ module kdy_ldu (
       iq_eew_q[iq_tail_q]   <= iss_eew;
       iq_priv_q[iq_tail_q]  <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
       iq_seg_q[iq_tail_q]   <= iss_seg;
+      iq_elem_q[iq_tail_q]  <= iss_elem;
       iq_nf_q[iq_tail_q]    <= iss_nf;
       iq_fshift_q[iq_tail_q] <= iss_fshift[1:0];
     end
@@ -612,6 +629,7 @@ module kdy_ldu (
       gen_rem_q  <= lrq_be_q[gen_ptr_q];
       gen_eew_q  <= iq_eew_q[lrq_slot_q[gen_ptr_q]];
       gen_priv_q <= iq_priv_q[lrq_slot_q[gen_ptr_q]];
+      gen_single_q <= iq_elem_q[lrq_slot_q[gen_ptr_q]];
       gen_line_q <= lrq_line_q[gen_ptr_q];
       gen_idx_q  <= gen_ptr_q;
     end else if (gen_emit) begin
@@ -679,11 +697,11 @@ module kdy_ldu (
 
     // Segment loads report the written prefix of field 0 only
     if (wb_push) begin
-      wr_eg_q   <= iq_base_q[head] + (seg_head ? seg_wr_off : {1'b0, wb_cur_q});
-      wr_data_q <= seg_head ? seg_data_q[seg_field_q] : asm0_data_q;
-      wr_be_q   <= seg_head ? seg_be_q[seg_field_q] : asm0_be_q;
-      wr_id_q   <= iq_id_q[head];
-      wr_prog_q <= cur_next;
+      wq_eg_q[wq_tail_q]   <= iq_base_q[head] + (seg_head ? seg_wr_off : {1'b0, wb_cur_q});
+      wq_data_q[wq_tail_q] <= seg_head ? seg_data_q[seg_field_q] : asm0_data_q;
+      wq_be_q[wq_tail_q]   <= seg_head ? seg_be_q[seg_field_q] : asm0_be_q;
+      wq_id_q[wq_tail_q]   <= iq_id_q[head];
+      wq_prog_q[wq_tail_q] <= cur_next;
     end
   end
 
