@@ -367,7 +367,7 @@ Address check details:
 
 Element mode. Strided, indexed and segment accesses (every addressing mode
 with nf above 1) are walked by ``kdy_adr_elem`` one element per cycle, in
-three registered stages:
+five registered stages:
 
 * The walk steps through elements 0 to vl - 1 and passes on the active
   ones (from vstart, v0 bit set when masked). A strided or unit-stride
@@ -377,6 +377,10 @@ three registered stages:
   a two-EG queue that reads the index group in order through read port 4
   and check port 9, from the EG of vstart on. Index source progress is
   reported as each index EG is used up, and v0 progress when the walk ends.
+* Two address stages add the base to the index, the low 32 bits in the
+  first and the high 32 bits with the carry in the second. The strided
+  accumulator keeps its carry into the high half pending in the same way,
+  so no stage holds a 64-bit adder.
 * The check looks up the page of the segment address in the micro-TLB,
   with the walker on a miss, and checks alignment and permissions in the
   order of the unit-stride path. When the segment crosses a page, it then
@@ -421,8 +425,11 @@ bytes.
 The burst queue keeps one entry per reorder-buffer slot, which is why a
 slot is not reused before the load unit has taken its last transfer.
 Narrow bursts never leave their 16-byte beat. The unit issues one burst per
-cycle, also across LRQ entries, and buffers up to two returned transfers, so
-RREADY never waits for a register-file grant. A full LRQ accepts a request
+cycle. Between LRQ entries it leaves one idle cycle, except for the entries
+of strided, indexed and segment accesses, which are one burst each and
+follow each other without a gap. It buffers up to two returned transfers,
+so RREADY never waits for a register-file grant, and queues up to two EG
+writes, so the write grant does not reach the assembly registers. A full LRQ accepts a request
 in the cycle its head entry frees, and the request takes that entry. A
 request with no enabled byte needs no entry and is accepted when the LRQ is
 full.
