@@ -58,6 +58,11 @@ localparam [5:0] KDY_ALU_MSLE  = 6'd30;
 localparam [5:0] KDY_ALU_MSGTU = 6'd31;
 localparam [5:0] KDY_ALU_MSGT  = 6'd32;
 
+// FMA operand modes
+localparam [1:0] KDY_FMA_MADD = 2'd0;
+localparam [1:0] KDY_FMA_MUL  = 2'd1;
+localparam [1:0] KDY_FMA_ADD  = 2'd2;
+
 // Memory access modes
 localparam [2:0] KDY_MEM_UNIT    = 3'd0;
 localparam [2:0] KDY_MEM_FF      = 3'd1;

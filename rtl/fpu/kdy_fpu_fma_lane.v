@@ -1,0 +1,489 @@
+// FMA lane datapath
+
+module kdy_fpu_fma_lane (
+    clk_i,
+    stage_en_i,
+    dbl_i,
+    rm_i,
+    a_i,
+    b_i,
+    c_i,
+    sig_a_o,
+    sig_b_o,
+    prod_sum_i,
+    prod_carry_i,
+    res_o,
+    flags_o
+);
+
+  // SIG_W 53 runs binary64 or one binary32; SIG_W 24 runs binary32 only
+  parameter SIG_W = 53;
+
+  localparam EXP_W = 13;
+  localparam PROD_W = 2 * SIG_W;
+  localparam ACC_W = 3 * SIG_W + 2;
+  localparam SHIFT_W = 8;
+  localparam FIELD_W = SIG_W + 2;
+  localparam RES_W = (SIG_W > 24) ? 64 : 32;
+
+  localparam [2:0] RM_RNE = 3'd0;
+  localparam [2:0] RM_RTZ = 3'd1;
+  localparam [2:0] RM_RDN = 3'd2;
+  localparam [2:0] RM_RUP = 3'd3;
+  localparam [2:0] RM_RMM = 3'd4;
+
+  input wire clk_i;
+  input wire [4:0] stage_en_i;
+  input wire dbl_i;
+  input wire [2:0] rm_i;
+  input wire [63:0] a_i;
+  input wire [63:0] b_i;
+  input wire [63:0] c_i;
+  output wire [SIG_W-1:0] sig_a_o;
+  output wire [SIG_W-1:0] sig_b_o;
+  input wire [PROD_W-1:0] prod_sum_i;
+  input wire [PROD_W-1:0] prod_carry_i;
+  output wire [RES_W-1:0] res_o;
+  output wire [4:0] flags_o;
+
+  // ---------------------------------------------------------------------
+  // Unpack stage
+
+  wire sign_a;
+  wire sign_b;
+  wire sign_c;
+  wire signed [EXP_W-1:0] exp_a;
+  wire signed [EXP_W-1:0] exp_b;
+  wire signed [EXP_W-1:0] exp_c;
+  wire [SIG_W-1:0] sig_a;
+  wire [SIG_W-1:0] sig_b;
+  wire [SIG_W-1:0] sig_c;
+  wire zero_a;
+  wire zero_b;
+  wire zero_c;
+  wire inf_a;
+  wire inf_b;
+  wire inf_c;
+  wire nan_a;
+  wire nan_b;
+  wire nan_c;
+  wire snan_a;
+  wire snan_b;
+  wire snan_c;
+
+  kdy_fpu_fma_unpack #(
+      .SIG_W(SIG_W),
+      .EXP_W(EXP_W)
+  ) u_unpack_a (
+      .dbl_i (dbl_i),
+      .raw_i (a_i),
+      .sign_o(sign_a),
+      .exp_o (exp_a),
+      .sig_o (sig_a),
+      .zero_o(zero_a),
+      .inf_o (inf_a),
+      .nan_o (nan_a),
+      .snan_o(snan_a)
+  );
+
+  kdy_fpu_fma_unpack #(
+      .SIG_W(SIG_W),
+      .EXP_W(EXP_W)
+  ) u_unpack_b (
+      .dbl_i (dbl_i),
+      .raw_i (b_i),
+      .sign_o(sign_b),
+      .exp_o (exp_b),
+      .sig_o (sig_b),
+      .zero_o(zero_b),
+      .inf_o (inf_b),
+      .nan_o (nan_b),
+      .snan_o(snan_b)
+  );
+
+  kdy_fpu_fma_unpack #(
+      .SIG_W(SIG_W),
+      .EXP_W(EXP_W)
+  ) u_unpack_c (
+      .dbl_i (dbl_i),
+      .raw_i (c_i),
+      .sign_o(sign_c),
+      .exp_o (exp_c),
+      .sig_o (sig_c),
+      .zero_o(zero_c),
+      .inf_o (inf_c),
+      .nan_o (nan_c),
+      .snan_o(snan_c)
+  );
+
+  // Classify the special results
+  wire sign_p = sign_a ^ sign_b;
+  wire subtract = sign_p ^ sign_c;
+  wire zero_p = zero_a | zero_b;
+  wire inf_p = (inf_a | inf_b) & ~nan_a & ~nan_b & ~zero_p;
+  wire invalid = snan_a | snan_b | snan_c | (inf_a & zero_b) | (zero_a & inf_b) |
+                 (inf_p & inf_c & subtract);
+  wire nan_res = nan_a | nan_b | nan_c | invalid;
+  wire inf_res = (inf_p | inf_c) & ~nan_res;
+  wire inf_sign = inf_p ? sign_p : sign_c;
+
+  reg [SIG_W-1:0] up_sig_a_q;
+  reg [SIG_W-1:0] up_sig_b_q;
+  reg [SIG_W-1:0] up_sig_c_q;
+  reg signed [EXP_W-1:0] up_exp_a_q;
+  reg signed [EXP_W-1:0] up_exp_b_q;
+  reg signed [EXP_W-1:0] up_exp_c_q;
+  reg up_sign_p_q;
+  reg up_sign_c_q;
+  reg up_sub_q;
+  reg up_zero_p_q;
+  reg up_zero_c_q;
+  reg up_invalid_q;
+  reg up_nan_q;
+  reg up_inf_q;
+  reg up_inf_sign_q;
+  reg up_dbl_q;
+  reg [2:0] up_rm_q;
+
+  always @(posedge clk_i) begin
+    if (stage_en_i[0]) begin
+      up_sig_a_q    <= sig_a;
+      up_sig_b_q    <= sig_b;
+      up_sig_c_q    <= sig_c;
+      up_exp_a_q    <= exp_a;
+      up_exp_b_q    <= exp_b;
+      up_exp_c_q    <= exp_c;
+      up_sign_p_q   <= sign_p;
+      up_sign_c_q   <= sign_c;
+      up_sub_q      <= subtract;
+      up_zero_p_q   <= zero_p;
+      up_zero_c_q   <= zero_c;
+      up_invalid_q  <= invalid;
+      up_nan_q      <= nan_res;
+      up_inf_q      <= inf_res;
+      up_inf_sign_q <= inf_sign;
+      up_dbl_q      <= dbl_i;
+      up_rm_q       <= rm_i;
+    end
+  end
+
+  assign sig_a_o = up_sig_a_q;
+  assign sig_b_o = up_sig_b_q;
+
+  // ---------------------------------------------------------------------
+  // Multiply and align stage
+
+  // Place the addend against the product
+  // The accumulator holds the product in bits PROD_W-1:0 and the addend
+  // at most two bits above it, so an addend that dwarfs the product stops
+  // at the top and leaves the product as sticky weight.
+  wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q + (SIG_W + 3);
+  wire signed [EXP_W-1:0] shift_raw = top_p - up_exp_c_q;
+  wire c_at_top = ~up_zero_c_q & (up_zero_p_q | (shift_raw <= 0));
+  wire c_gone = up_zero_c_q | (~up_zero_p_q & (shift_raw >= ACC_W));
+  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
+                               c_at_top ? {SHIFT_W{1'b0}} : shift_raw[SHIFT_W-1:0];
+
+  wire [ACC_W-1:0] c_wide = {up_sig_c_q, {(ACC_W - SIG_W) {1'b0}}};
+  wire [ACC_W-1:0] c_placed = c_wide >> c_shift;
+
+  // Collect the addend bits shifted out below the product
+  wire [SHIFT_W-1:0] c_lost = (c_shift > 2 * SIG_W + 2) ? c_shift - (2 * SIG_W + 2) : {SHIFT_W{1'b0}};
+  wire [SIG_W-1:0] c_lost_mask = ~({SIG_W{1'b1}} << c_lost);
+  wire c_sticky = |(up_sig_c_q & c_lost_mask);
+
+  // Take the exponent of the accumulator top bit, biased
+  wire signed [EXP_W-1:0] bias = up_dbl_q ? 13'sd1023 : 13'sd127;
+  wire signed [EXP_W-1:0] top_exp = (c_at_top ? up_exp_c_q : top_p) + bias;
+
+  reg [PROD_W-1:0] ml_sum_q;
+  reg [PROD_W-1:0] ml_carry_q;
+  reg [ACC_W-1:0] ml_c_q;
+  reg ml_sticky_q;
+  reg signed [EXP_W-1:0] ml_exp_q;
+  reg ml_sign_p_q;
+  reg ml_sign_c_q;
+  reg ml_sub_q;
+  reg ml_invalid_q;
+  reg ml_nan_q;
+  reg ml_inf_q;
+  reg ml_inf_sign_q;
+  reg ml_dbl_q;
+  reg [2:0] ml_rm_q;
+
+  always @(posedge clk_i) begin
+    if (stage_en_i[1]) begin
+      ml_sum_q      <= prod_sum_i;
+      ml_carry_q    <= prod_carry_i;
+      ml_c_q        <= up_sub_q ? ~c_placed : c_placed;
+      ml_sticky_q   <= c_sticky;
+      ml_exp_q      <= top_exp;
+      ml_sign_p_q   <= up_sign_p_q;
+      ml_sign_c_q   <= up_sign_c_q;
+      ml_sub_q      <= up_sub_q;
+      ml_invalid_q  <= up_invalid_q;
+      ml_nan_q      <= up_nan_q;
+      ml_inf_q      <= up_inf_q;
+      ml_inf_sign_q <= up_inf_sign_q;
+      ml_dbl_q      <= up_dbl_q;
+      ml_rm_q       <= up_rm_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Add stage
+
+  // Merge the product rows with the addend
+  reg [ACC_W-1:0] row_sum;
+  reg [ACC_W-1:0] row_carry;
+
+  always @* begin
+    row_sum = {ACC_W{1'b0}};
+    row_carry = {ACC_W{1'b0}};
+    row_sum[PROD_W-1:0] = ml_sum_q;
+    row_carry[PROD_W-1:0] = ml_carry_q;
+  end
+
+  wire [ACC_W-1:0] csa_sum = row_sum ^ row_carry ^ ml_c_q;
+  wire [ACC_W-1:0] csa_carry = ((row_sum & row_carry) | (row_sum & ml_c_q) | (row_carry & ml_c_q)) << 1;
+
+  // Add both ways and keep the magnitude
+  // With a subtracted addend, sum_plus carries out when the product is at
+  // least the addend. Otherwise the inverted sum_base is the addend minus the
+  // product. Lost addend bits make the true difference a fraction below
+  // sum_plus, so sum_base is kept and the fraction goes to sticky.
+  wire [ACC_W-1:0] sum_base = csa_sum + csa_carry;
+  wire [ACC_W:0] sum_plus = {1'b0, csa_sum} + {1'b0, csa_carry} + {{ACC_W{1'b0}}, 1'b1};
+  wire keep_base = ~ml_sub_q | ml_sticky_q;
+  wire p_ge_c = sum_plus[ACC_W];
+  wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus[ACC_W-1:0] : ~sum_base;
+  wire sum_sign = (keep_base | p_ge_c) ? ml_sign_p_q : ml_sign_c_q;
+  wire zero_sign = ml_sub_q ? (ml_rm_q == RM_RDN) : ml_sign_p_q;
+
+  // Limit the normalizing shift at the subnormal boundary
+  // The biased exponent of the top bit less one is the largest left shift
+  // that keeps the exponent at 1 or above. A negative limit turns the
+  // shift right.
+  wire signed [EXP_W-1:0] left_limit = ml_exp_q - 1;
+  wire right_shift = left_limit < 0;
+  wire signed [EXP_W-1:0] right_raw = -left_limit;
+  wire [SHIFT_W-1:0] right_amount = (right_raw >= ACC_W) ? ACC_W[SHIFT_W-1:0] : right_raw[SHIFT_W-1:0];
+  wire bound_on = ~right_shift & (left_limit < ACC_W);
+  wire [SHIFT_W-1:0] bound_pos = ACC_W[SHIFT_W-1:0] - 1 - left_limit[SHIFT_W-1:0];
+
+  reg [ACC_W-1:0] ad_mag_q;
+  reg ad_sticky_q;
+  reg ad_sign_q;
+  reg ad_zero_sign_q;
+  reg signed [EXP_W-1:0] ad_exp_q;
+  reg ad_right_q;
+  reg [SHIFT_W-1:0] ad_right_amount_q;
+  reg ad_bound_on_q;
+  reg [SHIFT_W-1:0] ad_bound_pos_q;
+  reg ad_invalid_q;
+  reg ad_nan_q;
+  reg ad_inf_q;
+  reg ad_inf_sign_q;
+  reg ad_dbl_q;
+  reg [2:0] ad_rm_q;
+
+  always @(posedge clk_i) begin
+    if (stage_en_i[2]) begin
+      ad_mag_q          <= magnitude;
+      ad_sticky_q       <= ml_sticky_q;
+      ad_sign_q         <= sum_sign;
+      ad_zero_sign_q    <= zero_sign;
+      ad_exp_q          <= ml_exp_q;
+      ad_right_q        <= right_shift;
+      ad_right_amount_q <= right_amount;
+      ad_bound_on_q     <= bound_on;
+      ad_bound_pos_q    <= bound_pos;
+      ad_invalid_q      <= ml_invalid_q;
+      ad_nan_q          <= ml_nan_q;
+      ad_inf_q          <= ml_inf_q;
+      ad_inf_sign_q     <= ml_inf_sign_q;
+      ad_dbl_q          <= ml_dbl_q;
+      ad_rm_q           <= ml_rm_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Normalize stage
+
+  // Count leading zeros down to the boundary bit
+  wire [ACC_W-1:0] bound_bit = ad_bound_on_q ? ({{(ACC_W - 1) {1'b0}}, 1'b1} << ad_bound_pos_q) : {ACC_W{1'b0}};
+  wire [SHIFT_W-1:0] lead_zeros;
+
+  kdy_fpu_fma_lzc #(
+      .WIDTH  (ACC_W),
+      .COUNT_W(SHIFT_W)
+  ) u_lzc (
+      .data_i (ad_mag_q | bound_bit),
+      .count_o(lead_zeros)
+  );
+
+  // Shift left to the top, or right into the subnormal range
+  wire [ACC_W-1:0] norm_left = ad_mag_q << lead_zeros;
+  wire [ACC_W-1:0] norm_right = ad_mag_q >> ad_right_amount_q;
+  wire right_sticky = ad_right_q & (|(ad_mag_q & ~({ACC_W{1'b1}} << ad_right_amount_q)));
+  wire [ACC_W-1:0] normalized = ad_right_q ? norm_right : norm_left;
+  wire signed [EXP_W-1:0] norm_exp = ad_right_q ? 13'sd1 : ad_exp_q - $signed(
+      {{(EXP_W - SHIFT_W) {1'b0}}, lead_zeros}
+  );
+  wire mag_zero = ~|ad_mag_q;
+
+  // Cut the rounding field at the precision of the format
+  reg [FIELD_W-1:0] field;
+  reg field_sticky;
+
+  always @* begin
+    if (ad_dbl_q || SIG_W == 24) begin
+      field = normalized[ACC_W-1-:FIELD_W];
+      field_sticky = |normalized[ACC_W-FIELD_W-1:0];
+    end else begin
+      field = {FIELD_W{1'b0}};
+      field[25:0] = normalized[ACC_W-1-:26];
+      field_sticky = |normalized[ACC_W-27:0];
+    end
+  end
+
+  reg [FIELD_W-1:0] nm_field_q;
+  reg nm_sticky_q;
+  reg signed [EXP_W-1:0] nm_exp_q;
+  reg nm_sign_q;
+  reg nm_zero_q;
+  reg nm_zero_sign_q;
+  reg nm_invalid_q;
+  reg nm_nan_q;
+  reg nm_inf_q;
+  reg nm_inf_sign_q;
+  reg nm_dbl_q;
+  reg [2:0] nm_rm_q;
+
+  always @(posedge clk_i) begin
+    if (stage_en_i[3]) begin
+      nm_field_q     <= field;
+      nm_sticky_q    <= field_sticky | right_sticky | ad_sticky_q;
+      nm_exp_q       <= norm_exp;
+      nm_sign_q      <= ad_sign_q;
+      nm_zero_q      <= mag_zero;
+      nm_zero_sign_q <= ad_zero_sign_q;
+      nm_invalid_q   <= ad_invalid_q;
+      nm_nan_q       <= ad_nan_q;
+      nm_inf_q       <= ad_inf_q;
+      nm_inf_sign_q  <= ad_inf_sign_q;
+      nm_dbl_q       <= ad_dbl_q;
+      nm_rm_q        <= ad_rm_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Round stage
+
+  wire [SIG_W-1:0] sig = nm_field_q[FIELD_W-1:2];
+  wire guard = nm_field_q[1];
+  wire round = nm_field_q[0];
+  wire sticky = nm_sticky_q;
+  wire inexact = guard | round | sticky;
+  wire hidden = nm_dbl_q ? sig[SIG_W-1] : sig[23];
+  wire frac_ones = nm_dbl_q ? (&sig[SIG_W-2:0]) : (&sig[22:0]);
+  wire sign = nm_sign_q;
+
+  // Decide the increment, and the one at one more bit for tininess
+  reg round_up;
+  reg round_up_wider;
+
+  always @* begin
+    case (nm_rm_q)
+      RM_RTZ: begin
+        round_up       = 1'b0;
+        round_up_wider = 1'b0;
+      end
+      RM_RDN: begin
+        round_up       = sign & inexact;
+        round_up_wider = sign & (round | sticky);
+      end
+      RM_RUP: begin
+        round_up       = ~sign & inexact;
+        round_up_wider = ~sign & (round | sticky);
+      end
+      RM_RMM: begin
+        round_up       = guard;
+        round_up_wider = round;
+      end
+      default: begin
+        round_up       = guard & (round | sticky | sig[0]);
+        round_up_wider = round;
+      end
+    endcase
+  end
+
+  // Pack before rounding, so a carry out of the fraction bumps the exponent
+  reg [51:0] frac_wide;
+
+  always @* begin
+    frac_wide = 52'd0;
+    frac_wide[SIG_W-2:0] = sig[SIG_W-2:0];
+  end
+
+  wire [10:0] exp_field = hidden ? nm_exp_q[10:0] : 11'd0;
+  wire exp_over = hidden & (nm_exp_q >= (nm_dbl_q ? 13'sd2047 : 13'sd255));
+  wire [62:0] unrounded = nm_dbl_q ? {exp_field, frac_wide} : {32'd0, exp_field[7:0], frac_wide[22:0]};
+  wire [62:0] rounded = unrounded + {62'd0, round_up};
+  wire overflow = exp_over | (nm_dbl_q ? (&rounded[62:52]) : (&rounded[30:23]));
+  wire tiny = ~hidden & ~(frac_ones & guard & round_up_wider);
+  wire underflow = tiny & inexact;
+
+  // Overflow gives infinity or the largest finite number
+  wire to_inf = (nm_rm_q == RM_RNE) | (nm_rm_q == RM_RMM) | (nm_rm_q > RM_RMM) |
+                ((nm_rm_q == RM_RUP) & ~sign) | ((nm_rm_q == RM_RDN) & sign);
+  wire [62:0] inf_mag = nm_dbl_q ? {11'h7ff, 52'd0} : {32'd0, 8'hff, 23'd0};
+  wire [62:0] max_mag = nm_dbl_q ? {11'h7fe, {52{1'b1}}} : {32'd0, 8'hfe, {23{1'b1}}};
+  wire [62:0] nan_mag = nm_dbl_q ? {11'h7ff, 1'b1, 51'd0} : {32'd0, 8'hff, 1'b1, 22'd0};
+
+  // Select the result and its flags
+  reg res_sign;
+  // The binary32-only lane never reads the upper half
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [62:0] res_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [4:0] res_flags;
+
+  always @* begin
+    if (nm_nan_q) begin
+      res_sign  = 1'b0;
+      res_mag   = nan_mag;
+      res_flags = {nm_invalid_q, 4'b0000};
+    end else if (nm_inf_q) begin
+      res_sign  = nm_inf_sign_q;
+      res_mag   = inf_mag;
+      res_flags = 5'b00000;
+    end else if (nm_zero_q) begin
+      res_sign  = nm_zero_sign_q;
+      res_mag   = 63'd0;
+      res_flags = 5'b00000;
+    end else if (overflow) begin
+      res_sign  = sign;
+      res_mag   = to_inf ? inf_mag : max_mag;
+      res_flags = 5'b00101;
+    end else begin
+      res_sign  = sign;
+      res_mag   = rounded;
+      res_flags = {2'b00, 1'b0, underflow, inexact};
+    end
+  end
+
+  reg [RES_W-1:0] rd_res_q;
+  reg [4:0] rd_flags_q;
+
+  always @(posedge clk_i) begin
+    if (stage_en_i[4]) begin
+      rd_res_q   <= nm_dbl_q ? {res_sign, res_mag[RES_W-2:0]} : {{(RES_W - 32) {1'b0}}, res_sign, res_mag[30:0]};
+      rd_flags_q <= res_flags;
+    end
+  end
+
+  assign res_o   = rd_res_q;
+  assign flags_o = rd_flags_q;
+
+endmodule
