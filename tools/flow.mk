@@ -28,3 +28,13 @@ SYNTH_CMD = set -o pipefail; rm -f $(SYNTH_DIR)/summary.rpt && \
     grep -qx "== $$section" $(SYNTH_DIR)/summary.rpt \
       || { echo "synth: missing section: $$section"; exit 1; }; \
   done
+
+# One unit at the slow corner against its own area budget and no macros:
+# $(call SYNTH_UNIT_CMD,top,file list,constraints,output folder,area in um2)
+SYNTH_UNIT_CMD = set -o pipefail; rm -f $(4)/summary.rpt && \
+  $(GATESYN) --run-record $(4)/run.json tools/synth.tcl \
+    $(1) $(2) $(3) $(4) $(5) 0 2>&1 | tee $(4)/synth.log && \
+  for section in 'Area' 'Macros' 'Timing' 'Worst paths' 'Worst path by unit'; do \
+    grep -qx "== $$section" $(4)/summary.rpt \
+      || { echo "synth: missing section: $$section"; exit 1; }; \
+  done

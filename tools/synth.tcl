@@ -1,11 +1,12 @@
 # Keady-VPU synthesis
 
 # Check the arguments
-if {[llength $argv] != 4} {
-    puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR"
+# A unit run gives its own area target and expects no macros.
+if {[llength $argv] != 4 && [llength $argv] != 6} {
+    puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR ?AREA_UM2 MACRO_COUNT?"
     exit 2
 }
-lassign $argv top filelist sdc outdir
+lassign $argv top filelist sdc outdir area_arg macro_arg
 if {![info exists env(FLOW_HOME)]} {
     puts stderr "synth: FLOW_HOME is not set"
     exit 2
@@ -19,6 +20,10 @@ set platform $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 set macros {fakeregfile_64x64}
 set macro_count 2
+if {$area_arg ne ""} {
+    set area_target_um2 $area_arg
+    set macro_count $macro_arg
+}
 set reset_port rst_ni
 set defines {KDY_ASAP7}
 
