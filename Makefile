@@ -13,7 +13,7 @@ include tools/flow.mk
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab synth formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.PHONY: all ci lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
 
 all: lint test elab
 
@@ -88,6 +88,20 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
 	@echo "synth: PASS"
+
+# One unit on its own at the slow corner (outside CI), against its own
+# constraints syn/$(UNIT).sdc, for example
+#   make synth-unit UNIT=kdy_fpu_fma UNIT_FILES=rtl/fpu/fpu.f UNIT_AREA=12000
+UNIT       ?= kdy_fpu_fma
+UNIT_FILES ?= rtl/fpu/fpu.f
+UNIT_AREA  ?= 12000
+UNIT_DIR    = $(BUILD)/synth-$(UNIT)
+
+synth-unit:
+	@mkdir -p $(UNIT_DIR)
+	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_FILES) > $(UNIT_DIR)/files.f
+	$(call SYNTH_UNIT_CMD,$(UNIT),$(UNIT_DIR)/files.f,syn/$(UNIT).sdc,$(UNIT_DIR),$(UNIT_AREA))
+	@echo "synth-unit: PASS"
 
 # Deliberate one-line faults, each on a copy of the tree
 MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf
