@@ -38,13 +38,8 @@ module kdy_fpu_fma (
   output wire [KDY_ELEN-1:0] fma_res_o;
   output wire [9:0] fma_flags_o;
 
-  // Substitute the missing operand
-  // A sum takes b = 1.0. A product takes c = -0, or +0 when rounding
-  // down, so that an exact zero product keeps its own sign.
-  wire [63:0] one = fma_dbl_i ? 64'h3ff0_0000_0000_0000 : 64'h3f80_0000_3f80_0000;
-  wire [63:0] neg_zero = fma_dbl_i ? 64'h8000_0000_0000_0000 : 64'h8000_0000_8000_0000;
-  wire [63:0] b_op = (fma_mode_i == KDY_FMA_ADD) ? one : fma_b_i;
-  wire [63:0] c_op = (fma_mode_i != KDY_FMA_MUL) ? fma_c_i : (fma_rm_i == 3'd2) ? 64'd0 : neg_zero;
+  wire mode_add = (fma_mode_i == KDY_FMA_ADD);
+  wire mode_mul = (fma_mode_i == KDY_FMA_MUL);
 
   // Advance the valid and format bits
   reg [STAGES:1] valid_q;
@@ -85,9 +80,11 @@ module kdy_fpu_fma (
       .stage_en_i  (stage_en),
       .dbl_i       (fma_dbl_i),
       .rm_i        (fma_rm_i),
+      .add_i       (mode_add),
+      .mul_i       (mode_mul),
       .a_i         (fma_a_i),
-      .b_i         (b_op),
-      .c_i         (c_op),
+      .b_i         (fma_b_i),
+      .c_i         (fma_c_i),
       .sig_a_o     (low_sig_a),
       .sig_b_o     (low_sig_b),
       .prod_sum_i  (dbl_q[1] ? prod_sum : {prod_sum[47:0], 58'd0}),
@@ -103,9 +100,11 @@ module kdy_fpu_fma (
       .stage_en_i  (stage_en & ~stage_dbl),
       .dbl_i       (1'b0),
       .rm_i        (fma_rm_i),
+      .add_i       (mode_add),
+      .mul_i       (mode_mul),
       .a_i         ({32'd0, fma_a_i[63:32]}),
-      .b_i         ({32'd0, b_op[63:32]}),
-      .c_i         ({32'd0, c_op[63:32]}),
+      .b_i         ({32'd0, fma_b_i[63:32]}),
+      .c_i         ({32'd0, fma_c_i[63:32]}),
       .sig_a_o     (high_sig_a),
       .sig_b_o     (high_sig_b),
       .prod_sum_i  (prod_sum[105:58]),

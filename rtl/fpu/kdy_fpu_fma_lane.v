@@ -5,6 +5,8 @@ module kdy_fpu_fma_lane (
     stage_en_i,
     dbl_i,
     rm_i,
+    add_i,
+    mul_i,
     a_i,
     b_i,
     c_i,
@@ -36,6 +38,8 @@ module kdy_fpu_fma_lane (
   input wire [4:0] stage_en_i;
   input wire dbl_i;
   input wire [2:0] rm_i;
+  input wire add_i;
+  input wire mul_i;
   input wire [63:0] a_i;
   input wire [63:0] b_i;
   input wire [63:0] c_i;
@@ -70,6 +74,20 @@ module kdy_fpu_fma_lane (
   wire snan_a;
   wire snan_b;
   wire snan_c;
+  wire sign_b_raw;
+  wire signed [EXP_W-1:0] exp_b_raw;
+  wire [SIG_W-1:0] sig_b_raw;
+  wire zero_b_raw;
+  wire inf_b_raw;
+  wire nan_b_raw;
+  wire snan_b_raw;
+  wire sign_c_raw;
+  wire signed [EXP_W-1:0] exp_c_raw;
+  wire [SIG_W-1:0] sig_c_raw;
+  wire zero_c_raw;
+  wire inf_c_raw;
+  wire nan_c_raw;
+  wire snan_c_raw;
 
   kdy_fpu_fma_unpack #(
       .SIG_W(SIG_W),
@@ -92,13 +110,13 @@ module kdy_fpu_fma_lane (
   ) u_unpack_b (
       .dbl_i (dbl_i),
       .raw_i (b_i),
-      .sign_o(sign_b),
-      .exp_o (exp_b),
-      .sig_o (sig_b),
-      .zero_o(zero_b),
-      .inf_o (inf_b),
-      .nan_o (nan_b),
-      .snan_o(snan_b)
+      .sign_o(sign_b_raw),
+      .exp_o (exp_b_raw),
+      .sig_o (sig_b_raw),
+      .zero_o(zero_b_raw),
+      .inf_o (inf_b_raw),
+      .nan_o (nan_b_raw),
+      .snan_o(snan_b_raw)
   );
 
   kdy_fpu_fma_unpack #(
@@ -107,14 +125,34 @@ module kdy_fpu_fma_lane (
   ) u_unpack_c (
       .dbl_i (dbl_i),
       .raw_i (c_i),
-      .sign_o(sign_c),
-      .exp_o (exp_c),
-      .sig_o (sig_c),
-      .zero_o(zero_c),
-      .inf_o (inf_c),
-      .nan_o (nan_c),
-      .snan_o(snan_c)
+      .sign_o(sign_c_raw),
+      .exp_o (exp_c_raw),
+      .sig_o (sig_c_raw),
+      .zero_o(zero_c_raw),
+      .inf_o (inf_c_raw),
+      .nan_o (nan_c_raw),
+      .snan_o(snan_c_raw)
   );
+
+  // Substitute the missing operand
+  // A sum takes b = 1.0. A product takes c = -0, or +0 when rounding down,
+  // so that an exact zero product keeps its own sign. The substitution
+  // follows the unpack to keep the mode off the normalizing path.
+  assign sign_b = ~add_i & sign_b_raw;
+  assign exp_b  = add_i ? {EXP_W{1'b0}} : exp_b_raw;
+  assign sig_b  = add_i ? {1'b1, {(SIG_W - 1) {1'b0}}} : sig_b_raw;
+  assign zero_b = ~add_i & zero_b_raw;
+  assign inf_b  = ~add_i & inf_b_raw;
+  assign nan_b  = ~add_i & nan_b_raw;
+  assign snan_b = ~add_i & snan_b_raw;
+
+  assign sign_c = mul_i ? (rm_i != RM_RDN) : sign_c_raw;
+  assign exp_c  = exp_c_raw;
+  assign sig_c  = mul_i ? {SIG_W{1'b0}} : sig_c_raw;
+  assign zero_c = mul_i | zero_c_raw;
+  assign inf_c  = ~mul_i & inf_c_raw;
+  assign nan_c  = ~mul_i & nan_c_raw;
+  assign snan_c = ~mul_i & snan_c_raw;
 
   // Classify the special results
   wire sign_p = sign_a ^ sign_b;
@@ -196,9 +234,24 @@ module kdy_fpu_fma_lane (
   wire signed [EXP_W-1:0] bias = up_dbl_q ? 13'sd1023 : 13'sd127;
   wire signed [EXP_W-1:0] top_exp = (c_at_top ? up_exp_c_q : top_p) + bias;
 
-  reg [PROD_W-1:0] ml_sum_q;
-  reg [PROD_W-1:0] ml_carry_q;
-  reg [ACC_W-1:0] ml_c_q;
+  // Merge the product rows with the addend
+  wire [ACC_W-1:0] c_row = up_sub_q ? ~c_placed : c_placed;
+  reg [ACC_W-1:0] prod_sum_wide;
+  reg [ACC_W-1:0] prod_carry_wide;
+
+  always @* begin
+    prod_sum_wide = {ACC_W{1'b0}};
+    prod_carry_wide = {ACC_W{1'b0}};
+    prod_sum_wide[PROD_W-1:0] = prod_sum_i;
+    prod_carry_wide[PROD_W-1:0] = prod_carry_i;
+  end
+
+  wire [ACC_W-1:0] csa_sum = prod_sum_wide ^ prod_carry_wide ^ c_row;
+  wire [ACC_W-1:0] csa_carry = ((prod_sum_wide & prod_carry_wide) | (prod_sum_wide & c_row) |
+                                (prod_carry_wide & c_row)) << 1;
+
+  reg [ACC_W-1:0] ml_sum_q;
+  reg [ACC_W-1:0] ml_carry_q;
   reg ml_sticky_q;
   reg signed [EXP_W-1:0] ml_exp_q;
   reg ml_sign_p_q;
@@ -213,9 +266,8 @@ module kdy_fpu_fma_lane (
 
   always @(posedge clk_i) begin
     if (stage_en_i[1]) begin
-      ml_sum_q      <= prod_sum_i;
-      ml_carry_q    <= prod_carry_i;
-      ml_c_q        <= up_sub_q ? ~c_placed : c_placed;
+      ml_sum_q      <= csa_sum;
+      ml_carry_q    <= csa_carry;
       ml_sticky_q   <= c_sticky;
       ml_exp_q      <= top_exp;
       ml_sign_p_q   <= up_sign_p_q;
@@ -233,27 +285,14 @@ module kdy_fpu_fma_lane (
   // ---------------------------------------------------------------------
   // Add stage
 
-  // Merge the product rows with the addend
-  reg [ACC_W-1:0] row_sum;
-  reg [ACC_W-1:0] row_carry;
-
-  always @* begin
-    row_sum = {ACC_W{1'b0}};
-    row_carry = {ACC_W{1'b0}};
-    row_sum[PROD_W-1:0] = ml_sum_q;
-    row_carry[PROD_W-1:0] = ml_carry_q;
-  end
-
-  wire [ACC_W-1:0] csa_sum = row_sum ^ row_carry ^ ml_c_q;
-  wire [ACC_W-1:0] csa_carry = ((row_sum & row_carry) | (row_sum & ml_c_q) | (row_carry & ml_c_q)) << 1;
-
   // Add both ways and keep the magnitude
   // With a subtracted addend, sum_plus carries out when the product is at
   // least the addend. Otherwise the inverted sum_base is the addend minus the
   // product. Lost addend bits make the true difference a fraction below
-  // sum_plus, so sum_base is kept and the fraction goes to sticky.
-  wire [ACC_W-1:0] sum_base = csa_sum + csa_carry;
-  wire [ACC_W:0] sum_plus = {1'b0, csa_sum} + {1'b0, csa_carry} + {{ACC_W{1'b0}}, 1'b1};
+  // sum_plus, so sum_base is kept and the fraction goes to sticky. The carry
+  // row has a free bit 0, which takes the increment of sum_plus.
+  wire [ACC_W-1:0] sum_base = ml_sum_q + ml_carry_q;
+  wire [ACC_W:0] sum_plus = {1'b0, ml_sum_q} + {1'b0, ml_carry_q[ACC_W-1:1], 1'b1};
   wire keep_base = ~ml_sub_q | ml_sticky_q;
   wire p_ge_c = sum_plus[ACC_W];
   wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus[ACC_W-1:0] : ~sum_base;

@@ -17,8 +17,6 @@ module kdy_fpu_fma_unpack (
   parameter SIG_W = 53;
   parameter EXP_W = 13;
 
-  localparam LZ_W = (SIG_W > 32) ? 6 : 5;
-
   input wire dbl_i;
   input wire [63:0] raw_i;
   output wire sign_o;
@@ -29,38 +27,80 @@ module kdy_fpu_fma_unpack (
   output wire nan_o;
   output wire snan_o;
 
-  // Select the format fields
-  wire [10:0] exp_field = dbl_i ? raw_i[62:52] : {3'b000, raw_i[30:23]};
-  wire [51:0] frac = dbl_i ? raw_i[51:0] : {raw_i[22:0], 29'd0};
-  wire exp_zero = (exp_field == 11'd0);
-  wire exp_ones = dbl_i ? (&raw_i[62:52]) : (&raw_i[30:23]);
-  wire frac_zero = (frac == 52'd0);
-  wire [10:0] bias = dbl_i ? 11'd1023 : 11'd127;
-
-  assign sign_o = dbl_i ? raw_i[63] : raw_i[31];
-  assign zero_o = exp_zero & frac_zero;
-  assign inf_o  = exp_ones & frac_zero;
-  assign nan_o  = exp_ones & ~frac_zero;
-  assign snan_o = nan_o & ~frac[51];
-
-  // Normalize subnormals so the multiplier sees a leading one
-  wire [SIG_W-1:0] sig_raw = {~exp_zero, frac[51-:SIG_W-1]};
-  wire [ LZ_W-1:0] lead_zeros;
+  // Unpack as binary32
+  wire single_exp_zero = (raw_i[30:23] == 8'd0);
+  wire single_exp_ones = &raw_i[30:23];
+  wire single_frac_zero = (raw_i[22:0] == 23'd0);
+  wire [23:0] single_sig_raw = {~single_exp_zero, raw_i[22:0]};
+  wire [4:0] single_lead;
 
   kdy_fpu_fma_lzc #(
-      .WIDTH  (SIG_W),
-      .COUNT_W(LZ_W)
-  ) u_lzc (
-      .data_i (sig_raw),
-      .count_o(lead_zeros)
+      .WIDTH  (24),
+      .COUNT_W(5)
+  ) u_single_lzc (
+      .data_i (single_sig_raw),
+      .count_o(single_lead)
   );
 
   // Subnormals take the exponent of the smallest normal, less the shift
-  wire [10:0] exp_low = exp_field | {10'd0, exp_zero};
-  wire [EXP_W-1:0] exp_raw = {{(EXP_W - 11) {1'b0}}, exp_low} - {{(EXP_W - 11) {1'b0}}, bias};
-  wire [EXP_W-1:0] exp_norm = exp_raw - {{(EXP_W - LZ_W) {1'b0}}, lead_zeros};
+  // Only subnormals wait for the count, so normals skip the subtraction.
+  wire [EXP_W-1:0] single_exp = single_exp_zero ? -13'sd126 - {{(EXP_W - 5) {1'b0}}, single_lead} :
+                                                  {{(EXP_W - 8) {1'b0}}, raw_i[30:23]} - 13'sd127;
+  wire [23:0] single_sig = single_sig_raw << single_lead;
 
-  assign sig_o = sig_raw << lead_zeros;
-  assign exp_o = exp_norm;
+  wire single_zero = single_exp_zero & single_frac_zero;
+  wire single_inf = single_exp_ones & single_frac_zero;
+  wire single_nan = single_exp_ones & ~single_frac_zero;
+  wire single_snan = single_nan & ~raw_i[22];
+
+  generate
+    if (SIG_W > 24) begin : g_double
+
+      // Unpack as binary64, in parallel so the format picks a finished result
+      wire double_exp_zero = (raw_i[62:52] == 11'd0);
+      wire double_exp_ones = &raw_i[62:52];
+      wire double_frac_zero = (raw_i[51:0] == 52'd0);
+      wire [52:0] double_sig_raw = {~double_exp_zero, raw_i[51:0]};
+      wire [5:0] double_lead;
+
+      kdy_fpu_fma_lzc #(
+          .WIDTH  (53),
+          .COUNT_W(6)
+      ) u_double_lzc (
+          .data_i (double_sig_raw),
+          .count_o(double_lead)
+      );
+
+      wire [EXP_W-1:0] double_exp = double_exp_zero ? -13'sd1022 - {{(EXP_W - 6) {1'b0}}, double_lead} :
+                                                      {{(EXP_W - 11) {1'b0}}, raw_i[62:52]} - 13'sd1023;
+      wire [52:0] double_sig = double_sig_raw << double_lead;
+
+      wire double_zero = double_exp_zero & double_frac_zero;
+      wire double_inf = double_exp_ones & double_frac_zero;
+      wire double_nan = double_exp_ones & ~double_frac_zero;
+      wire double_snan = double_nan & ~raw_i[51];
+
+      assign sign_o = dbl_i ? raw_i[63] : raw_i[31];
+      assign exp_o  = dbl_i ? double_exp : single_exp;
+      assign sig_o  = dbl_i ? double_sig : {single_sig, {(SIG_W - 24) {1'b0}}};
+      assign zero_o = dbl_i ? double_zero : single_zero;
+      assign inf_o  = dbl_i ? double_inf : single_inf;
+      assign nan_o  = dbl_i ? double_nan : single_nan;
+      assign snan_o = dbl_i ? double_snan : single_snan;
+    end else begin : g_single
+      // The binary32-only lane has no format select and no upper word
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_inputs = dbl_i | (|raw_i[63:32]);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sign_o = raw_i[31];
+      assign exp_o  = single_exp;
+      assign sig_o  = single_sig;
+      assign zero_o = single_zero;
+      assign inf_o  = single_inf;
+      assign nan_o  = single_nan;
+      assign snan_o = single_snan;
+    end
+  endgenerate
 
 endmodule
