@@ -58,10 +58,6 @@ module kdy_fpu_fma_mul (
   localparam [SIG_W-1:0] LOW_HALF = {{(SIG_W - 24) {1'b0}}, {24{1'b1}}};
   localparam [SIG_W-1:0] HIGH_HALF = {{24{1'b1}}, {(SIG_W - 24) {1'b0}}};
 
-  // Mask x once per half, to keep the mode off every partial product
-  wire [SIG_W-1:0] x_low = dual_i ? (x_i & LOW_HALF) : x_i;
-  wire [SIG_W-1:0] x_high = dual_i ? (x_i & HIGH_HALF) : x_i;
-
   wire [PROD_W*SIG_W-1:0] tree[0:LEVELS];
 
   genvar row;
@@ -70,7 +66,8 @@ module kdy_fpu_fma_mul (
   generate
     // Form the partial products
     for (row = 0; row < SIG_W; row = row + 1) begin : g_row
-      wire [ SIG_W-1:0] part = ((row < 29) ? x_low : x_high) & {SIG_W{y_i[row]}};
+      wire [ SIG_W-1:0] half = !dual_i ? {SIG_W{1'b1}} : (row < 29) ? LOW_HALF : HIGH_HALF;
+      wire [ SIG_W-1:0] part = x_i & half & {SIG_W{y_i[row]}};
       wire [PROD_W-1:0] wide = {{SIG_W{1'b0}}, part};
       assign tree[0][row*PROD_W+:PROD_W] = wide << row;
     end

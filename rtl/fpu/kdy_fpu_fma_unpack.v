@@ -43,9 +43,8 @@ module kdy_fpu_fma_unpack (
   );
 
   // Subnormals take the exponent of the smallest normal, less the shift
-  // Only subnormals wait for the count, so normals skip the subtraction.
-  wire [EXP_W-1:0] single_exp = single_exp_zero ? -13'sd126 - {{(EXP_W - 5) {1'b0}}, single_lead} :
-                                                  {{(EXP_W - 8) {1'b0}}, raw_i[30:23]} - 13'sd127;
+  wire [EXP_W-1:0] single_exp = {{(EXP_W - 8) {1'b0}}, raw_i[30:23] | {7'd0, single_exp_zero}} -
+                                  127 - {{(EXP_W - 5) {1'b0}}, single_lead};
   wire [23:0] single_sig = single_sig_raw << single_lead;
 
   wire single_zero = single_exp_zero & single_frac_zero;
@@ -71,8 +70,8 @@ module kdy_fpu_fma_unpack (
           .count_o(double_lead)
       );
 
-      wire [EXP_W-1:0] double_exp = double_exp_zero ? -13'sd1022 - {{(EXP_W - 6) {1'b0}}, double_lead} :
-                                                      {{(EXP_W - 11) {1'b0}}, raw_i[62:52]} - 13'sd1023;
+      wire [EXP_W-1:0] double_exp = {{(EXP_W - 11) {1'b0}}, raw_i[62:52] | {10'd0, double_exp_zero}} -
+                                      1023 - {{(EXP_W - 6) {1'b0}}, double_lead};
       wire [52:0] double_sig = double_sig_raw << double_lead;
 
       wire double_zero = double_exp_zero & double_frac_zero;
