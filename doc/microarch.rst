@@ -308,6 +308,211 @@ destination. The last write of an instruction raises ``alu_done`` instead
 of a destination update, and source progress is reported one cycle after
 each grant. Every instruction sent to the pipe has a non-empty body.
 
+FP fused multiply-add
+---------------------
+
+``kdy_fpu_fma`` is the fused multiply-add of one FP lane, and the FP pipe has
+one per 64-bit lane. Each cycle it takes either one binary64 operation or two
+binary32 operations, one in bits 31:0 and one in bits 63:32 of every operand,
+and it returns the results exactly five cycles later. It is fully pipelined,
+so the two instances sustain one EG per cycle.
+
+Inside, a low lane (``u_low``, 53-bit significands) runs the binary64
+operation or the low binary32 one, and a high lane (``u_high``, 24-bit
+significands) runs the high binary32 one. The lanes share one 53x53
+multiplier array (``u_mul``). Only the multiplier is shared. Alignment,
+addition, normalization and rounding are built once per lane.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock and active-low asynchronous reset of the valid bits
+   * - ``fma_valid_i``
+     - in
+     - an operation is presented
+   * - ``fma_hold_i``
+     - in
+     - freezes every stage, including the outputs
+   * - ``fma_dbl_i``
+     - in
+     - 1 for one binary64 operation, 0 for two binary32 operations
+   * - ``fma_rm_i`` (3)
+     - in
+     - rounding mode: 0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM
+   * - ``fma_mode_i`` (2)
+     - in
+     - operation, see below
+   * - ``fma_a_i``, ``fma_b_i``, ``fma_c_i`` (64 each)
+     - in
+     - operands
+   * - ``fma_valid_o``
+     - out
+     - a result is presented
+   * - ``fma_res_o`` (64)
+     - out
+     - the binary64 result, or the two binary32 results in place
+   * - ``fma_flags_o`` (10)
+     - out
+     - exception flags {NV, DZ, OF, UF, NX} of the binary64 or low binary32
+       result in bits 4:0, and of the high binary32 result in bits 9:5
+
+.. list-table:: Operation modes (``KDY_FMA_*`` in ``kdy_uop.vh``)
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Result
+     - Operand ignored
+   * - 0
+     - ``KDY_FMA_MADD``
+     - a*b+c, rounded once
+     - none
+   * - 1
+     - ``KDY_FMA_MUL``
+     - a*b
+     - c
+   * - 2
+     - ``KDY_FMA_ADD``
+     - a+c
+     - b
+
+The FMA never negates an operand. You apply the sign changes of vfsub,
+vfrsub, vfnmacc, vfmsac and the other negated forms to the operand signs
+before the FMA, and you convert binary32 operands to binary64 for the
+widening forms. An ignored operand raises no flag, even when it is a
+signaling NaN.
+
+Handshake
+~~~~~~~~~
+
+An operation is taken in a cycle where ``fma_valid_i`` is high and
+``fma_hold_i`` is low. Its result is presented with ``fma_valid_o`` five
+unheld cycles later, and it is consumed in a cycle where ``fma_hold_i`` is
+low. While ``fma_hold_i`` is high, no stage moves, ``fma_valid_i`` is
+ignored and the outputs keep their values. Only the valid and format bits
+are reset. The data registers load only with a valid operation, so the high
+lane stays still during binary64 work.
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Work
+   * - 1, unpack
+     - ``up_*``
+     - Both formats are unpacked in parallel and the format selects the
+       result. Subnormal significands are normalized with a leading-zero
+       count, so every nonzero significand has its top bit set. Special
+       operands (zero, infinity, quiet and signaling NaN) are classified,
+       and the NaN, invalid and infinite outcomes are decided here. The
+       substitute operand of modes 1 and 2 is applied after the unpack.
+   * - 2, multiply and align
+     - ``ml_*``
+     - The multiplier forms 53 partial-product rows and reduces them with
+       3:2 compressors to a sum row and a carry row. In parallel the addend
+       is shifted right into the accumulator, complemented for an effective
+       subtraction, and the bits shifted out below it are collected as
+       sticky. One more 3:2 level merges the addend with the product rows.
+   * - 3, add
+     - ``ad_*``
+     - Two adders form sum and sum plus one of the merged rows. The stage
+       keeps the magnitude and the sign of the result, and computes the
+       largest left shift that keeps the exponent at or above the smallest
+       normal.
+   * - 4, normalize
+     - ``nm_*``
+     - A leading-zero count, stopped at the subnormal boundary, drives the
+       left shift. A result below the subnormal range is shifted right
+       instead. The stage keeps the rounding field with guard and round
+       bits and the sticky bit.
+   * - 5, round
+     - ``rd_*``
+     - Rounding for the mode, carry into the exponent, overflow to infinity
+       or the largest finite number, underflow, and the choice among the
+       special, zero and rounded results. The result and flags leave from
+       these registers.
+
+The accumulator of a lane is 3p+2 bits wide (161 bits in the low lane, 74 in
+the high lane, for p the significand width). The product sits in the low 2p
+bits and the addend starts at the top and shifts right. An addend larger
+than the product by more than the accumulator stops at the top, which leaves
+the product at least two bits below it, where it counts only as sticky.
+
+In binary32 mode, the low lane carries its significand in the top 24 bits
+of its 53-bit field. The multiplier then takes the low significand in bits
+23:0 and the high one in bits 52:29 of each operand. Each partial-product row
+keeps only the half of the multiplicand that matches its multiplier bit, so
+the cross products vanish, and the two products land in bits 47:0 and
+105:58 with nothing carried between them.
+
+An effective subtraction is computed with the addend complemented, so the
+adders give P-C-1 and P-C (modulo the accumulator width). If P-C carries out
+of the accumulator, the product is at least the addend and P-C is the
+magnitude. Otherwise the inverted P-C-1 is C-P. When addend bits were
+shifted out below the accumulator, the true difference lies between P-C-1
+and P-C, so P-C-1 is kept and the sticky bit stays set.
+
+Numerics
+~~~~~~~~
+
+Results follow IEEE 754-2008 with one rounding for a*b+c, for every
+rounding mode of ``fma_rm_i``. Codes 5 to 7 round as RNE. Subnormal inputs
+and outputs are handled in hardware, without flushing to zero. The rules
+that go beyond the standard's defaults are these:
+
+* Every NaN result is the canonical NaN (binary32 ``0x7fc00000``, binary64
+  ``0x7ff8000000000000``). Payloads are not propagated.
+* NV is raised for a signaling NaN in any operand that is used, for
+  infinity times zero (even when c is a quiet NaN), and for the sum of
+  infinities of opposite sign when a and b are not NaN.
+* Tininess is detected after rounding, so UF is raised when the result
+  rounded to the full precision with an unbounded exponent would lie below
+  the smallest normal, and the result is inexact.
+* OF is always raised together with NX. DZ is never raised.
+* An exact zero sum is +0, or -0 in RDN, unless both addends are zeros of
+  the same sign. A product of mode 1 keeps its own sign when it is zero.
+
+Timing and area
+~~~~~~~~~~~~~~~
+
+``make synth-unit`` synthesizes the FMA alone (``UNIT=kdy_fpu_fma``, the
+default) at the ASAP7 slow corner against ``syn/kdy_fpu_fma.sdc``, which
+gives the inputs 30% and the outputs 40% of the 2500 ps period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - cell area of one FMA
+     - the whole FP pipe, with two FMAs, under 12,000 µm²
+     - 2,482.8 µm² (19,868 cells), so 4,965.6 µm² for the two
+   * - worst setup slack at 400 MHz, layout estimate
+     - 0 ps or more
+     - +56.2 ps
+   * - worst setup slack at 400 MHz, netlist as written
+     - 0 ps or more
+     - -41.2 ps (missed)
+
+The netlist figure misses on the input path from ``fma_c_i`` through the
+unpack of the low lane to ``up_exp_c_q``. With layout buffering of the wide
+shift and select nets, the estimate meets the clock, and the add stage is
+then the closest at +56.2 ps. The stage balance moves by about 100 ps
+between netlists as the RTL changes.
+
 Memory path
 -----------
 
