@@ -45,7 +45,7 @@ module kdy_fpu_fma_sva (
   a_deliver_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fma_valid_o |-> in_flight != 3'd0);
 
-  // Hold freezes the outputs
+  // Freeze the outputs under hold
   a_hold_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fma_hold_i |=> $stable(fma_valid_o));
   a_hold_result :
@@ -55,7 +55,7 @@ module kdy_fpu_fma_sva (
       fma_flags_o
   ));
 
-  // Results carry no divide-by-zero and only canonical NaNs
+  // Allow no divide-by-zero and only canonical NaNs
   a_no_dz :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fma_valid_o |-> !fma_flags_o[3] && !fma_flags_o[8]);
@@ -75,7 +75,7 @@ module kdy_fpu_fma_sva (
                    fma_valid_o && !model_dbl[4] && fma_res_o[62:55] == 8'hff && fma_res_o[54:32] != 23'd0
                    |-> fma_res_o[63:32] == 32'h7fc0_0000);
 
-  // Inexact accompanies overflow and underflow
+  // Require inexact with overflow and underflow
   a_flags_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fma_valid_o && (fma_flags_o[2] || fma_flags_o[1]) |-> fma_flags_o[0]);

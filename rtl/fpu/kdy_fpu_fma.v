@@ -59,9 +59,9 @@ module kdy_fpu_fma (
   wire [STAGES-1:0] stage_en = {valid_q[STAGES-1:1], fma_valid_i} & {STAGES{~fma_hold_i}};
   wire [STAGES-1:0] stage_dbl = {dbl_q[STAGES-1:1], fma_dbl_i};
 
-  // Lanes
-  // The low lane runs the binary64 operation or the low binary32 one, and
-  // the high lane the high binary32 one.
+  // Run the lanes
+  // The low lane takes the binary64 operation or the low binary32 one, and
+  // the high lane takes the high binary32 one.
   wire [52:0] low_sig_a;
   wire [52:0] low_sig_b;
   wire [23:0] high_sig_a;

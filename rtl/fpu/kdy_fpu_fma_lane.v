@@ -18,7 +18,7 @@ module kdy_fpu_fma_lane (
     flags_o
 );
 
-  // SIG_W 53 runs binary64 or one binary32; SIG_W 24 runs binary32 only
+  // SIG_W 53 runs binary64 or one binary32, and SIG_W 24 runs binary32 only
   parameter SIG_W = 53;
 
   localparam EXP_W = 13;
@@ -50,8 +50,7 @@ module kdy_fpu_fma_lane (
   output wire [RES_W-1:0] res_o;
   output wire [4:0] flags_o;
 
-  // ---------------------------------------------------------------------
-  // Unpack stage
+  // Unpack the operands
 
   wire sign_a;
   wire sign_b;
@@ -208,13 +207,10 @@ module kdy_fpu_fma_lane (
   assign sig_a_o = up_sig_a_q;
   assign sig_b_o = up_sig_b_q;
 
-  // ---------------------------------------------------------------------
-  // Multiply and align stage
-
   // Place the addend against the product
-  // The accumulator holds the product in bits PROD_W-1:0 and the addend
-  // at most two bits above it, so an addend that dwarfs the product stops
-  // at the top and leaves the product as sticky weight.
+  // The accumulator holds the product in bits PROD_W-1:0 and the addend from
+  // the top down. An addend that dwarfs the product stops at the top, two bits
+  // clear of the product, which then counts only as sticky weight.
   wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q + (SIG_W + 3);
   wire signed [EXP_W-1:0] shift_raw = top_p - up_exp_c_q;
   wire c_at_top = ~up_zero_c_q & (up_zero_p_q | (shift_raw <= 0));
@@ -282,9 +278,6 @@ module kdy_fpu_fma_lane (
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Add stage
-
   // Add both ways and keep the magnitude
   // With a subtracted addend, sum_plus carries out when the product is at
   // least the addend. Otherwise the inverted sum_base is the addend minus the
@@ -345,9 +338,6 @@ module kdy_fpu_fma_lane (
       ad_rm_q           <= ml_rm_q;
     end
   end
-
-  // ---------------------------------------------------------------------
-  // Normalize stage
 
   // Count leading zeros down to the boundary bit
   wire [ACC_W-1:0] bound_bit = ad_bound_on_q ? ({{(ACC_W - 1) {1'b0}}, 1'b1} << ad_bound_pos_q) : {ACC_W{1'b0}};
@@ -416,9 +406,7 @@ module kdy_fpu_fma_lane (
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Round stage
-
+  // Split the rounding field
   wire [SIG_W-1:0] sig = nm_field_q[FIELD_W-1:2];
   wire guard = nm_field_q[1];
   wire round = nm_field_q[0];
@@ -473,7 +461,7 @@ module kdy_fpu_fma_lane (
   wire tiny = ~hidden & ~(frac_ones & guard & round_up_wider);
   wire underflow = tiny & inexact;
 
-  // Overflow gives infinity or the largest finite number
+  // Saturate an overflow to infinity or the largest finite number
   wire to_inf = (nm_rm_q == RM_RNE) | (nm_rm_q == RM_RMM) | (nm_rm_q > RM_RMM) |
                 ((nm_rm_q == RM_RUP) & ~sign) | ((nm_rm_q == RM_RDN) & sign);
   wire [62:0] inf_mag = nm_dbl_q ? {11'h7ff, 52'd0} : {32'd0, 8'hff, 23'd0};
@@ -482,7 +470,7 @@ module kdy_fpu_fma_lane (
 
   // Select the result and its flags
   reg res_sign;
-  // The binary32-only lane never reads the upper half
+  // Waive the upper half, which the binary32-only lane never reads
   /* verilator lint_off UNUSEDSIGNAL */
   reg [62:0] res_mag;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -33,7 +33,7 @@ module kdy_fpu_fma_lzc (
   assign padded = {data_i, 1'b1, {(PADDED - WIDTH - 1) {1'b0}}};
 
   // Merge pairs of nodes, upper half first
-  // Node n of level l covers 2^l bits; found marks a one in that span.
+  // Node n of level l covers 2^l bits, and found marks a one in that span.
   wire [PADDED-1:0] found[0:LEVELS];
   wire [PADDED*LEVELS-1:0] count[0:LEVELS];
 

@@ -18,7 +18,7 @@ module kdy_fpu_fma_mul (
   output wire [PROD_W-1:0] sum_o;
   output wire [PROD_W-1:0] carry_o;
 
-  // Rows left after one level of 3:2 compression
+  // Count the rows left after one level of 3:2 compression
   function integer next_rows;
     input integer rows;
     begin
@@ -50,7 +50,7 @@ module kdy_fpu_fma_mul (
     end
   endfunction
 
-  // Operand halves of the two binary32 products
+  // Split the operands for the two binary32 products
   // In dual mode x and y carry one significand in bits 23:0 and one in
   // bits 52:29. Each row keeps only the half of x that matches its y bit,
   // so the cross products vanish and the results land in bits 47:0 and

@@ -12,7 +12,7 @@ module kdy_fpu_fma_unpack (
     snan_o
 );
 
-  // SIG_W 53 takes both formats, with binary32 at the top of the field;
+  // SIG_W 53 takes both formats, with binary32 at the top of the field, and
   // SIG_W 24 takes binary32 only
   parameter SIG_W = 53;
   parameter EXP_W = 13;
@@ -42,7 +42,7 @@ module kdy_fpu_fma_unpack (
       .count_o(single_lead)
   );
 
-  // Subnormals take the exponent of the smallest normal, less the shift
+  // Give subnormals the smallest normal exponent, less the shift
   wire [EXP_W-1:0] single_exp = {{(EXP_W - 8) {1'b0}}, raw_i[30:23] | {7'd0, single_exp_zero}} -
                                   127 - {{(EXP_W - 5) {1'b0}}, single_lead};
   wire [23:0] single_sig = single_sig_raw << single_lead;
@@ -87,7 +87,7 @@ module kdy_fpu_fma_unpack (
       assign nan_o  = dbl_i ? double_nan : single_nan;
       assign snan_o = dbl_i ? double_snan : single_snan;
     end else begin : g_single
-      // The binary32-only lane has no format select and no upper word
+      // Waive the format select and the upper word, which binary32 lacks
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_inputs = dbl_i | (|raw_i[63:32]);
       /* verilator lint_on UNUSEDSIGNAL */
