@@ -58,6 +58,14 @@ module kdy_fpu_fma_lane (
   wire signed [EXP_W-1:0] exp_a;
   wire signed [EXP_W-1:0] exp_b;
   wire signed [EXP_W-1:0] exp_c;
+  wire [5:0] lead_a;
+  wire [5:0] lead_b;
+  wire [5:0] lead_b_raw;
+
+  // Waive the addend count, always zero because the addend is not normalized
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] lead_c;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SIG_W-1:0] sig_a;
   wire [SIG_W-1:0] sig_b;
   wire [SIG_W-1:0] sig_c;
@@ -96,6 +104,7 @@ module kdy_fpu_fma_lane (
       .raw_i (a_i),
       .sign_o(sign_a),
       .exp_o (exp_a),
+      .lead_o(lead_a),
       .sig_o (sig_a),
       .zero_o(zero_a),
       .inf_o (inf_a),
@@ -111,6 +120,7 @@ module kdy_fpu_fma_lane (
       .raw_i (b_i),
       .sign_o(sign_b_raw),
       .exp_o (exp_b_raw),
+      .lead_o(lead_b_raw),
       .sig_o (sig_b_raw),
       .zero_o(zero_b_raw),
       .inf_o (inf_b_raw),
@@ -118,14 +128,17 @@ module kdy_fpu_fma_lane (
       .snan_o(snan_b_raw)
   );
 
+  // Leave the addend unnormalized, because its alignment shift covers that
   kdy_fpu_fma_unpack #(
       .SIG_W(SIG_W),
-      .EXP_W(EXP_W)
+      .EXP_W(EXP_W),
+      .NORM (0)
   ) u_unpack_c (
       .dbl_i (dbl_i),
       .raw_i (c_i),
       .sign_o(sign_c_raw),
       .exp_o (exp_c_raw),
+      .lead_o(lead_c),
       .sig_o (sig_c_raw),
       .zero_o(zero_c_raw),
       .inf_o (inf_c_raw),
@@ -139,6 +152,7 @@ module kdy_fpu_fma_lane (
   // follows the unpack to keep the mode off the normalizing path.
   assign sign_b = ~add_i & sign_b_raw;
   assign exp_b  = add_i ? {EXP_W{1'b0}} : exp_b_raw;
+  assign lead_b = add_i ? 6'd0 : lead_b_raw;
   assign sig_b  = add_i ? {1'b1, {(SIG_W - 1) {1'b0}}} : sig_b_raw;
   assign zero_b = ~add_i & zero_b_raw;
   assign inf_b  = ~add_i & inf_b_raw;
@@ -170,6 +184,8 @@ module kdy_fpu_fma_lane (
   reg signed [EXP_W-1:0] up_exp_a_q;
   reg signed [EXP_W-1:0] up_exp_b_q;
   reg signed [EXP_W-1:0] up_exp_c_q;
+  reg [5:0] up_lead_a_q;
+  reg [5:0] up_lead_b_q;
   reg up_sign_p_q;
   reg up_sign_c_q;
   reg up_sub_q;
@@ -190,6 +206,8 @@ module kdy_fpu_fma_lane (
       up_exp_a_q    <= exp_a;
       up_exp_b_q    <= exp_b;
       up_exp_c_q    <= exp_c;
+      up_lead_a_q   <= lead_a;
+      up_lead_b_q   <= lead_b;
       up_sign_p_q   <= sign_p;
       up_sign_c_q   <= sign_c;
       up_sub_q      <= subtract;
@@ -211,8 +229,11 @@ module kdy_fpu_fma_lane (
   // The accumulator holds the product in bits PROD_W-1:0 and the addend from
   // the top down. An addend that dwarfs the product stops at the top, two bits
   // clear of the product, which then counts only as sticky weight.
-  wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q + (SIG_W + 3);
-  wire signed [EXP_W-1:0] shift_raw = top_p - up_exp_c_q;
+  wire signed [EXP_W-1:0] lead_a_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_a_q});
+  wire signed [EXP_W-1:0] lead_b_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_b_q});
+  wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q - lead_a_wide - lead_b_wide + (SIG_W + 3);
+  wire signed [EXP_W-1:0] shift_raw = up_exp_a_q + up_exp_b_q - up_exp_c_q - lead_a_wide - lead_b_wide +
+                                      (SIG_W + 3);
   wire c_at_top = ~up_zero_c_q & (up_zero_p_q | (shift_raw <= 0));
   wire c_gone = up_zero_c_q | (~up_zero_p_q & (shift_raw >= ACC_W));
   wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
@@ -232,22 +253,12 @@ module kdy_fpu_fma_lane (
 
   // Merge the product rows with the addend
   wire [ACC_W-1:0] c_row = up_sub_q ? ~c_placed : c_placed;
-  reg [ACC_W-1:0] prod_sum_wide;
-  reg [ACC_W-1:0] prod_carry_wide;
-
-  always @* begin
-    prod_sum_wide = {ACC_W{1'b0}};
-    prod_carry_wide = {ACC_W{1'b0}};
-    prod_sum_wide[PROD_W-1:0] = prod_sum_i;
-    prod_carry_wide[PROD_W-1:0] = prod_carry_i;
-  end
-
-  wire [ACC_W-1:0] csa_sum = prod_sum_wide ^ prod_carry_wide ^ c_row;
-  wire [ACC_W-1:0] csa_carry = ((prod_sum_wide & prod_carry_wide) | (prod_sum_wide & c_row) |
-                                (prod_carry_wide & c_row)) << 1;
+  wire [PROD_W-1:0] c_low = c_row[PROD_W-1:0];
+  wire [ACC_W-1:0] csa_sum = {c_row[ACC_W-1:PROD_W], prod_sum_i ^ prod_carry_i ^ c_low};
+  wire [PROD_W-1:0] csa_major = (prod_sum_i & prod_carry_i) | (prod_sum_i & c_low) | (prod_carry_i & c_low);
 
   reg [ACC_W-1:0] ml_sum_q;
-  reg [ACC_W-1:0] ml_carry_q;
+  reg [PROD_W:0] ml_carry_q;
   reg ml_sticky_q;
   reg signed [EXP_W-1:0] ml_exp_q;
   reg ml_sign_p_q;
@@ -263,7 +274,7 @@ module kdy_fpu_fma_lane (
   always @(posedge clk_i) begin
     if (stage_en_i[1]) begin
       ml_sum_q      <= csa_sum;
-      ml_carry_q    <= csa_carry;
+      ml_carry_q    <= {csa_major, 1'b0};
       ml_sticky_q   <= c_sticky;
       ml_exp_q      <= top_exp;
       ml_sign_p_q   <= up_sign_p_q;
@@ -284,11 +295,23 @@ module kdy_fpu_fma_lane (
   // product. Lost addend bits make the true difference a fraction below
   // sum_plus, so sum_base is kept and the fraction goes to sticky. The carry
   // row has a free bit 0, which takes the increment of sum_plus.
-  wire [ACC_W-1:0] sum_base = ml_sum_q + ml_carry_q;
-  wire [ACC_W:0] sum_plus = {1'b0, ml_sum_q} + {1'b0, ml_carry_q[ACC_W-1:1], 1'b1};
+  wire [PROD_W+1:0] low_base = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q};
+  wire [PROD_W+1:0] low_plus = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q[PROD_W:1], 1'b1};
+
+  // Increment the addend-only top beside the low adders
+  // The carry row is zero above the product, so the top bits only take the
+  // carry out of the low part.
+  wire [ACC_W-PROD_W-2:0] high = ml_sum_q[ACC_W-1:PROD_W+1];
+  wire [ACC_W-PROD_W-1:0] high_inc = {1'b0, high} + 1'b1;
+  wire [ACC_W-1:0] sum_base = {
+    low_base[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_base[PROD_W:0]
+  };
+  wire [ACC_W-1:0] sum_plus = {
+    low_plus[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_plus[PROD_W:0]
+  };
+  wire p_ge_c = low_plus[PROD_W+1] & high_inc[ACC_W-PROD_W-1];
   wire keep_base = ~ml_sub_q | ml_sticky_q;
-  wire p_ge_c = sum_plus[ACC_W];
-  wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus[ACC_W-1:0] : ~sum_base;
+  wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus : ~sum_base;
   wire sum_sign = (keep_base | p_ge_c) ? ml_sign_p_q : ml_sign_c_q;
   wire zero_sign = ml_sub_q ? (ml_rm_q == RM_RDN) : ml_sign_p_q;
 

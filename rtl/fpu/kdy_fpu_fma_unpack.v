@@ -5,6 +5,7 @@ module kdy_fpu_fma_unpack (
     raw_i,
     sign_o,
     exp_o,
+    lead_o,
     sig_o,
     zero_o,
     inf_o,
@@ -17,10 +18,14 @@ module kdy_fpu_fma_unpack (
   parameter SIG_W = 53;
   parameter EXP_W = 13;
 
+  // NORM 0 leaves subnormal significands as they are
+  parameter NORM = 1;
+
   input wire dbl_i;
   input wire [63:0] raw_i;
   output wire sign_o;
   output wire [EXP_W-1:0] exp_o;
+  output wire [5:0] lead_o;
   output wire [SIG_W-1:0] sig_o;
   output wire zero_o;
   output wire inf_o;
@@ -34,17 +39,23 @@ module kdy_fpu_fma_unpack (
   wire [23:0] single_sig_raw = {~single_exp_zero, raw_i[22:0]};
   wire [4:0] single_lead;
 
-  kdy_fpu_fma_lzc #(
-      .WIDTH  (24),
-      .COUNT_W(5)
-  ) u_single_lzc (
-      .data_i (single_sig_raw),
-      .count_o(single_lead)
-  );
+  generate
+    if (NORM) begin : g_single_lead
+      kdy_fpu_fma_lzc #(
+          .WIDTH  (24),
+          .COUNT_W(5)
+      ) u_single_lzc (
+          .data_i (single_sig_raw),
+          .count_o(single_lead)
+      );
+    end else begin : g_single_keep
+      assign single_lead = 5'd0;
+    end
+  endgenerate
 
-  // Give subnormals the smallest normal exponent, less the shift
-  wire [EXP_W-1:0] single_exp = {{(EXP_W - 8) {1'b0}}, raw_i[30:23] | {7'd0, single_exp_zero}} -
-                                  127 - {{(EXP_W - 5) {1'b0}}, single_lead};
+  // Give subnormals the smallest normal exponent
+  // The shift count leaves separately, so that no exponent waits for it.
+  wire [EXP_W-1:0] single_exp = {{(EXP_W - 8) {1'b0}}, raw_i[30:23] | {7'd0, single_exp_zero}} - 127;
   wire [23:0] single_sig = single_sig_raw << single_lead;
 
   wire single_zero = single_exp_zero & single_frac_zero;
@@ -62,16 +73,19 @@ module kdy_fpu_fma_unpack (
       wire [52:0] double_sig_raw = {~double_exp_zero, raw_i[51:0]};
       wire [5:0] double_lead;
 
-      kdy_fpu_fma_lzc #(
-          .WIDTH  (53),
-          .COUNT_W(6)
-      ) u_double_lzc (
-          .data_i (double_sig_raw),
-          .count_o(double_lead)
-      );
+      if (NORM) begin : g_double_lead
+        kdy_fpu_fma_lzc #(
+            .WIDTH  (53),
+            .COUNT_W(6)
+        ) u_double_lzc (
+            .data_i (double_sig_raw),
+            .count_o(double_lead)
+        );
+      end else begin : g_double_keep
+        assign double_lead = 6'd0;
+      end
 
-      wire [EXP_W-1:0] double_exp = {{(EXP_W - 11) {1'b0}}, raw_i[62:52] | {10'd0, double_exp_zero}} -
-                                      1023 - {{(EXP_W - 6) {1'b0}}, double_lead};
+      wire [EXP_W-1:0] double_exp = {{(EXP_W - 11) {1'b0}}, raw_i[62:52] | {10'd0, double_exp_zero}} - 1023;
       wire [52:0] double_sig = double_sig_raw << double_lead;
 
       wire double_zero = double_exp_zero & double_frac_zero;
@@ -81,6 +95,7 @@ module kdy_fpu_fma_unpack (
 
       assign sign_o = dbl_i ? raw_i[63] : raw_i[31];
       assign exp_o  = dbl_i ? double_exp : single_exp;
+      assign lead_o = dbl_i ? double_lead : {1'b0, single_lead};
       assign sig_o  = dbl_i ? double_sig : {single_sig, {(SIG_W - 24) {1'b0}}};
       assign zero_o = dbl_i ? double_zero : single_zero;
       assign inf_o  = dbl_i ? double_inf : single_inf;
@@ -94,6 +109,7 @@ module kdy_fpu_fma_unpack (
 
       assign sign_o = raw_i[31];
       assign exp_o  = single_exp;
+      assign lead_o = {1'b0, single_lead};
       assign sig_o  = single_sig;
       assign zero_o = single_zero;
       assign inf_o  = single_inf;
