@@ -413,24 +413,29 @@ Stages
    * - 1, unpack
      - ``up_*``
      - Both formats are unpacked in parallel and the format selects the
-       result. Subnormal significands are normalized with a leading-zero
-       count, so every nonzero significand has its top bit set. Special
-       operands (zero, infinity, quiet and signaling NaN) are classified,
-       and the NaN, invalid and infinite outcomes are decided here. The
-       substitute operand of modes 1 and 2 is applied after the unpack.
+       result. Subnormal significands of a and b are normalized with a
+       leading-zero count, so every nonzero product has its top or next bit
+       set. The counts are kept beside the exponents instead of being
+       subtracted here. The addend is left as it is. Special operands (zero,
+       infinity, quiet and signaling NaN) are classified, and the NaN,
+       invalid and infinite outcomes are decided here. The substitute
+       operand of modes 1 and 2 is applied after the unpack.
    * - 2, multiply and align
      - ``ml_*``
      - The multiplier forms 53 partial-product rows and reduces them with
-       3:2 compressors to a sum row and a carry row. In parallel the addend
-       is shifted right into the accumulator, complemented for an effective
-       subtraction, and the bits shifted out below it are collected as
-       sticky. One more 3:2 level merges the addend with the product rows.
+       3:2 compressors to a sum row and a carry row. In parallel one
+       multi-operand add gives the alignment shift from the exponents and
+       the counts, the addend is shifted right into the accumulator and
+       complemented for an effective subtraction, and the bits shifted out
+       below it are collected as sticky. One more 3:2 level merges the
+       addend with the product rows.
    * - 3, add
      - ``ad_*``
-     - Two adders form sum and sum plus one of the merged rows. The stage
-       keeps the magnitude and the sign of the result, and computes the
-       largest left shift that keeps the exponent at or above the smallest
-       normal.
+     - Two adders form sum and sum plus one of the merged rows up to the
+       top of the product, and an incrementer beside them handles the
+       addend bits above it. The stage keeps the magnitude and the sign of
+       the result, and computes the largest left shift that keeps the
+       exponent at or above the smallest normal.
    * - 4, normalize
      - ``nm_*``
      - A leading-zero count, stopped at the subnormal boundary, drives the
@@ -456,6 +461,10 @@ of its 53-bit field. The multiplier then takes the low significand in bits
 keeps only the half of the multiplicand that matches its multiplier bit, so
 the cross products vanish, and the two products land in bits 47:0 and
 105:58 with nothing carried between them.
+
+The addend needs no normalization. A subnormal addend that is shifted
+right loses only bits far below the rounding position of the result, and
+one that stops at the top still leaves the product below its last bit.
 
 An effective subtraction is computed with the addend complemented, so the
 adders give P-C-1 and P-C (modulo the accumulator width). If P-C carries out
@@ -499,19 +508,21 @@ gives the inputs 30% and the outputs 40% of the 2500 ps period.
      - Measured
    * - cell area of one FMA
      - the whole FP pipe, with two FMAs, under 12,000 µm²
-     - 2,482.8 µm² (19,868 cells), so 4,965.6 µm² for the two
+     - 2,461.4 µm² (19,715 cells), so 4,922.8 µm² for the two
    * - worst setup slack at 400 MHz, layout estimate
      - 0 ps or more
-     - +56.2 ps
+     - +23.2 ps
    * - worst setup slack at 400 MHz, netlist as written
      - 0 ps or more
-     - -41.2 ps (missed)
+     - -74.2 ps (missed)
 
-The netlist figure misses on the input path from ``fma_c_i`` through the
-unpack of the low lane to ``up_exp_c_q``. With layout buffering of the wide
-shift and select nets, the estimate meets the clock, and the add stage is
-then the closest at +56.2 ps. The stage balance moves by about 100 ps
-between netlists as the RTL changes.
+The netlist figure misses in the normalize stage, on the path from
+``ad_bound_pos_q`` through the leading-zero count and the left shift to
+``nm_sticky_q``, and by up to 18 ps in the multiply, add and round stages.
+The layout estimate, which buffers the wide shift and select nets, meets
+the clock in every stage. Synthesis trades area for delay until the
+estimate just meets, so the netlist figure of each stage moves by about
+90 ps between netlists as the RTL changes.
 
 Memory path
 -----------
