@@ -3,6 +3,7 @@
 -f rtl/seq/seq.f
 -f rtl/vrf/vrf.f
 -f rtl/alu/alu.f
+-f rtl/mul/mul.f
 -f rtl/adr/adr.f
 -f rtl/lsu/lsu.f
 -f rtl/ldu/ldu.f

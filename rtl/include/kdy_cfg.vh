@@ -60,6 +60,9 @@ localparam KDY_ROB_ROWS      = 64;
 localparam KDY_ROB_ROW_W     = 6;
 localparam KDY_WR_OUTSTANDING = 8;
 
+// Arithmetic units
+localparam KDY_MUL_LAT       = 4;
+
 // AXI4 master
 localparam KDY_AXI_ID_W      = 4;
 localparam KDY_AXI_DATA_W    = 128;

@@ -58,6 +58,25 @@ localparam [5:0] KDY_ALU_MSLE  = 6'd30;
 localparam [5:0] KDY_ALU_MSGTU = 6'd31;
 localparam [5:0] KDY_ALU_MSGT  = 6'd32;
 
+// Multiplier operations
+localparam KDY_MUL_OP_W = 4;
+localparam [3:0] KDY_MUL_MUL     = 4'd0;
+localparam [3:0] KDY_MUL_MULH    = 4'd1;
+localparam [3:0] KDY_MUL_MULHU   = 4'd2;
+localparam [3:0] KDY_MUL_MULHSU  = 4'd3;
+localparam [3:0] KDY_MUL_WMUL    = 4'd4;
+localparam [3:0] KDY_MUL_WMULU   = 4'd5;
+localparam [3:0] KDY_MUL_WMULSU  = 4'd6;
+localparam [3:0] KDY_MUL_MACC    = 4'd7;
+localparam [3:0] KDY_MUL_NMSAC   = 4'd8;
+localparam [3:0] KDY_MUL_MADD    = 4'd9;
+localparam [3:0] KDY_MUL_NMSUB   = 4'd10;
+localparam [3:0] KDY_MUL_WMACC   = 4'd11;
+localparam [3:0] KDY_MUL_WMACCU  = 4'd12;
+localparam [3:0] KDY_MUL_WMACCSU = 4'd13;
+localparam [3:0] KDY_MUL_WMACCUS = 4'd14;
+localparam [3:0] KDY_MUL_SMUL    = 4'd15;
+
 // Memory access modes
 localparam [2:0] KDY_MEM_UNIT    = 3'd0;
 localparam [2:0] KDY_MEM_FF      = 3'd1;
