@@ -28,3 +28,12 @@ SYNTH_CMD = set -o pipefail; rm -f $(SYNTH_DIR)/summary.rpt && \
     grep -qx "== $$section" $(SYNTH_DIR)/summary.rpt \
       || { echo "synth: missing section: $$section"; exit 1; }; \
   done
+
+# One unit alone, without the RAM macros; UNIT_DIR holds its file list
+SYNTH_UNIT_CMD = set -o pipefail; rm -f $(UNIT_DIR)/summary.rpt && \
+  SYNTH_MACRO_COUNT=0 $(GATESYN) --run-record $(UNIT_DIR)/run.json tools/synth.tcl \
+    $(UNIT) $(UNIT_DIR)/files.f syn/kdy_unit.sdc $(UNIT_DIR) 2>&1 | tee $(UNIT_DIR)/synth.log && \
+  for section in 'Area' 'Timing' 'Worst paths'; do \
+    grep -qx "== $$section" $(UNIT_DIR)/summary.rpt \
+      || { echo "synth: missing section: $$section"; exit 1; }; \
+  done

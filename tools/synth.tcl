@@ -19,6 +19,9 @@ set platform $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 set macros {fakeregfile_64x64}
 set macro_count 2
+if {[info exists env(SYNTH_MACRO_COUNT)]} {
+    set macro_count $env(SYNTH_MACRO_COUNT)
+}
 set reset_port rst_ni
 set defines {KDY_ASAP7}
 
