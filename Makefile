@@ -13,7 +13,7 @@ include tools/flow.mk
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab synth formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.PHONY: all ci lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
 
 all: lint test elab
 
@@ -88,6 +88,18 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
 	@echo "synth: PASS"
+
+# One arithmetic unit alone at the slow corner (outside CI), for example
+# make synth-unit UNIT=kdy_mul UNIT_LIST=rtl/mul/mul.f
+UNIT      ?= kdy_mul
+UNIT_LIST ?= rtl/mul/mul.f
+UNIT_DIR   = $(BUILD)/synth-$(UNIT)
+
+synth-unit:
+	@mkdir -p $(UNIT_DIR)
+	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_LIST) > $(UNIT_DIR)/files.f
+	$(SYNTH_UNIT_CMD)
+	@echo "synth-unit: PASS"
 
 # Deliberate one-line faults, each on a copy of the tree
 MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf

@@ -4,6 +4,7 @@
 -f rtl/vrf/vrf.f
 -f rtl/alu/alu.f
 -f rtl/mul/mul.f
+-f rtl/div/div.f
 -f rtl/adr/adr.f
 -f rtl/lsu/lsu.f
 -f rtl/ldu/ldu.f

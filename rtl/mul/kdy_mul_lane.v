@@ -305,40 +305,55 @@ module kdy_mul_lane (
 
   reg [ACC_W-1:0] sum_q;
   reg [ACC_W-1:0] carry_q;
-  reg [ACC_W-1:0] kill_q;
 
   always @(posedge clk_i) begin
     if (s2_en_i) begin
       sum_q   <= tree[LEVELS][0];
       carry_q <= tree[LEVELS][1];
-      kill_q  <= kill;
     end
   end
 
-  // Add with a spacer bit per 16-bit segment that passes or kills the carry
-  reg [ACC_W+7:0] spaced_x;
-  reg [ACC_W+7:0] spaced_y;
-  reg [ACC_W+7:0] spaced_sum;
-  reg [ACC_W-1:0] total;
+  // Add each 16-bit segment for both carry-ins
+  reg [16:0] segment_sum0[0:7];
+  reg [16:0] segment_sum1[0:7];
 
   always @* begin
     for (k = 0; k < 8; k = k + 1) begin
-      spaced_x[17*k+1+:16] = sum_q[16*k+:16];
-      spaced_y[17*k+1+:16] = carry_q[16*k+:16];
-      spaced_x[17*k] = (k != 0) && !kill_q[16*k];
-      spaced_y[17*k] = 1'b0;
-    end
-    spaced_sum = spaced_x + spaced_y;
-    for (k = 0; k < 8; k = k + 1) begin
-      total[16*k+:16] = spaced_sum[17*k+1+:16];
+      segment_sum0[k] = {1'b0, sum_q[16*k+:16]} + {1'b0, carry_q[16*k+:16]};
+      segment_sum1[k] = {1'b0, sum_q[16*k+:16]} + {1'b0, carry_q[16*k+:16]} + 17'd1;
     end
   end
 
-  reg [ACC_W-1:0] acc_q;
+  reg [ACC_W-1:0] sum0_q;
+  reg [ACC_W-1:0] sum1_q;
+  reg [7:0] carry0_q;
+  reg [7:0] carry1_q;
 
   always @(posedge clk_i) begin
     if (s3_en_i) begin
-      acc_q <= total;
+      for (k = 0; k < 8; k = k + 1) begin
+        sum0_q[16*k+:16] <= segment_sum0[k][15:0];
+        sum1_q[16*k+:16] <= segment_sum1[k][15:0];
+        carry0_q[k] <= segment_sum0[k][16];
+        carry1_q[k] <= segment_sum1[k][16];
+      end
+    end
+  end
+
+  // Select the segments, passing carries only inside a field
+  reg [ACC_W-1:0] acc;
+  reg carry_in;
+
+  always @* begin
+    carry_in = 1'b0;
+    for (k = 0; k < 8; k = k + 1) begin
+      acc[16*k+:16] = carry_in ? sum1_q[16*k+:16] : sum0_q[16*k+:16];
+      case (s3_sew_i)
+        2'd3: carry_in = carry_in ? carry1_q[k] : carry0_q[k];
+        2'd2: carry_in = (k % 4 != 3) && (carry_in ? carry1_q[k] : carry0_q[k]);
+        2'd1: carry_in = (k % 2 != 1) && (carry_in ? carry1_q[k] : carry0_q[k]);
+        default: carry_in = 1'b0;
+      endcase
     end
   end
 
@@ -367,10 +382,10 @@ module kdy_mul_lane (
         quotient = {LANE_W{1'b0}};
         below_zero = 1'b1;
         for (bit_idx = 0; bit_idx < out_w; bit_idx = bit_idx + 1) begin
-          low_by_sew[s][out_w*k+bit_idx] = acc_q[base+bit_idx] ^ s3_invert_i;
-          high_by_sew[s][out_w*k+bit_idx] = acc_q[base+out_w+bit_idx];
-          quotient[bit_idx] = acc_q[base+out_w-1+bit_idx];
-          if (bit_idx < out_w - 1 && acc_q[base+bit_idx]) begin
+          low_by_sew[s][out_w*k+bit_idx] = acc[base+bit_idx] ^ s3_invert_i;
+          high_by_sew[s][out_w*k+bit_idx] = acc[base+out_w+bit_idx];
+          quotient[bit_idx] = acc[base+out_w-1+bit_idx];
+          if (bit_idx < out_w - 1 && acc[base+bit_idx]) begin
             below_zero = 1'b0;
           end
         end
@@ -384,7 +399,7 @@ module kdy_mul_lane (
         end
 
         // Only -2^(SEW-1) squared overflows, and always upwards
-        overflow = acc_q[base+out_field_w-1] ^ acc_q[base+out_field_w-2];
+        overflow = acc[base+out_field_w-1] ^ acc[base+out_field_w-2];
         for (bit_idx = 0; bit_idx < out_w; bit_idx = bit_idx + 1) begin
           smul_by_sew[s][out_w*k+bit_idx] = overflow ? (bit_idx != out_w - 1) : quotient[bit_idx];
         end
@@ -402,7 +417,7 @@ module kdy_mul_lane (
     if (s4_en_i) begin
       case (s3_mode_i)
         MODE_HIGH: data_q <= high_by_sew[s3_sew_i];
-        MODE_WIDE: data_q <= acc_q[LANE_W-1:0];
+        MODE_WIDE: data_q <= acc[LANE_W-1:0];
         MODE_SMUL: data_q <= smul_by_sew[s3_sew_i];
         default:   data_q <= low_by_sew[s3_sew_i];
       endcase

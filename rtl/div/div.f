@@ -1,0 +1,1 @@
+rtl/div/kdy_div.v
