@@ -5,6 +5,7 @@
 -f rtl/alu/alu.f
 -f rtl/mul/mul.f
 -f rtl/div/div.f
+-f rtl/fpu/fpu_div.f
 -f rtl/adr/adr.f
 -f rtl/lsu/lsu.f
 -f rtl/ldu/ldu.f

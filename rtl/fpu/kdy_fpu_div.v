@@ -1,0 +1,338 @@
+// FP divide and square root
+
+module kdy_fpu_div (
+    clk_i,
+    rst_ni,
+    fdiv_valid_i,
+    fdiv_ready_o,
+    fdiv_sqrt_i,
+    fdiv_dbl_i,
+    fdiv_rm_i,
+    fdiv_a_i,
+    fdiv_b_i,
+    fdiv_valid_o,
+    fdiv_ready_i,
+    fdiv_res_o,
+    fdiv_flags_o
+);
+
+  // Shared tables define more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  `include "kdy_uop.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam EXP_W = 13;
+  localparam MANT_W = 53;
+  localparam ROOT_W = 54;
+  localparam REM_W = 55;
+  localparam STEP_W = 6;
+
+  // Operation sequence
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_UNPACK = 3'd1;
+  localparam [2:0] ST_PREP = 3'd2;
+  localparam [2:0] ST_STEP = 3'd3;
+  localparam [2:0] ST_DENORM = 3'd4;
+  localparam [2:0] ST_ROUND = 3'd5;
+  localparam [2:0] ST_DONE = 3'd6;
+
+  // Flag positions
+  localparam FLAG_NV = 4;
+  localparam FLAG_DZ = 3;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire fdiv_valid_i;
+  output wire fdiv_ready_o;
+  input wire fdiv_sqrt_i;
+  input wire fdiv_dbl_i;
+  input wire [2:0] fdiv_rm_i;
+  input wire [KDY_ELEN-1:0] fdiv_a_i;
+  input wire [KDY_ELEN-1:0] fdiv_b_i;
+  output wire fdiv_valid_o;
+  input wire fdiv_ready_i;
+  output wire [KDY_ELEN-1:0] fdiv_res_o;
+  output wire [4:0] fdiv_flags_o;
+
+  reg [2:0] state_q;
+  reg [STEP_W-1:0] step_q;
+  reg sqrt_q;
+  reg dbl_q;
+  reg [2:0] rm_q;
+  reg [KDY_ELEN-1:0] a_q;
+  reg [KDY_ELEN-1:0] b_q;
+
+  wire accept = fdiv_valid_i & fdiv_ready_o;
+
+  // Unpack both operands
+  wire a_sign;
+  wire [EXP_W-1:0] a_exp;
+  wire [MANT_W-1:0] a_mant;
+  wire a_zero;
+  wire a_inf;
+  wire a_nan;
+  wire a_snan;
+  wire b_sign;
+  wire [EXP_W-1:0] b_exp;
+  wire [MANT_W-1:0] b_mant;
+  wire b_zero;
+  wire b_inf;
+  wire b_nan;
+  wire b_snan;
+
+  kdy_fpu_div_unpack u_unpack_a (
+      .dbl_i  (dbl_q),
+      .value_i(a_q),
+      .sign_o (a_sign),
+      .exp_o  (a_exp),
+      .mant_o (a_mant),
+      .zero_o (a_zero),
+      .inf_o  (a_inf),
+      .nan_o  (a_nan),
+      .snan_o (a_snan)
+  );
+
+  kdy_fpu_div_unpack u_unpack_b (
+      .dbl_i  (dbl_q),
+      .value_i(b_q),
+      .sign_o (b_sign),
+      .exp_o  (b_exp),
+      .mant_o (b_mant),
+      .zero_o (b_zero),
+      .inf_o  (b_inf),
+      .nan_o  (b_nan),
+      .snan_o (b_snan)
+  );
+
+  // Settle the special operands
+  wire [KDY_ELEN-1:0] qnan = dbl_q ? 64'h7ff8000000000000 : 64'h000000007fc00000;
+  wire [KDY_ELEN-1:0] infinity = dbl_q ? 64'h7ff0000000000000 : 64'h000000007f800000;
+  wire [KDY_ELEN-1:0] sign_bit = dbl_q ? 64'h8000000000000000 : 64'h0000000080000000;
+  wire quotient_sign = a_sign ^ b_sign;
+
+  reg special;
+  reg [KDY_ELEN-1:0] special_res;
+  reg [4:0] special_flags;
+
+  always @* begin
+    special = 1'b1;
+    special_res = qnan;
+    special_flags = 5'd0;
+    if (sqrt_q) begin
+      if (a_nan) begin
+        special_flags[FLAG_NV] = a_snan;
+      end else if (a_sign && !a_zero) begin
+        special_flags[FLAG_NV] = 1'b1;
+      end else if (a_zero) begin
+        special_res = a_sign ? sign_bit : {KDY_ELEN{1'b0}};
+      end else if (a_inf) begin
+        special_res = infinity;
+      end else begin
+        special = 1'b0;
+      end
+    end else begin
+      if (a_nan || b_nan) begin
+        special_flags[FLAG_NV] = a_snan | b_snan;
+      end else if ((a_inf && b_inf) || (a_zero && b_zero)) begin
+        special_flags[FLAG_NV] = 1'b1;
+      end else if (a_inf) begin
+        special_res = infinity | (quotient_sign ? sign_bit : {KDY_ELEN{1'b0}});
+      end else if (b_zero) begin
+        special_res = infinity | (quotient_sign ? sign_bit : {KDY_ELEN{1'b0}});
+        special_flags[FLAG_DZ] = 1'b1;
+      end else if (a_zero || b_inf) begin
+        special_res = quotient_sign ? sign_bit : {KDY_ELEN{1'b0}};
+      end else begin
+        special = 1'b0;
+      end
+    end
+  end
+
+  reg sign_q;
+  reg [EXP_W-1:0] a_exp_q;
+  reg [EXP_W-1:0] b_exp_q;
+  reg [MANT_W-1:0] a_mant_q;
+  reg [MANT_W-1:0] b_mant_q;
+
+  // Scale the first remainder so that the quotient starts with a one
+  wire mant_less = (a_mant_q < b_mant_q);
+  wire [EXP_W-1:0] quotient_exp = a_exp_q - b_exp_q - {{(EXP_W - 1) {1'b0}}, mant_less};
+  wire [EXP_W-1:0] root_exp = {a_exp_q[EXP_W-1], a_exp_q[EXP_W-1:1]};
+
+  // Iterate one result bit per cycle on a shared subtractor
+  reg [REM_W-1:0] rem_q;
+  reg [ROOT_W-1:0] root_q;
+  reg [ROOT_W-1:0] radicand_q;
+  reg [MANT_W-1:0] divisor_q;
+  reg [EXP_W-1:0] exp_q;
+
+  wire [REM_W+1:0] minuend = sqrt_q ? {rem_q, radicand_q[ROOT_W-1-:2]} : {2'b00, rem_q};
+  wire [REM_W+1:0] subtrahend = sqrt_q ? {1'b0, root_q, 2'b01} :
+                                         {{(REM_W + 2 - MANT_W) {1'b0}}, divisor_q};
+  // The remainder stays below twice the root, so the top difference bits
+  // are zero whenever the difference is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REM_W+2:0] difference = {1'b0, minuend} - {1'b0, subtrahend};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire result_bit = ~difference[REM_W+2];
+  wire [REM_W-1:0] kept = result_bit ? difference[REM_W-1:0] : minuend[REM_W-1:0];
+
+  wire [STEP_W-1:0] last_step = dbl_q ? 6'd53 : 6'd24;
+  wire step_done = (state_q == ST_STEP) && (step_q == last_step);
+
+  // Sequence one operation
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      step_q  <= {STEP_W{1'b0}};
+      sqrt_q  <= 1'b0;
+      dbl_q   <= 1'b0;
+      rm_q    <= 3'd0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (accept) begin
+            sqrt_q  <= fdiv_sqrt_i;
+            dbl_q   <= fdiv_dbl_i;
+            rm_q    <= fdiv_rm_i;
+            state_q <= ST_UNPACK;
+          end
+        end
+        ST_UNPACK: begin
+          state_q <= special ? ST_DONE : ST_PREP;
+        end
+        ST_PREP: begin
+          step_q  <= {STEP_W{1'b0}};
+          state_q <= ST_STEP;
+        end
+        ST_STEP: begin
+          step_q <= step_q + 1'b1;
+          if (step_done) begin
+            state_q <= ST_DENORM;
+          end
+        end
+        ST_DENORM: begin
+          state_q <= ST_ROUND;
+        end
+        ST_ROUND: begin
+          state_q <= ST_DONE;
+        end
+        ST_DONE: begin
+          if (fdiv_ready_i) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Hold the operands
+  always @(posedge clk_i) begin
+    if (accept) begin
+      a_q <= fdiv_a_i;
+      b_q <= fdiv_b_i;
+    end
+  end
+
+  // Run the datapath
+  always @(posedge clk_i) begin
+    if (state_q == ST_UNPACK) begin
+      sign_q   <= sqrt_q ? 1'b0 : quotient_sign;
+      a_exp_q  <= a_exp;
+      b_exp_q  <= b_exp;
+      a_mant_q <= a_mant;
+      b_mant_q <= b_mant;
+    end
+    if (state_q == ST_PREP) begin
+      root_q <= {ROOT_W{1'b0}};
+      if (sqrt_q) begin
+        exp_q      <= root_exp;
+        rem_q      <= {REM_W{1'b0}};
+        radicand_q <= a_exp_q[0] ? {a_mant_q, 1'b0} : {1'b0, a_mant_q};
+      end else begin
+        exp_q      <= quotient_exp;
+        rem_q      <= mant_less ? {1'b0, a_mant_q, 1'b0} : {2'b00, a_mant_q};
+        divisor_q  <= b_mant_q;
+        radicand_q <= {ROOT_W{1'b0}};
+      end
+    end
+    if (state_q == ST_STEP) begin
+      root_q     <= {root_q[ROOT_W-2:0], result_bit};
+      radicand_q <= {radicand_q[ROOT_W-3:0], 2'b00};
+      rem_q      <= sqrt_q ? kept : {kept[REM_W-2:0], 1'b0};
+    end
+  end
+
+  // Shift a tiny result down to the subnormal range
+  wire [ROOT_W-1:0] aligned = dbl_q ? root_q : {root_q[24:0], 29'd0};
+  wire [EXP_W-1:0] exp_min = dbl_q ? -13'sd1022 : -13'sd126;
+  wire [10:0] exp_bias = dbl_q ? 11'd1023 : 11'd127;
+  wire [EXP_W-1:0] exp_max = dbl_q ? 13'd1023 : 13'd127;
+  wire below_min = $signed(exp_q) < $signed(exp_min);
+  wire [EXP_W-1:0] shift_full = exp_min - exp_q;
+  wire [5:0] shift = (shift_full > 13'd55) ? 6'd55 : shift_full[5:0];
+  wire [ROOT_W-1:0] shifted = below_min ? (aligned >> shift) : aligned;
+  wire [ROOT_W-1:0] lost_mask = ~({ROOT_W{1'b1}} << shift);
+  wire lost = below_min & ((aligned & lost_mask) != {ROOT_W{1'b0}});
+  wire rem_nonzero = (rem_q != {REM_W{1'b0}});
+
+  // The exponent field carries the leading bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ROOT_W-1:0] mant_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg sticky_q;
+  reg [10:0] exp_field_q;
+  reg huge_q;
+  reg below_min_q;
+
+  always @(posedge clk_i) begin
+    if (state_q == ST_DENORM) begin
+      mant_q <= shifted;
+      sticky_q <= rem_nonzero | lost;
+      exp_field_q <= below_min ? 11'd0 : exp_q[10:0] + exp_bias;
+      huge_q <= $signed(exp_q) > $signed(exp_max);
+      below_min_q <= below_min;
+    end
+  end
+
+  // Round and pack
+  wire [KDY_ELEN-1:0] rounded;
+  wire [4:0] rounded_flags;
+
+  kdy_fpu_div_round u_round (
+      .dbl_i      (dbl_q),
+      .rm_i       (rm_q),
+      .sign_i     (sign_q),
+      .mant_i     (mant_q[MANT_W-1:0]),
+      .sticky_i   (sticky_q),
+      .exp_i      (exp_field_q),
+      .huge_i     (huge_q),
+      .below_min_i(below_min_q),
+      .res_o      (rounded),
+      .flags_o    (rounded_flags)
+  );
+
+  reg [KDY_ELEN-1:0] res_q;
+  reg [4:0] flags_q;
+
+  always @(posedge clk_i) begin
+    if (state_q == ST_UNPACK && special) begin
+      res_q   <= special_res;
+      flags_q <= special_flags;
+    end
+    if (state_q == ST_ROUND) begin
+      res_q   <= rounded;
+      flags_q <= rounded_flags;
+    end
+  end
+
+  assign fdiv_ready_o = (state_q == ST_IDLE);
+  assign fdiv_valid_o = (state_q == ST_DONE);
+  assign fdiv_res_o   = res_q;
+  assign fdiv_flags_o = flags_q;
+
+endmodule
