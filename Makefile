@@ -90,14 +90,15 @@ synth:
 	@echo "synth: PASS"
 
 # One arithmetic unit alone at the slow corner (outside CI), for example
-# make synth-unit UNIT=kdy_mul UNIT_LIST=rtl/mul/mul.f
+# make synth-unit UNIT=kdy_div UNIT_LIST="rtl/arith/arith.f rtl/div/div.f"
 UNIT      ?= kdy_mul
 UNIT_LIST ?= rtl/mul/mul.f
 UNIT_DIR   = $(BUILD)/synth-$(UNIT)
 
 synth-unit:
 	@mkdir -p $(UNIT_DIR)
-	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_LIST) > $(UNIT_DIR)/files.f
+	@printf '+incdir+rtl/include\n' > $(UNIT_DIR)/files.f
+	@printf -- '-f %s\n' $(UNIT_LIST) >> $(UNIT_DIR)/files.f
 	$(SYNTH_UNIT_CMD)
 	@echo "synth-unit: PASS"
 

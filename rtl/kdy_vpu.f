@@ -3,6 +3,7 @@
 -f rtl/seq/seq.f
 -f rtl/vrf/vrf.f
 -f rtl/alu/alu.f
+-f rtl/arith/arith.f
 -f rtl/mul/mul.f
 -f rtl/div/div.f
 -f rtl/fpu/fpu_div.f

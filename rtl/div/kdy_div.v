@@ -77,13 +77,21 @@ module kdy_div (
     end
   end
 
-  // Pick the lowest pending element
+  // Pick the lowest pending element a cycle ahead of its load
+  reg [ELEMS-1:0] pending_d;
   reg [ELEM_IDX_W-1:0] next_elem;
+  reg [ELEM_IDX_W-1:0] pick_q;
 
   always @* begin
+    pending_d = pending_q;
+    if (accept) begin
+      pending_d = active_elems;
+    end else if (state_q == ST_LOAD) begin
+      pending_d[pick_q] = 1'b0;
+    end
     next_elem = {ELEM_IDX_W{1'b0}};
     for (e = ELEMS - 1; e >= 0; e = e - 1) begin
-      if (pending_q[e]) begin
+      if (pending_d[e]) begin
         next_elem = e[ELEM_IDX_W-1:0];
       end
     end
@@ -96,20 +104,20 @@ module kdy_div (
   always @* begin
     case (sew_q)
       2'd0: begin
-        dividend = {{56{signed_q & a_q[8*next_elem+7]}}, a_q[8*next_elem+:8]};
-        divisor  = {{56{signed_q & b_q[8*next_elem+7]}}, b_q[8*next_elem+:8]};
+        dividend = {{56{signed_q & a_q[8*pick_q+7]}}, a_q[8*pick_q+:8]};
+        divisor  = {{56{signed_q & b_q[8*pick_q+7]}}, b_q[8*pick_q+:8]};
       end
       2'd1: begin
-        dividend = {{48{signed_q & a_q[16*next_elem[2:0]+15]}}, a_q[16*next_elem[2:0]+:16]};
-        divisor  = {{48{signed_q & b_q[16*next_elem[2:0]+15]}}, b_q[16*next_elem[2:0]+:16]};
+        dividend = {{48{signed_q & a_q[16*pick_q[2:0]+15]}}, a_q[16*pick_q[2:0]+:16]};
+        divisor  = {{48{signed_q & b_q[16*pick_q[2:0]+15]}}, b_q[16*pick_q[2:0]+:16]};
       end
       2'd2: begin
-        dividend = {{32{signed_q & a_q[32*next_elem[1:0]+31]}}, a_q[32*next_elem[1:0]+:32]};
-        divisor  = {{32{signed_q & b_q[32*next_elem[1:0]+31]}}, b_q[32*next_elem[1:0]+:32]};
+        dividend = {{32{signed_q & a_q[32*pick_q[1:0]+31]}}, a_q[32*pick_q[1:0]+:32]};
+        divisor  = {{32{signed_q & b_q[32*pick_q[1:0]+31]}}, b_q[32*pick_q[1:0]+:32]};
       end
       default: begin
-        dividend = a_q[64*next_elem[0]+:64];
-        divisor  = b_q[64*next_elem[0]+:64];
+        dividend = a_q[64*pick_q[0]+:64];
+        divisor  = b_q[64*pick_q[0]+:64];
       end
     endcase
   end
@@ -117,10 +125,31 @@ module kdy_div (
   // Take magnitudes and align the dividend to the top
   wire dividend_neg = signed_q & dividend[KDY_ELEN-1];
   wire divisor_neg = signed_q & divisor[KDY_ELEN-1];
-  wire [KDY_ELEN-1:0] dividend_mag = dividend_neg ? -dividend : dividend;
-  wire [KDY_ELEN-1:0] divisor_mag = divisor_neg ? -divisor : divisor;
+  wire [KDY_ELEN-1:0] dividend_negated;
+  wire [KDY_ELEN-1:0] divisor_negated;
 
-  reg [KDY_ELEN-1:0] dividend_top;
+  kdy_arith_add #(
+      .WIDTH(KDY_ELEN)
+  ) u_negate_dividend (
+      .a_i    (~dividend),
+      .b_i    ({KDY_ELEN{1'b0}}),
+      .carry_i(1'b1),
+      .sum_o  (dividend_negated)
+  );
+
+  kdy_arith_add #(
+      .WIDTH(KDY_ELEN)
+  ) u_negate_divisor (
+      .a_i    (~divisor),
+      .b_i    ({KDY_ELEN{1'b0}}),
+      .carry_i(1'b1),
+      .sum_o  (divisor_negated)
+  );
+
+  wire [KDY_ELEN-1:0] dividend_mag = dividend_neg ? dividend_negated : dividend;
+  wire [KDY_ELEN-1:0] divisor_mag = divisor_neg ? divisor_negated : divisor;
+
+  reg  [KDY_ELEN-1:0] dividend_top;
 
   always @* begin
     case (sew_q)
@@ -142,9 +171,39 @@ module kdy_div (
   reg [ELEM_IDX_W-1:0] elem_q;
 
   wire [KDY_ELEN+1:0] trial = {part_rem_q, quo_q[KDY_ELEN-1-:2]};
-  wire [KDY_ELEN+2:0] diff3 = {1'b0, trial} - {1'b0, dvs3_q};
-  wire [KDY_ELEN+2:0] diff2 = {1'b0, trial} - {dvs1_q, 1'b0};
-  wire [KDY_ELEN+2:0] diff1 = {1'b0, trial} - {1'b0, dvs1_q};
+  // A kept difference is below the divisor, so its top bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KDY_ELEN+2:0] diff3;
+  wire [KDY_ELEN+2:0] diff2;
+  wire [KDY_ELEN+2:0] diff1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kdy_arith_add #(
+      .WIDTH(KDY_ELEN + 3)
+  ) u_try3 (
+      .a_i    ({1'b0, trial}),
+      .b_i    ({1'b1, ~dvs3_q}),
+      .carry_i(1'b1),
+      .sum_o  (diff3)
+  );
+
+  kdy_arith_add #(
+      .WIDTH(KDY_ELEN + 3)
+  ) u_try2 (
+      .a_i    ({1'b0, trial}),
+      .b_i    ({1'b1, ~dvs1_q[KDY_ELEN:0], 1'b1}),
+      .carry_i(1'b1),
+      .sum_o  (diff2)
+  );
+
+  kdy_arith_add #(
+      .WIDTH(KDY_ELEN + 3)
+  ) u_try1 (
+      .a_i    ({1'b0, trial}),
+      .b_i    ({1'b1, ~dvs1_q}),
+      .carry_i(1'b1),
+      .sum_o  (diff1)
+  );
 
   reg [1:0] digit;
   reg [KDY_ELEN-1:0] rem_next;
@@ -178,21 +237,34 @@ module kdy_div (
 
   wire step_done = (state_q == ST_STEP) && (step_q == last_step);
 
+  wire [KDY_ELEN+1:0] triple;
+
+  kdy_arith_add #(
+      .WIDTH(KDY_ELEN + 2)
+  ) u_triple (
+      .a_i    (dvs1_q),
+      .b_i    ({dvs1_q[KDY_ELEN:0], 1'b0}),
+      .carry_i(1'b0),
+      .sum_o  (triple)
+  );
+
   // Walk the elements
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= ST_IDLE;
       pending_q  <= {ELEMS{1'b0}};
+      pick_q     <= {ELEM_IDX_W{1'b0}};
       step_q     <= {STEP_W{1'b0}};
       sew_q      <= 2'd0;
       signed_q   <= 1'b0;
       want_rem_q <= 1'b0;
       elem_q     <= {ELEM_IDX_W{1'b0}};
     end else begin
+      pending_q <= pending_d;
+      pick_q    <= next_elem;
       case (state_q)
         ST_IDLE: begin
           if (accept) begin
-            pending_q  <= active_elems;
             sew_q      <= div_sew_i;
             signed_q   <= div_signed_i;
             want_rem_q <= div_rem_i;
@@ -200,9 +272,8 @@ module kdy_div (
           end
         end
         ST_LOAD: begin
-          pending_q[next_elem] <= 1'b0;
-          elem_q               <= next_elem;
-          state_q              <= ST_TRIPLE;
+          elem_q  <= pick_q;
+          state_q <= ST_TRIPLE;
         end
         ST_TRIPLE: begin
           step_q  <= {STEP_W{1'b0}};
@@ -247,7 +318,7 @@ module kdy_div (
       by_zero_q <= (divisor == {KDY_ELEN{1'b0}});
     end
     if (state_q == ST_TRIPLE) begin
-      dvs3_q    <= dvs1_q + {dvs1_q[KDY_ELEN:0], 1'b0};
+      dvs3_q    <= triple;
       part_rem_q <= {KDY_ELEN{1'b0}};
     end
     if (state_q == ST_STEP) begin
@@ -269,7 +340,18 @@ module kdy_div (
 
   wire [KDY_ELEN-1:0] magnitude = want_rem_q ? part_rem_q : quo_q;
   wire negate = want_rem_q ? rem_neg_q : quo_neg_q;
-  wire [KDY_ELEN-1:0] signed_value = negate ? -magnitude : magnitude;
+  wire [KDY_ELEN-1:0] magnitude_negated;
+
+  kdy_arith_add #(
+      .WIDTH(KDY_ELEN)
+  ) u_negate_result (
+      .a_i    (~magnitude),
+      .b_i    ({KDY_ELEN{1'b0}}),
+      .carry_i(1'b1),
+      .sum_o  (magnitude_negated)
+  );
+
+  wire [KDY_ELEN-1:0] signed_value = negate ? magnitude_negated : magnitude;
 
   // Division by zero returns an all-ones quotient whatever the signs
   wire [KDY_ELEN-1:0] value = (!want_rem_q && by_zero_q) ? {KDY_ELEN{1'b1}} : signed_value;

@@ -159,24 +159,32 @@ module kdy_fpu_div (
   wire mant_less = (a_mant_q < b_mant_q);
   wire [EXP_W-1:0] quotient_exp = a_exp_q - b_exp_q - {{(EXP_W - 1) {1'b0}}, mant_less};
   wire [EXP_W-1:0] root_exp = {a_exp_q[EXP_W-1], a_exp_q[EXP_W-1:1]};
+  wire [ROOT_W-1:0] radicand = a_exp_q[0] ? {a_mant_q, 1'b0} : {1'b0, a_mant_q};
 
   // Iterate one result bit per cycle on a shared subtractor
-  reg [REM_W-1:0] rem_q;
+  reg [REM_W+1:0] minuend_q;
+  reg [REM_W+1:0] subtrahend_q;
   reg [ROOT_W-1:0] root_q;
   reg [ROOT_W-1:0] radicand_q;
-  reg [MANT_W-1:0] divisor_q;
   reg [EXP_W-1:0] exp_q;
 
-  wire [REM_W+1:0] minuend = sqrt_q ? {rem_q, radicand_q[ROOT_W-1-:2]} : {2'b00, rem_q};
-  wire [REM_W+1:0] subtrahend = sqrt_q ? {1'b0, root_q, 2'b01} :
-                                         {{(REM_W + 2 - MANT_W) {1'b0}}, divisor_q};
   // The remainder stays below twice the root, so the top difference bits
   // are zero whenever the difference is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [REM_W+2:0] difference = {1'b0, minuend} - {1'b0, subtrahend};
+  wire [REM_W+2:0] difference;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  kdy_arith_add #(
+      .WIDTH(REM_W + 3)
+  ) u_subtract (
+      .a_i    ({1'b0, minuend_q}),
+      .b_i    ({1'b1, ~subtrahend_q}),
+      .carry_i(1'b1),
+      .sum_o  (difference)
+  );
+
   wire result_bit = ~difference[REM_W+2];
-  wire [REM_W-1:0] kept = result_bit ? difference[REM_W-1:0] : minuend[REM_W-1:0];
+  wire [REM_W-1:0] kept = result_bit ? difference[REM_W-1:0] : minuend_q[REM_W-1:0];
 
   wire [STEP_W-1:0] last_step = dbl_q ? 6'd53 : 6'd24;
   wire step_done = (state_q == ST_STEP) && (step_q == last_step);
@@ -230,11 +238,11 @@ module kdy_fpu_div (
     end
   end
 
-  // Hold the operands
+  // Hold the operands, a binary32 one in the binary64 field positions
   always @(posedge clk_i) begin
     if (accept) begin
-      a_q <= fdiv_a_i;
-      b_q <= fdiv_b_i;
+      a_q <= fdiv_dbl_i ? fdiv_a_i : {fdiv_a_i[31], 3'd0, fdiv_a_i[30:0], 29'd0};
+      b_q <= fdiv_dbl_i ? fdiv_b_i : {fdiv_b_i[31], 3'd0, fdiv_b_i[30:0], 29'd0};
     end
   end
 
@@ -250,52 +258,68 @@ module kdy_fpu_div (
     if (state_q == ST_PREP) begin
       root_q <= {ROOT_W{1'b0}};
       if (sqrt_q) begin
-        exp_q      <= root_exp;
-        rem_q      <= {REM_W{1'b0}};
-        radicand_q <= a_exp_q[0] ? {a_mant_q, 1'b0} : {1'b0, a_mant_q};
+        exp_q        <= root_exp;
+        minuend_q    <= {{REM_W{1'b0}}, radicand[ROOT_W-1-:2]};
+        subtrahend_q <= {{(REM_W + 1) {1'b0}}, 1'b1};
+        radicand_q   <= {radicand[ROOT_W-3:0], 2'b00};
       end else begin
-        exp_q      <= quotient_exp;
-        rem_q      <= mant_less ? {1'b0, a_mant_q, 1'b0} : {2'b00, a_mant_q};
-        divisor_q  <= b_mant_q;
-        radicand_q <= {ROOT_W{1'b0}};
+        exp_q        <= quotient_exp;
+        minuend_q    <= mant_less ? {2'b00, 1'b0, a_mant_q, 1'b0} : {2'b00, 2'b00, a_mant_q};
+        subtrahend_q <= {{(REM_W + 2 - MANT_W) {1'b0}}, b_mant_q};
+        radicand_q   <= {ROOT_W{1'b0}};
       end
     end
+
+    // Keep the next minuend and, for a root, the next trial subtrahend
     if (state_q == ST_STEP) begin
       root_q     <= {root_q[ROOT_W-2:0], result_bit};
       radicand_q <= {radicand_q[ROOT_W-3:0], 2'b00};
-      rem_q      <= sqrt_q ? kept : {kept[REM_W-2:0], 1'b0};
+      if (sqrt_q) begin
+        minuend_q    <= {kept, radicand_q[ROOT_W-1-:2]};
+        subtrahend_q <= {1'b0, root_q[ROOT_W-2:0], result_bit, 2'b01};
+      end else begin
+        minuend_q <= {1'b0, kept, 1'b0};
+      end
+    end
+  end
+
+  // Judge the exponent while the iterations run
+  wire [EXP_W-1:0] exp_min = dbl_q ? -13'sd1022 : -13'sd126;
+  wire [10:0] exp_bias = dbl_q ? 11'd1023 : 11'd127;
+  wire [EXP_W-1:0] exp_max = dbl_q ? 13'd1023 : 13'd127;
+  wire [EXP_W-1:0] shift_full = exp_min - exp_q;
+
+  reg below_min_q;
+  reg [5:0] shift_q;
+  reg [10:0] exp_field_q;
+  reg huge_q;
+
+  always @(posedge clk_i) begin
+    if (state_q == ST_STEP) begin
+      below_min_q <= $signed(exp_q) < $signed(exp_min);
+      shift_q <= (shift_full > 13'd55) ? 6'd55 : shift_full[5:0];
+      exp_field_q <= exp_q[10:0] + exp_bias;
+      huge_q <= $signed(exp_q) > $signed(exp_max);
     end
   end
 
   // Shift a tiny result down to the subnormal range
   wire [ROOT_W-1:0] aligned = dbl_q ? root_q : {root_q[24:0], 29'd0};
-  wire [EXP_W-1:0] exp_min = dbl_q ? -13'sd1022 : -13'sd126;
-  wire [10:0] exp_bias = dbl_q ? 11'd1023 : 11'd127;
-  wire [EXP_W-1:0] exp_max = dbl_q ? 13'd1023 : 13'd127;
-  wire below_min = $signed(exp_q) < $signed(exp_min);
-  wire [EXP_W-1:0] shift_full = exp_min - exp_q;
-  wire [5:0] shift = (shift_full > 13'd55) ? 6'd55 : shift_full[5:0];
-  wire [ROOT_W-1:0] shifted = below_min ? (aligned >> shift) : aligned;
-  wire [ROOT_W-1:0] lost_mask = ~({ROOT_W{1'b1}} << shift);
-  wire lost = below_min & ((aligned & lost_mask) != {ROOT_W{1'b0}});
-  wire rem_nonzero = (rem_q != {REM_W{1'b0}});
+  wire [ROOT_W-1:0] shifted = below_min_q ? (aligned >> shift_q) : aligned;
+  wire [ROOT_W-1:0] lost_mask = ~({ROOT_W{1'b1}} << shift_q);
+  wire lost = below_min_q & ((aligned & lost_mask) != {ROOT_W{1'b0}});
+  wire rem_nonzero = (minuend_q != {(REM_W + 2) {1'b0}});
 
   // The exponent field carries the leading bit
   /* verilator lint_off UNUSEDSIGNAL */
   reg [ROOT_W-1:0] mant_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg sticky_q;
-  reg [10:0] exp_field_q;
-  reg huge_q;
-  reg below_min_q;
 
   always @(posedge clk_i) begin
     if (state_q == ST_DENORM) begin
-      mant_q <= shifted;
+      mant_q   <= shifted;
       sticky_q <= rem_nonzero | lost;
-      exp_field_q <= below_min ? 11'd0 : exp_q[10:0] + exp_bias;
-      huge_q <= $signed(exp_q) > $signed(exp_max);
-      below_min_q <= below_min;
     end
   end
 
@@ -309,7 +333,7 @@ module kdy_fpu_div (
       .sign_i     (sign_q),
       .mant_i     (mant_q[MANT_W-1:0]),
       .sticky_i   (sticky_q),
-      .exp_i      (exp_field_q),
+      .exp_i      (below_min_q ? 11'd0 : exp_field_q),
       .huge_i     (huge_q),
       .below_min_i(below_min_q),
       .res_o      (rounded),

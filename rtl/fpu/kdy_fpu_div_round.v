@@ -56,8 +56,26 @@ module kdy_fpu_div_round (
   wire increment = round_up(rm_i, sign_i, lsb, round, sticky);
 
   // Round in the packed form so a carry moves into the exponent
-  wire [62:0] packed_double = {exp_i, mant_i[52:1]} + {62'd0, increment};
-  wire [30:0] packed_single = {exp_i[7:0], mant_i[52:30]} + {30'd0, increment};
+  wire [62:0] packed_double;
+  wire [30:0] packed_single;
+
+  kdy_arith_add #(
+      .WIDTH(63)
+  ) u_round_double (
+      .a_i    ({exp_i, mant_i[52:1]}),
+      .b_i    (63'd0),
+      .carry_i(increment),
+      .sum_o  (packed_double)
+  );
+
+  kdy_arith_add #(
+      .WIDTH(31)
+  ) u_round_single (
+      .a_i    ({exp_i[7:0], mant_i[52:30]}),
+      .b_i    (31'd0),
+      .carry_i(increment),
+      .sum_o  (packed_single)
+  );
   wire overflow = huge_i | (dbl_i ? (packed_double[62:52] == 11'h7ff) :
                                     (packed_single[30:23] == 8'hff));
 

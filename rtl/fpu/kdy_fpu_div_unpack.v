@@ -27,14 +27,14 @@ module kdy_fpu_div_unpack (
 
   integer k;
 
-  // Split the fields, with a binary32 fraction aligned to the top
-  wire [10:0] exp_field = dbl_i ? value_i[62:52] : {3'd0, value_i[30:23]};
-  wire [51:0] frac_top = dbl_i ? value_i[51:0] : {value_i[22:0], 29'd0};
+  // Split the fields, with a binary32 operand already in binary64 positions
+  wire [10:0] exp_field = value_i[62:52];
+  wire [51:0] frac_top = value_i[51:0];
   wire exp_zero = (exp_field == 11'd0);
-  wire exp_ones = dbl_i ? (value_i[62:52] == 11'h7ff) : (value_i[30:23] == 8'hff);
+  wire exp_ones = (exp_field[7:0] == 8'hff) & (!dbl_i | (exp_field[10:8] == 3'h7));
   wire frac_zero = (frac_top == 52'd0);
 
-  assign sign_o = dbl_i ? value_i[63] : value_i[31];
+  assign sign_o = value_i[63];
   assign zero_o = exp_zero & frac_zero;
   assign inf_o  = exp_ones & frac_zero;
   assign nan_o  = exp_ones & ~frac_zero;

@@ -1,0 +1,1 @@
+rtl/arith/kdy_arith_add.v
