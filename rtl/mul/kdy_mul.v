@@ -110,6 +110,8 @@ module kdy_mul (
   reg [1:0] s1_sew_q;
   reg       s1_wide_q;
   reg       s1_round_q;
+  reg       s1_x_signed_q;
+  reg       s1_y_signed_q;
   reg [1:0] s1_mode_q;
   reg       s1_invert_q;
   reg [1:0] s1_vxrm_q;
@@ -127,6 +129,8 @@ module kdy_mul (
       s1_sew_q    <= 2'd0;
       s1_wide_q   <= 1'b0;
       s1_round_q  <= 1'b0;
+      s1_x_signed_q <= 1'b0;
+      s1_y_signed_q <= 1'b0;
       s1_mode_q   <= MODE_LOW;
       s1_invert_q <= 1'b0;
       s1_vxrm_q   <= 2'd0;
@@ -134,6 +138,8 @@ module kdy_mul (
       s1_sew_q    <= mul_sew_i;
       s1_wide_q   <= op_wide;
       s1_round_q  <= op_round;
+      s1_x_signed_q <= x_signed;
+      s1_y_signed_q <= y_signed;
       s1_mode_q   <= op_mode;
       s1_invert_q <= op_negate;
       s1_vxrm_q   <= mul_vxrm_i;
@@ -189,26 +195,27 @@ module kdy_mul (
       wire [LANE_W-1:0] addend_lane = op_negate ? ~addend : addend;
 
       kdy_mul_lane u_lane (
-          .clk_i      (clk_i),
-          .s1_en_i    (s1_en),
-          .s2_en_i    (s2_en),
-          .s3_en_i    (s3_en),
-          .s4_en_i    (s4_en),
-          .sew_i      (mul_sew_i),
-          .x_i        (x_lane),
-          .y_i        (y_lane),
-          .x_signed_i (x_signed),
-          .y_signed_i (y_signed),
-          .addend_i   (addend_lane),
-          .s1_sew_i   (s1_sew_q),
-          .s1_wide_i  (s1_wide_q),
-          .s1_round_i (s1_round_q),
-          .s3_sew_i   (s3_sew_q),
-          .s3_mode_i  (s3_mode_q),
-          .s3_invert_i(s3_invert_q),
-          .s3_vxrm_i  (s3_vxrm_q),
-          .data_o     (mul_data_o[LANE_W*lane+:LANE_W]),
-          .sat_o      (mul_sat_o[KDY_EG_BYTES/LANES*lane+:KDY_EG_BYTES/LANES])
+          .clk_i        (clk_i),
+          .s1_en_i      (s1_en),
+          .s2_en_i      (s2_en),
+          .s3_en_i      (s3_en),
+          .s4_en_i      (s4_en),
+          .sew_i        (mul_sew_i),
+          .x_i          (x_lane),
+          .y_i          (y_lane),
+          .addend_i     (addend_lane),
+          .s1_sew_i     (s1_sew_q),
+          .s1_x_signed_i(s1_x_signed_q),
+          .s1_y_signed_i(s1_y_signed_q),
+          .s1_wide_i    (s1_wide_q),
+          .s1_round_i   (s1_round_q),
+          .s2_sew_i     (s2_sew_q),
+          .s3_sew_i     (s3_sew_q),
+          .s3_mode_i    (s3_mode_q),
+          .s3_invert_i  (s3_invert_q),
+          .s3_vxrm_i    (s3_vxrm_q),
+          .data_o       (mul_data_o[LANE_W*lane+:LANE_W]),
+          .sat_o        (mul_sat_o[KDY_EG_BYTES/LANES*lane+:KDY_EG_BYTES/LANES])
       );
     end
   endgenerate

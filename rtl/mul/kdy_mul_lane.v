@@ -9,12 +9,13 @@ module kdy_mul_lane (
     sew_i,
     x_i,
     y_i,
-    x_signed_i,
-    y_signed_i,
     addend_i,
     s1_sew_i,
+    s1_x_signed_i,
+    s1_y_signed_i,
     s1_wide_i,
     s1_round_i,
+    s2_sew_i,
     s3_sew_i,
     s3_mode_i,
     s3_invert_i,
@@ -26,17 +27,15 @@ module kdy_mul_lane (
   localparam LANE_W = 64;
   localparam ACC_W = 128;
   localparam PARTS = 16;
-  localparam ROWS = PARTS + 3;
-  localparam LEVELS = 6;
+  localparam PART_ROWS = 16 * PARTS;
+  localparam PART_LEVELS = 13;
+  localparam ROWS = 7;
+  localparam LEVELS = 4;
 
   // Result forms
   localparam [1:0] MODE_HIGH = 2'd1;
   localparam [1:0] MODE_WIDE = 2'd2;
   localparam [1:0] MODE_SMUL = 2'd3;
-
-  // Sign-extension constants of the product rows, per SEW
-  localparam [ACC_W-1:0] SIGN_FIX_E64 = 128'hfffbfff9fff7fff9fffbfffe00000000;
-  localparam [ACC_W-1:0] SIGN_FIX_E32 = 128'hfffbfffe00000000fffbfffe00000000;
 
   input wire clk_i;
   input wire s1_en_i;
@@ -46,12 +45,13 @@ module kdy_mul_lane (
   input wire [1:0] sew_i;
   input wire [LANE_W-1:0] x_i;
   input wire [LANE_W-1:0] y_i;
-  input wire x_signed_i;
-  input wire y_signed_i;
   input wire [LANE_W-1:0] addend_i;
   input wire [1:0] s1_sew_i;
+  input wire s1_x_signed_i;
+  input wire s1_y_signed_i;
   input wire s1_wide_i;
   input wire s1_round_i;
+  input wire [1:0] s2_sew_i;
   input wire [1:0] s3_sew_i;
   input wire [1:0] s3_mode_i;
   input wire s3_invert_i;
@@ -63,9 +63,6 @@ module kdy_mul_lane (
   integer j;
   integer k;
   integer s;
-  integer n;
-  integer r;
-  integer level;
   integer bit_idx;
 
   // Byte product that a multiplier takes at SEW 8, or -1
@@ -111,121 +108,122 @@ module kdy_mul_lane (
     end
   endfunction
 
-  // End bit of the product field that a multiplier adds into
-  function integer field_end;
-    input integer sew;
-    input integer row;
-    input integer col;
-    begin
-      case (sew)
-        3: field_end = ACC_W;
-        2: field_end = (row < 2) ? 64 : ACC_W;
-        1: field_end = 32 * (row + 1);
-        default: field_end = 16 * (byte_of(row, col) + 1);
-      endcase
-    end
-  endfunction
-
-  // Place one 34-bit product in its field. A product whose sign falls
-  // inside the field carries an inverted sign bit instead of a sign
-  // extension, and the per-SEW constant row pays the difference back.
-  function [ACC_W-1:0] place;
-    input [33:0] product;
-    input integer sew;
-    input integer row;
-    input integer col;
-    integer offset;
-    integer top;
-    reg [ACC_W-1:0] mask;
-    begin
-      offset = 16 * (row + col);
-      top    = field_end(sew, row, col);
-      mask   = {ACC_W{1'b1}} >> (ACC_W - top);
-      if (part_active(sew, row, col) != 0 && offset + 34 <= top) begin
-        place = {94'd0, ~product[33], product[32:0]} << offset;
-      end else begin
-        place = ({94'd0, product} << offset) & mask;
-      end
-    end
-  endfunction
-
-  // Select the 17-bit multiplier operands
-  reg [16:0] x_part[0:PARTS-1];
-  reg [16:0] y_part[0:PARTS-1];
-  reg x_top;
-  reg y_top;
+  // Select the 16-bit multiplier operands
+  reg [15:0] x_part[0:PARTS-1];
+  reg [15:0] y_part[0:PARTS-1];
   integer byte_sel;
 
   always @* begin
+    byte_sel = 0;
     for (i = 0; i < 4; i = i + 1) begin
       for (j = 0; j < 4; j = j + 1) begin
-        n = 4 * i + j;
-        x_part[n] = 17'd0;
-        y_part[n] = 17'd0;
+        x_part[4*i+j] = 16'd0;
+        y_part[4*i+j] = 16'd0;
         if (sew_i == 2'd0) begin
           byte_sel = byte_of(i, j);
           if (byte_sel >= 0) begin
             if (byte_shifted(i, j) != 0) begin
-              x_part[n] = {x_signed_i & x_i[8*byte_sel+7], x_i[8*byte_sel+:8], 8'd0};
-              y_part[n] = {y_signed_i & y_i[8*byte_sel+7], y_i[8*byte_sel+:8], 8'd0};
+              x_part[4*i+j] = {x_i[8*byte_sel+:8], 8'd0};
+              y_part[4*i+j] = {y_i[8*byte_sel+:8], 8'd0};
             end else begin
-              x_part[n] = {{9{x_signed_i & x_i[8*byte_sel+7]}}, x_i[8*byte_sel+:8]};
-              y_part[n] = {{9{y_signed_i & y_i[8*byte_sel+7]}}, y_i[8*byte_sel+:8]};
+              x_part[4*i+j] = {8'd0, x_i[8*byte_sel+:8]};
+              y_part[4*i+j] = {8'd0, y_i[8*byte_sel+:8]};
             end
           end
         end else if (part_active({30'd0, sew_i}, i, j) != 0) begin
-          x_part[n] = {x_signed_i & x_i[16*i+15], x_i[16*i+:16]};
-          y_part[n] = {y_signed_i & y_i[16*j+15], y_i[16*j+:16]};
-          case (sew_i)
-            2'd3: begin
-              x_top = (i == 3);
-              y_top = (j == 3);
-            end
-            2'd2: begin
-              x_top = (i % 2 == 1);
-              y_top = (j % 2 == 1);
-            end
-            default: begin
-              x_top = 1'b1;
-              y_top = 1'b1;
-            end
-          endcase
-          x_part[n][16] = x_part[n][16] & x_top;
-          y_part[n][16] = y_part[n][16] & y_top;
+          x_part[4*i+j] = x_i[16*i+:16];
+          y_part[4*i+j] = y_i[16*j+:16];
         end
       end
     end
   end
 
-  // Multiply the 16x16 parts
-  reg [33:0] prod_q[0:PARTS-1];
+  // Lay out the unsigned partial products at their product offsets
+  reg [PART_ROWS*ACC_W-1:0] part_rows;
+
+  always @* begin
+    for (k = 0; k < PART_ROWS; k = k + 1) begin
+      part_rows[ACC_W*k+:ACC_W] = {ACC_W{1'b0}};
+    end
+    for (i = 0; i < 4; i = i + 1) begin
+      for (j = 0; j < 4; j = j + 1) begin
+        for (k = 0; k < 16; k = k + 1) begin
+          part_rows[ACC_W*(64*i+16*j+k)+16*(i+j)+k+:16] = x_part[4*i+j] & {16{y_part[4*i+j][k]}};
+        end
+      end
+    end
+  end
+
+  // Compress the unsigned products without carry kills. Every row is
+  // non-negative and the rows of one field add up to less than the field,
+  // so no carry leaves a field here.
+  wire [ACC_W-1:0] part_sum;
+  wire [ACC_W-1:0] part_carry;
+
+  kdy_mul_tree #(
+      .WIDTH (ACC_W),
+      .ROWS  (PART_ROWS),
+      .LEVELS(PART_LEVELS)
+  ) u_part_tree (
+      .rows_i (part_rows),
+      .kill_i ({ACC_W{1'b0}}),
+      .sum_o  (part_sum),
+      .carry_o(part_carry)
+  );
+
+  reg [ ACC_W-1:0] part_sum_q;
+  reg [ ACC_W-1:0] part_carry_q;
+  reg [LANE_W-1:0] x_q;
+  reg [LANE_W-1:0] y_q;
   reg [LANE_W-1:0] addend_q;
 
   always @(posedge clk_i) begin
     if (s1_en_i) begin
-      for (n = 0; n < PARTS; n = n + 1) begin
-        prod_q[n] <= $signed(x_part[n]) * $signed(y_part[n]);
-      end
-      addend_q <= addend_i;
+      part_sum_q   <= part_sum;
+      part_carry_q <= part_carry;
+      x_q          <= x_i;
+      y_q          <= y_i;
+      addend_q     <= addend_i;
     end
   end
 
   // Build the rows of the product field
   reg [ACC_W-1:0] row_by_sew[0:3];
-  reg [ACC_W-1:0] rows[0:ROWS-1];
+  reg [ACC_W-1:0] fix_x_by_sew[0:3];
+  reg [ACC_W-1:0] fix_y_by_sew[0:3];
+  reg [ACC_W-1:0] fix_one_by_sew[0:3];
+  reg [ROWS*ACC_W-1:0] rows;
   reg [ACC_W-1:0] kill;
+  reg x_negative;
+  reg y_negative;
   integer field_w;
   integer elem_w;
 
   always @* begin
-    for (i = 0; i < 4; i = i + 1) begin
-      for (j = 0; j < 4; j = j + 1) begin
-        for (s = 0; s < 4; s = s + 1) begin
-          row_by_sew[s] = place(prod_q[4*i+j], s, i, j);
+    rows[0+:ACC_W] = part_sum_q;
+    rows[ACC_W+:ACC_W] = part_carry_q;
+
+    // Subtract y and x times 2^SEW for each negative x and y element
+    for (s = 0; s < 4; s = s + 1) begin
+      elem_w = 8 << s;
+      field_w = 2 * elem_w;
+      fix_x_by_sew[s] = {ACC_W{1'b0}};
+      fix_y_by_sew[s] = {ACC_W{1'b0}};
+      fix_one_by_sew[s] = {ACC_W{1'b0}};
+      for (k = 0; k < LANE_W / elem_w; k = k + 1) begin
+        x_negative = s1_x_signed_i & x_q[elem_w*k+elem_w-1];
+        y_negative = s1_y_signed_i & y_q[elem_w*k+elem_w-1];
+        for (bit_idx = 0; bit_idx < elem_w; bit_idx = bit_idx + 1) begin
+          fix_x_by_sew[s][field_w*k+elem_w+bit_idx] = x_negative & ~y_q[elem_w*k+bit_idx];
+          fix_y_by_sew[s][field_w*k+elem_w+bit_idx] = y_negative & ~x_q[elem_w*k+bit_idx];
         end
-        rows[4*i+j] = row_by_sew[s1_sew_i];
+        fix_one_by_sew[s][field_w*k+elem_w]   = x_negative ^ y_negative;
+        fix_one_by_sew[s][field_w*k+elem_w+1] = x_negative & y_negative;
       end
     end
+    rows[2*ACC_W+:ACC_W] = fix_x_by_sew[s1_sew_i];
+    rows[3*ACC_W+:ACC_W] = fix_y_by_sew[s1_sew_i];
+    rows[4*ACC_W+:ACC_W] = fix_one_by_sew[s1_sew_i];
 
     // Scatter the addend into the low half of each field
     for (s = 0; s < 4; s = s + 1) begin
@@ -236,9 +234,9 @@ module kdy_mul_lane (
         row_by_sew[s][(bit_idx/elem_w)*field_w+bit_idx%elem_w] = addend_q[bit_idx];
       end
     end
-    rows[PARTS] = s1_wide_i ? {64'd0, addend_q} : row_by_sew[s1_sew_i];
+    rows[5*ACC_W+:ACC_W] = s1_wide_i ? {64'd0, addend_q} : row_by_sew[s1_sew_i];
 
-    // Add the rounding half and the sign constants
+    // Add the rounding half
     for (s = 0; s < 4; s = s + 1) begin
       field_w = 16 << s;
       row_by_sew[s] = {ACC_W{1'b0}};
@@ -246,12 +244,7 @@ module kdy_mul_lane (
         row_by_sew[s][k+field_w/2-2] = 1'b1;
       end
     end
-    rows[PARTS+1] = s1_round_i ? row_by_sew[s1_sew_i] : {ACC_W{1'b0}};
-    case (s1_sew_i)
-      2'd3: rows[PARTS+2] = SIGN_FIX_E64;
-      2'd2: rows[PARTS+2] = SIGN_FIX_E32;
-      default: rows[PARTS+2] = {ACC_W{1'b0}};
-    endcase
+    rows[6*ACC_W+:ACC_W] = s1_round_i ? row_by_sew[s1_sew_i] : {ACC_W{1'b0}};
 
     // Kill carries at field boundaries
     kill = {ACC_W{1'b0}};
@@ -265,95 +258,60 @@ module kdy_mul_lane (
     end
   end
 
-  // Compress the rows to two with 3:2 counters
-  reg [ACC_W-1:0] tree[0:LEVELS][0:ROWS-1];
-  integer count;
-  integer next;
-  integer group;
-  reg [ACC_W-2:0] majority;
+  // Compress the field rows to two
+  wire [ACC_W-1:0] field_sum;
+  wire [ACC_W-1:0] field_carry;
 
-  always @* begin
-    for (level = 0; level <= LEVELS; level = level + 1) begin
-      for (r = 0; r < ROWS; r = r + 1) begin
-        tree[level][r] = {ACC_W{1'b0}};
-      end
-    end
-    for (r = 0; r < ROWS; r = r + 1) begin
-      tree[0][r] = rows[r];
-    end
-    count = ROWS;
-    for (level = 0; level < LEVELS; level = level + 1) begin
-      next = 0;
-      for (group = 0; group < ROWS; group = group + 3) begin
-        if (group + 2 < count) begin
-          tree[level+1][next] = tree[level][group] ^ tree[level][group+1] ^ tree[level][group+2];
-          majority = tree[level][group][ACC_W-2:0] & tree[level][group+1][ACC_W-2:0] |
-                     tree[level][group][ACC_W-2:0] & tree[level][group+2][ACC_W-2:0] |
-                     tree[level][group+1][ACC_W-2:0] & tree[level][group+2][ACC_W-2:0];
-          tree[level+1][next+1] = {majority, 1'b0} & ~kill;
-          next = next + 2;
-        end else begin
-          for (r = group; r < count; r = r + 1) begin
-            tree[level+1][next] = tree[level][r];
-            next = next + 1;
-          end
-        end
-      end
-      count = next;
-    end
-  end
+  kdy_mul_tree #(
+      .WIDTH (ACC_W),
+      .ROWS  (ROWS),
+      .LEVELS(LEVELS)
+  ) u_field_tree (
+      .rows_i (rows),
+      .kill_i (kill),
+      .sum_o  (field_sum),
+      .carry_o(field_carry)
+  );
 
   reg [ACC_W-1:0] sum_q;
   reg [ACC_W-1:0] carry_q;
 
   always @(posedge clk_i) begin
     if (s2_en_i) begin
-      sum_q   <= tree[LEVELS][0];
-      carry_q <= tree[LEVELS][1];
+      sum_q   <= field_sum;
+      carry_q <= field_carry;
     end
   end
 
-  // Add each 16-bit segment for both carry-ins
+  // Add each 16-bit segment for both carry-ins, then pass carries only
+  // inside a field
   reg [16:0] segment_sum0[0:7];
   reg [16:0] segment_sum1[0:7];
+  reg [ACC_W-1:0] total;
+  reg carry_in;
 
   always @* begin
     for (k = 0; k < 8; k = k + 1) begin
       segment_sum0[k] = {1'b0, sum_q[16*k+:16]} + {1'b0, carry_q[16*k+:16]};
       segment_sum1[k] = {1'b0, sum_q[16*k+:16]} + {1'b0, carry_q[16*k+:16]} + 17'd1;
     end
-  end
-
-  reg [ACC_W-1:0] sum0_q;
-  reg [ACC_W-1:0] sum1_q;
-  reg [7:0] carry0_q;
-  reg [7:0] carry1_q;
-
-  always @(posedge clk_i) begin
-    if (s3_en_i) begin
-      for (k = 0; k < 8; k = k + 1) begin
-        sum0_q[16*k+:16] <= segment_sum0[k][15:0];
-        sum1_q[16*k+:16] <= segment_sum1[k][15:0];
-        carry0_q[k] <= segment_sum0[k][16];
-        carry1_q[k] <= segment_sum1[k][16];
-      end
+    carry_in = 1'b0;
+    for (k = 0; k < 8; k = k + 1) begin
+      total[16*k+:16] = carry_in ? segment_sum1[k][15:0] : segment_sum0[k][15:0];
+      case (s2_sew_i)
+        2'd3: carry_in = carry_in ? segment_sum1[k][16] : segment_sum0[k][16];
+        2'd2: carry_in = (k % 4 != 3) && (carry_in ? segment_sum1[k][16] : segment_sum0[k][16]);
+        2'd1: carry_in = (k % 2 != 1) && (carry_in ? segment_sum1[k][16] : segment_sum0[k][16]);
+        default: carry_in = 1'b0;
+      endcase
     end
   end
 
-  // Select the segments, passing carries only inside a field
-  reg [ACC_W-1:0] acc;
-  reg carry_in;
+  reg [ACC_W-1:0] acc_q;
 
-  always @* begin
-    carry_in = 1'b0;
-    for (k = 0; k < 8; k = k + 1) begin
-      acc[16*k+:16] = carry_in ? sum1_q[16*k+:16] : sum0_q[16*k+:16];
-      case (s3_sew_i)
-        2'd3: carry_in = carry_in ? carry1_q[k] : carry0_q[k];
-        2'd2: carry_in = (k % 4 != 3) && (carry_in ? carry1_q[k] : carry0_q[k]);
-        2'd1: carry_in = (k % 2 != 1) && (carry_in ? carry1_q[k] : carry0_q[k]);
-        default: carry_in = 1'b0;
-      endcase
+  always @(posedge clk_i) begin
+    if (s3_en_i) begin
+      acc_q <= total;
     end
   end
 
@@ -382,10 +340,10 @@ module kdy_mul_lane (
         quotient = {LANE_W{1'b0}};
         below_zero = 1'b1;
         for (bit_idx = 0; bit_idx < out_w; bit_idx = bit_idx + 1) begin
-          low_by_sew[s][out_w*k+bit_idx] = acc[base+bit_idx] ^ s3_invert_i;
-          high_by_sew[s][out_w*k+bit_idx] = acc[base+out_w+bit_idx];
-          quotient[bit_idx] = acc[base+out_w-1+bit_idx];
-          if (bit_idx < out_w - 1 && acc[base+bit_idx]) begin
+          low_by_sew[s][out_w*k+bit_idx] = acc_q[base+bit_idx] ^ s3_invert_i;
+          high_by_sew[s][out_w*k+bit_idx] = acc_q[base+out_w+bit_idx];
+          quotient[bit_idx] = acc_q[base+out_w-1+bit_idx];
+          if (bit_idx < out_w - 1 && acc_q[base+bit_idx]) begin
             below_zero = 1'b0;
           end
         end
@@ -399,7 +357,7 @@ module kdy_mul_lane (
         end
 
         // Only -2^(SEW-1) squared overflows, and always upwards
-        overflow = acc[base+out_field_w-1] ^ acc[base+out_field_w-2];
+        overflow = acc_q[base+out_field_w-1] ^ acc_q[base+out_field_w-2];
         for (bit_idx = 0; bit_idx < out_w; bit_idx = bit_idx + 1) begin
           smul_by_sew[s][out_w*k+bit_idx] = overflow ? (bit_idx != out_w - 1) : quotient[bit_idx];
         end
@@ -417,7 +375,7 @@ module kdy_mul_lane (
     if (s4_en_i) begin
       case (s3_mode_i)
         MODE_HIGH: data_q <= high_by_sew[s3_sew_i];
-        MODE_WIDE: data_q <= acc[LANE_W-1:0];
+        MODE_WIDE: data_q <= acc_q[LANE_W-1:0];
         MODE_SMUL: data_q <= smul_by_sew[s3_sew_i];
         default:   data_q <= low_by_sew[s3_sew_i];
       endcase

@@ -1,2 +1,3 @@
+rtl/mul/kdy_mul_tree.v
 rtl/mul/kdy_mul_lane.v
 rtl/mul/kdy_mul.v
