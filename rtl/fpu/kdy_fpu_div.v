@@ -35,7 +35,8 @@ module kdy_fpu_div (
   localparam [2:0] ST_STEP = 3'd3;
   localparam [2:0] ST_DENORM = 3'd4;
   localparam [2:0] ST_ROUND = 3'd5;
-  localparam [2:0] ST_DONE = 3'd6;
+  localparam [2:0] ST_PACK = 3'd6;
+  localparam [2:0] ST_DONE = 3'd7;
 
   // Flag positions
   localparam FLAG_NV = 4;
@@ -224,6 +225,9 @@ module kdy_fpu_div (
           state_q <= ST_ROUND;
         end
         ST_ROUND: begin
+          state_q <= ST_PACK;
+        end
+        ST_PACK: begin
           state_q <= ST_DONE;
         end
         ST_DONE: begin
@@ -323,6 +327,40 @@ module kdy_fpu_div (
     end
   end
 
+  // Decide the rounding increment
+  localparam [2:0] RM_RNE = 3'd0;
+  localparam [2:0] RM_RTZ = 3'd1;
+  localparam [2:0] RM_RDN = 3'd2;
+  localparam [2:0] RM_RUP = 3'd3;
+  localparam [2:0] RM_RMM = 3'd4;
+
+  wire lsb = dbl_q ? mant_q[1] : mant_q[30];
+  wire round = dbl_q ? mant_q[0] : mant_q[29];
+  wire sticky = dbl_q ? sticky_q : (sticky_q | (mant_q[28:0] != 29'd0));
+
+  reg  increment;
+
+  always @* begin
+    case (rm_q)
+      RM_RNE:  increment = round & (sticky | lsb);
+      RM_RTZ:  increment = 1'b0;
+      RM_RDN:  increment = sign_q & (round | sticky);
+      RM_RUP:  increment = ~sign_q & (round | sticky);
+      RM_RMM:  increment = round;
+      default: increment = 1'b0;
+    endcase
+  end
+
+  reg increment_q;
+  reg inexact_q;
+
+  always @(posedge clk_i) begin
+    if (state_q == ST_ROUND) begin
+      increment_q <= increment;
+      inexact_q   <= round | sticky;
+    end
+  end
+
   // Round and pack
   wire [KDY_ELEN-1:0] rounded;
   wire [4:0] rounded_flags;
@@ -331,8 +369,9 @@ module kdy_fpu_div (
       .dbl_i      (dbl_q),
       .rm_i       (rm_q),
       .sign_i     (sign_q),
-      .mant_i     (mant_q[MANT_W-1:0]),
-      .sticky_i   (sticky_q),
+      .mant_i     (mant_q[MANT_W-1:1]),
+      .increment_i(increment_q),
+      .inexact_i  (inexact_q),
       .exp_i      (below_min_q ? 11'd0 : exp_field_q),
       .huge_i     (huge_q),
       .below_min_i(below_min_q),
@@ -348,7 +387,7 @@ module kdy_fpu_div (
       res_q   <= special_res;
       flags_q <= special_flags;
     end
-    if (state_q == ST_ROUND) begin
+    if (state_q == ST_PACK) begin
       res_q   <= rounded;
       flags_q <= rounded_flags;
     end

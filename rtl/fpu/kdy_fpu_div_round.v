@@ -1,11 +1,12 @@
-// FP divide rounding and packing
+// FP divide rounding
 
 module kdy_fpu_div_round (
     dbl_i,
     rm_i,
     sign_i,
     mant_i,
-    sticky_i,
+    increment_i,
+    inexact_i,
     exp_i,
     huge_i,
     below_min_i,
@@ -15,7 +16,6 @@ module kdy_fpu_div_round (
 
   // RISC-V rounding modes
   localparam [2:0] RM_RNE = 3'd0;
-  localparam [2:0] RM_RTZ = 3'd1;
   localparam [2:0] RM_RDN = 3'd2;
   localparam [2:0] RM_RUP = 3'd3;
   localparam [2:0] RM_RMM = 3'd4;
@@ -23,37 +23,14 @@ module kdy_fpu_div_round (
   input wire dbl_i;
   input wire [2:0] rm_i;
   input wire sign_i;
-  input wire [52:0] mant_i;
-  input wire sticky_i;
+  input wire [51:0] mant_i;
+  input wire increment_i;
+  input wire inexact_i;
   input wire [10:0] exp_i;
   input wire huge_i;
   input wire below_min_i;
   output reg [63:0] res_o;
   output wire [4:0] flags_o;
-
-  function round_up;
-    input [2:0] rm;
-    input sign;
-    input lsb;
-    input round;
-    input sticky;
-    begin
-      case (rm)
-        RM_RNE:  round_up = round & (sticky | lsb);
-        RM_RTZ:  round_up = 1'b0;
-        RM_RDN:  round_up = sign & (round | sticky);
-        RM_RUP:  round_up = ~sign & (round | sticky);
-        RM_RMM:  round_up = round;
-        default: round_up = 1'b0;
-      endcase
-    end
-  endfunction
-
-  // Pick the last kept bit, the round bit and the sticky bit
-  wire lsb = dbl_i ? mant_i[1] : mant_i[30];
-  wire round = dbl_i ? mant_i[0] : mant_i[29];
-  wire sticky = dbl_i ? sticky_i : (sticky_i | (mant_i[28:0] != 29'd0));
-  wire increment = round_up(rm_i, sign_i, lsb, round, sticky);
 
   // Round in the packed form so a carry moves into the exponent
   wire [62:0] packed_double;
@@ -62,18 +39,18 @@ module kdy_fpu_div_round (
   kdy_arith_add #(
       .WIDTH(63)
   ) u_round_double (
-      .a_i    ({exp_i, mant_i[52:1]}),
+      .a_i    ({exp_i, mant_i}),
       .b_i    (63'd0),
-      .carry_i(increment),
+      .carry_i(increment_i),
       .sum_o  (packed_double)
   );
 
   kdy_arith_add #(
       .WIDTH(31)
   ) u_round_single (
-      .a_i    ({exp_i[7:0], mant_i[52:30]}),
+      .a_i    ({exp_i[7:0], mant_i[51:29]}),
       .b_i    (31'd0),
-      .carry_i(increment),
+      .carry_i(increment_i),
       .sum_o  (packed_single)
   );
   wire overflow = huge_i | (dbl_i ? (packed_double[62:52] == 11'h7ff) :
@@ -103,7 +80,7 @@ module kdy_fpu_div_round (
   // p-bit significands can't lie less than an ulp below a power of two
   // unless it is exact, and a square root is never tiny.
   wire tiny = below_min_i;
-  wire inexact = round | sticky | overflow;
+  wire inexact = inexact_i | overflow;
 
   assign flags_o = {1'b0, 1'b0, overflow, tiny & inexact, inexact};
 
