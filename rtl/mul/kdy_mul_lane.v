@@ -27,8 +27,6 @@ module kdy_mul_lane (
   localparam LANE_W = 64;
   localparam ACC_W = 128;
   localparam PARTS = 16;
-  localparam PART_ROWS = 16 * PARTS;
-  localparam PART_LEVELS = 13;
   localparam ROWS = 7;
   localparam LEVELS = 4;
 
@@ -138,35 +136,24 @@ module kdy_mul_lane (
     end
   end
 
-  // Lay out the unsigned partial products at their product offsets
-  reg [PART_ROWS*ACC_W-1:0] part_rows;
-
-  always @* begin
-    for (k = 0; k < PART_ROWS; k = k + 1) begin
-      part_rows[ACC_W*k+:ACC_W] = {ACC_W{1'b0}};
-    end
-    for (i = 0; i < 4; i = i + 1) begin
-      for (j = 0; j < 4; j = j + 1) begin
-        for (k = 0; k < 16; k = k + 1) begin
-          part_rows[ACC_W*(64*i+16*j+k)+16*(i+j)+k+:16] = x_part[4*i+j] & {16{y_part[4*i+j][k]}};
-        end
-      end
-    end
-  end
-
-  // Compress the unsigned products without carry kills. Every row is
-  // non-negative and the rows of one field add up to less than the field,
+  // Compress the unsigned products without carry kills. Every bit is
+  // non-negative and the bits of one field add up to less than the field,
   // so no carry leaves a field here.
+  reg [16*PARTS-1:0] x_parts;
+  reg [16*PARTS-1:0] y_parts;
   wire [ACC_W-1:0] part_sum;
   wire [ACC_W-1:0] part_carry;
 
-  kdy_mul_tree #(
-      .WIDTH (ACC_W),
-      .ROWS  (PART_ROWS),
-      .LEVELS(PART_LEVELS)
-  ) u_part_tree (
-      .rows_i (part_rows),
-      .kill_i ({ACC_W{1'b0}}),
+  always @* begin
+    for (k = 0; k < PARTS; k = k + 1) begin
+      x_parts[16*k+:16] = x_part[k];
+      y_parts[16*k+:16] = y_part[k];
+    end
+  end
+
+  kdy_mul_heap u_heap (
+      .x_i    (x_parts),
+      .y_i    (y_parts),
       .sum_o  (part_sum),
       .carry_o(part_carry)
   );
