@@ -351,13 +351,30 @@ module kdy_fpu_div (
     endcase
   end
 
+  // Pack both rounding choices, the rounded-up one a cycle ahead
+  wire [10:0] exp_pack = below_min_q ? 11'd0 : exp_field_q;
+  wire [62:0] packed_down = dbl_q ? {exp_pack, mant_q[MANT_W-1:1]} :
+                                    {32'd0, exp_pack[7:0], mant_q[MANT_W-1:30]};
+  wire [62:0] packed_up;
+
+  kdy_arith_add #(
+      .WIDTH(63)
+  ) u_round_up (
+      .a_i    (packed_down),
+      .b_i    (63'd0),
+      .carry_i(1'b1),
+      .sum_o  (packed_up)
+  );
+
   reg increment_q;
   reg inexact_q;
+  reg [62:0] packed_up_q;
 
   always @(posedge clk_i) begin
     if (state_q == ST_ROUND) begin
       increment_q <= increment;
       inexact_q   <= round | sticky;
+      packed_up_q <= packed_up;
     end
   end
 
@@ -369,10 +386,10 @@ module kdy_fpu_div (
       .dbl_i      (dbl_q),
       .rm_i       (rm_q),
       .sign_i     (sign_q),
-      .mant_i     (mant_q[MANT_W-1:1]),
+      .packed_i   (packed_down),
+      .packed_up_i(packed_up_q),
       .increment_i(increment_q),
       .inexact_i  (inexact_q),
-      .exp_i      (below_min_q ? 11'd0 : exp_field_q),
       .huge_i     (huge_q),
       .below_min_i(below_min_q),
       .res_o      (rounded),

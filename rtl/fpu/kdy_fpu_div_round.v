@@ -4,10 +4,10 @@ module kdy_fpu_div_round (
     dbl_i,
     rm_i,
     sign_i,
-    mant_i,
+    packed_i,
+    packed_up_i,
     increment_i,
     inexact_i,
-    exp_i,
     huge_i,
     below_min_i,
     res_o,
@@ -23,38 +23,18 @@ module kdy_fpu_div_round (
   input wire dbl_i;
   input wire [2:0] rm_i;
   input wire sign_i;
-  input wire [51:0] mant_i;
+  input wire [62:0] packed_i;
+  input wire [62:0] packed_up_i;
   input wire increment_i;
   input wire inexact_i;
-  input wire [10:0] exp_i;
   input wire huge_i;
   input wire below_min_i;
   output reg [63:0] res_o;
   output wire [4:0] flags_o;
 
-  // Round in the packed form so a carry moves into the exponent
-  wire [62:0] packed_double;
-  wire [30:0] packed_single;
-
-  kdy_arith_add #(
-      .WIDTH(63)
-  ) u_round_double (
-      .a_i    ({exp_i, mant_i}),
-      .b_i    (63'd0),
-      .carry_i(increment_i),
-      .sum_o  (packed_double)
-  );
-
-  kdy_arith_add #(
-      .WIDTH(31)
-  ) u_round_single (
-      .a_i    ({exp_i[7:0], mant_i[51:29]}),
-      .b_i    (31'd0),
-      .carry_i(increment_i),
-      .sum_o  (packed_single)
-  );
-  wire overflow = huge_i | (dbl_i ? (packed_double[62:52] == 11'h7ff) :
-                                    (packed_single[30:23] == 8'hff));
+  // Take the rounded-up form, whose carry has already moved into the exponent
+  wire [62:0] chosen = increment_i ? packed_up_i : packed_i;
+  wire overflow = huge_i | (dbl_i ? (chosen[62:52] == 11'h7ff) : (chosen[30:23] == 8'hff));
 
   // Overflow goes to infinity or to the largest finite value
   wire to_inf = (rm_i == RM_RNE) | (rm_i == RM_RMM) | ((rm_i == RM_RDN) & sign_i) |
@@ -65,13 +45,13 @@ module kdy_fpu_div_round (
       if (overflow) begin
         res_o = to_inf ? {sign_i, 11'h7ff, 52'd0} : {sign_i, 11'h7fe, {52{1'b1}}};
       end else begin
-        res_o = {sign_i, packed_double};
+        res_o = {sign_i, chosen};
       end
     end else begin
       if (overflow) begin
         res_o = to_inf ? {32'd0, sign_i, 8'hff, 23'd0} : {32'd0, sign_i, 8'hfe, {23{1'b1}}};
       end else begin
-        res_o = {32'd0, sign_i, packed_single};
+        res_o = {32'd0, sign_i, chosen[30:0]};
       end
     end
   end
