@@ -355,16 +355,11 @@ module kdy_fpu_div (
   wire [10:0] exp_pack = below_min_q ? 11'd0 : exp_field_q;
   wire [62:0] packed_down = dbl_q ? {exp_pack, mant_q[MANT_W-1:1]} :
                                     {32'd0, exp_pack[7:0], mant_q[MANT_W-1:30]};
-  wire [62:0] packed_up;
-
-  kdy_arith_add #(
-      .WIDTH(63)
-  ) u_round_up (
-      .a_i    (packed_down),
-      .b_i    (63'd0),
-      .carry_i(1'b1),
-      .sum_o  (packed_up)
-  );
+  // Increment the halves apart, because a single 63-bit chain misses the cycle
+  wire [31:0] packed_up_low = packed_down[31:0] + 32'd1;
+  wire [30:0] packed_up_high = packed_down[62:32] + 31'd1;
+  wire low_all_ones = &packed_down[31:0];
+  wire [62:0] packed_up = {low_all_ones ? packed_up_high : packed_down[62:32], packed_up_low};
 
   reg increment_q;
   reg inexact_q;
