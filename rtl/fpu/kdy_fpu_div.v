@@ -355,23 +355,28 @@ module kdy_fpu_div (
   wire [10:0] exp_pack = below_min_q ? 11'd0 : exp_field_q;
   wire [62:0] packed_down = dbl_q ? {exp_pack, mant_q[MANT_W-1:1]} :
                                     {32'd0, exp_pack[7:0], mant_q[MANT_W-1:30]};
-  // Increment the halves apart, because a single 63-bit chain misses the cycle
+  // Increment the halves apart and join them after the register, because
+  // a single 63-bit chain misses the cycle
   wire [31:0] packed_up_low = packed_down[31:0] + 32'd1;
   wire [30:0] packed_up_high = packed_down[62:32] + 31'd1;
-  wire low_all_ones = &packed_down[31:0];
-  wire [62:0] packed_up = {low_all_ones ? packed_up_high : packed_down[62:32], packed_up_low};
 
   reg increment_q;
   reg inexact_q;
-  reg [62:0] packed_up_q;
+  reg [31:0] packed_up_low_q;
+  reg [30:0] packed_up_high_q;
+  reg low_all_ones_q;
 
   always @(posedge clk_i) begin
     if (state_q == ST_ROUND) begin
-      increment_q <= increment;
-      inexact_q   <= round | sticky;
-      packed_up_q <= packed_up;
+      increment_q      <= increment;
+      inexact_q        <= round | sticky;
+      packed_up_low_q  <= packed_up_low;
+      packed_up_high_q <= packed_up_high;
+      low_all_ones_q   <= &packed_down[31:0];
     end
   end
+
+  wire [62:0] packed_up = {low_all_ones_q ? packed_up_high_q : packed_down[62:32], packed_up_low_q};
 
   // Round and pack
   wire [KDY_ELEN-1:0] rounded;
@@ -382,7 +387,7 @@ module kdy_fpu_div (
       .rm_i       (rm_q),
       .sign_i     (sign_q),
       .packed_i   (packed_down),
-      .packed_up_i(packed_up_q),
+      .packed_up_i(packed_up),
       .increment_i(increment_q),
       .inexact_i  (inexact_q),
       .huge_i     (huge_q),

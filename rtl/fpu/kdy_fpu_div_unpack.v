@@ -40,23 +40,23 @@ module kdy_fpu_div_unpack (
   assign nan_o  = exp_ones & ~frac_zero;
   assign snan_o = nan_o & ~frac_top[51];
 
-  // Normalize a subnormal fraction to a leading one at the top
+  // Normalize a subnormal fraction in halving steps, each step testing the
+  // top bits for zero and shifting them out
   reg [5:0] lead_zeros;
-  reg found;
+  reg [63:0] norm;
   wire [EXP_W-1:0] bias = dbl_i ? 13'd1023 : 13'd127;
   wire [EXP_W-1:0] exp_min = dbl_i ? -13'sd1022 : -13'sd126;
 
   always @* begin
-    lead_zeros = 6'd0;
-    found = 1'b0;
-    for (k = 51; k >= 0; k = k - 1) begin
-      if (!found && frac_top[k]) begin
-        lead_zeros = 6'd52 - k[5:0];
-        found = 1'b1;
+    norm = {1'b0, frac_top, 11'd0};
+    for (k = 5; k >= 0; k = k - 1) begin
+      lead_zeros[k] = ((norm & ({64{1'b1}} << (64 - (1 << k)))) == 64'd0);
+      if (lead_zeros[k]) begin
+        norm = norm << (1 << k);
       end
     end
     if (exp_zero) begin
-      mant_o = {1'b0, frac_top} << lead_zeros;
+      mant_o = norm[63:11];
       exp_o  = exp_min - {7'd0, lead_zeros};
     end else begin
       mant_o = {1'b1, frac_top};
