@@ -40,24 +40,28 @@ module kdy_fpu_div_unpack (
   assign nan_o  = exp_ones & ~frac_zero;
   assign snan_o = nan_o & ~frac_top[51];
 
-  // Normalize a subnormal fraction in halving steps, each step testing the
-  // top bits for zero and shifting them out
+  // Normalize a subnormal fraction to a leading one at the top. The exponent
+  // is picked as a constant per leading-one position, so no subtraction
+  // follows the search.
   reg [5:0] lead_zeros;
-  reg [63:0] norm;
+  reg [EXP_W-1:0] sub_exp;
+  reg found;
   wire [EXP_W-1:0] bias = dbl_i ? 13'd1023 : 13'd127;
-  wire [EXP_W-1:0] exp_min = dbl_i ? -13'sd1022 : -13'sd126;
 
   always @* begin
-    norm = {1'b0, frac_top, 11'd0};
-    for (k = 5; k >= 0; k = k - 1) begin
-      lead_zeros[k] = ((norm & ({64{1'b1}} << (64 - (1 << k)))) == 64'd0);
-      if (lead_zeros[k]) begin
-        norm = norm << (1 << k);
+    lead_zeros = 6'd0;
+    sub_exp = {EXP_W{1'b0}};
+    found = 1'b0;
+    for (k = 51; k >= 0; k = k - 1) begin
+      if (!found && frac_top[k]) begin
+        lead_zeros = 6'd52 - k[5:0];
+        sub_exp = dbl_i ? (-13'sd1074 + k[12:0]) : (-13'sd178 + k[12:0]);
+        found = 1'b1;
       end
     end
     if (exp_zero) begin
-      mant_o = norm[63:11];
-      exp_o  = exp_min - {7'd0, lead_zeros};
+      mant_o = {1'b0, frac_top} << lead_zeros;
+      exp_o  = sub_exp;
     end else begin
       mant_o = {1'b1, frac_top};
       exp_o  = {2'd0, exp_field} - bias;
