@@ -308,6 +308,237 @@ destination. The last write of an instruction raises ``alu_done`` instead
 of a destination update, and source progress is reported one cycle after
 each grant. Every instruction sent to the pipe has a non-empty body.
 
+Arithmetic units
+----------------
+
+The integer multiplier (``kdy_mul``), the integer divider (``kdy_div``) and
+the FP divide and square root unit (``kdy_fpu_div``) are modules that the
+integer and FP pipes instantiate. Each one expects its request inputs
+straight from pipe registers: ``syn/kdy_unit.sdc`` allows 10% of the cycle
+in front of a unit and 20% behind it. You can synthesize one unit alone with
+``make synth-unit``, for example ``make synth-unit UNIT=kdy_div
+UNIT_LIST="rtl/arith/arith.f rtl/div/div.f"``. The figures below come from
+that target at the ASAP7 slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cell area
+     - Worst setup slack (netlist)
+     - Worst setup slack (layout estimate)
+   * - ``kdy_mul`` (two lanes)
+     - 3,954 µm²
+     - +88 ps
+     - +4 ps
+   * - ``kdy_div``
+     - 598 µm²
+     - +39 ps
+     - +36 ps
+   * - ``kdy_fpu_div``
+     - 570 µm²
+     - +197 ps
+     - +281 ps
+
+The divide units share ``kdy_arith_add``, a prefix adder, for their wide
+subtractions.
+
+Multiplier
+~~~~~~~~~~
+
+Each 64-bit lane holds sixteen unsigned 16x16 partial products, and every
+SEW reuses them. A lane places the product of every element in a field of
+twice the element width, so a lane has one 128-bit field at SEW 64, two at
+SEW 32, four at SEW 16 and eight at SEW 8. At SEW 8 the eight byte products
+use eight of the sixteen partial products, two of them with both operands
+shifted up by eight bits so that their products land in the upper fields.
+The multiplier takes a new EG every cycle and returns it ``KDY_MUL_LAT``
+(4) cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Operand select per operation and SEW, partial product bits, Dadda
+       compression of all sixteen products to two rows. The rows of one
+       field never carry into the next, because every bit is non-negative
+       and a field holds the whole unsigned product.
+   * - 2
+     - Signed corrections (subtract ``y << SEW`` for a negative ``x`` and
+       ``x << SEW`` for a negative ``y``), the addend, the vsmul rounding
+       half, then a carry-save tree to two rows that kills carries at field
+       boundaries.
+   * - 3
+     - 16-bit segment adds for both carry-ins, and the segment carries
+       passed only inside a field.
+   * - 4
+     - Result select per element: low half, high half, whole field
+       (widening) or the vsmul result with its round fix and saturation.
+
+``mul_hold_i`` freezes every stage, the output included, and
+``mul_valid_i`` is ignored while it is high. The negated forms (vnmsac,
+vnmsub) add the inverted addend and invert the low half, which gives
+``c - a*b`` without a second adder. vsmul adds half an LSB for rnu and rne,
+clears the result LSB on an rne tie, and ORs the sticky bits into it for
+rod. Only ``-2^(SEW-1)`` squared overflows, and it saturates to
+``2^(SEW-1)-1`` with the bytes of that element set in ``mul_sat_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``mul_valid_i``, ``mul_hold_i``
+     - a request, and a freeze of every stage
+   * - ``mul_op_i`` (4)
+     - ``KDY_MUL_*`` in ``kdy_uop.vh``
+   * - ``mul_sew_i`` (2), ``mul_vxrm_i`` (2)
+     - source SEW, and the fixed-point rounding mode for vsmul
+   * - ``mul_half_i``
+     - for the widening forms, the 64-bit half of the source EGs that feeds
+       this destination EG
+   * - ``mul_a_i``, ``mul_b_i``, ``mul_c_i`` (128 each)
+     - vs2, vs1 or the replicated scalar, and the old vd
+   * - ``mul_valid_o``, ``mul_data_o`` (128)
+     - the destination EG
+   * - ``mul_sat_o`` (16)
+     - per destination byte, vsmul saturated
+
+vmadd and vnmsub multiply vs1 by vd and add vs2, as in the RVV 1.0
+specification. The widening multiply-adds take the double-width vd EG as
+``mul_c_i``. vwmaccsu multiplies signed vs1 by unsigned vs2, and vwmaccus
+unsigned ``rs1`` by signed vs2.
+
+Divider
+~~~~~~~
+
+``kdy_div`` takes one EG and divides its active elements one at a time,
+lowest element first, with a restoring radix-4 recurrence. Each step
+compares the partial remainder with one, two and three times the divisor in
+parallel and keeps two quotient bits. An element is loaded (magnitudes and
+alignment), its triple divisor is formed, and SEW/2 steps follow, so an
+element takes SEW/2 + 2 cycles. The sign fix and the write into the result
+EG of one element overlap the load of the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SEW
+     - Cycles per element
+     - Accept to ``div_valid_o``, every element active
+   * - 8
+     - 6
+     - 98
+   * - 16
+     - 10
+     - 82
+   * - 32
+     - 18
+     - 74
+   * - 64
+     - 34
+     - 70
+
+In general ``div_valid_o`` rises ``n * (SEW/2 + 2) + 2`` cycles after the
+accepting cycle for ``n`` active elements, and one cycle after it when no
+element is active. ``div_ready_o`` is high only when the unit is empty, and
+a result waits in ``div_data_o`` until ``div_ready_i``. An element is active
+when the ``div_active_i`` bit of its lowest byte is set. Inactive elements
+return zero bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Quotient
+     - Remainder
+   * - divisor 0
+     - all ones
+     - the dividend
+   * - signed, dividend ``-2^(SEW-1)``, divisor -1
+     - the dividend
+     - 0
+
+FP divide and square root
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kdy_fpu_div`` computes one binary32 or binary64 quotient or square root
+at a time with a radix-2 restoring recurrence. Division and square root
+share one 58-bit subtractor, and each cycle gives one result bit. Operands
+are unpacked and subnormals normalized in the first cycle. The second
+cycle scales the first remainder so that the quotient starts with a one, or
+makes the radicand exponent even. After the steps, a tiny result is shifted
+to the subnormal range, the rounding increment is decided, and the result
+is packed. The unit holds a binary32 operand in the binary64 field
+positions, so both formats use the same datapath.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Result bits
+     - Accept to ``fdiv_valid_o``
+   * - binary32
+     - 25
+     - 31 cycles
+   * - binary64
+     - 54
+     - 60 cycles
+   * - NaN, infinity or zero operand, division by zero
+     - none
+     - 2 cycles
+
+Every RISC-V rounding mode (``fdiv_rm_i`` 0 to 4) is handled, and
+subnormal inputs and outputs are handled in hardware. A NaN result is the
+canonical NaN (``0x7fc00000``, ``0x7ff8000000000000``), and a binary32
+result has bits 63 to 32 zero. ``fdiv_flags_o`` is ``{NV, DZ, OF, UF,
+NX}``. UF follows tininess after rounding. For division and square root
+this equals tininess before rounding, because a quotient of two p-bit
+significands is never less than one ulp below a power of two unless it is
+exact, and a square root is never tiny.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Operands
+     - Result
+     - Flags
+   * - divide
+     - either operand NaN
+     - canonical NaN
+     - NV if either is signaling
+   * - divide
+     - 0/0 or infinity/infinity
+     - canonical NaN
+     - NV
+   * - divide
+     - finite non-zero / 0
+     - signed infinity
+     - DZ
+   * - divide
+     - infinity / finite
+     - signed infinity
+     - none
+   * - divide
+     - 0 / finite non-zero, or finite / infinity
+     - signed zero
+     - none
+   * - square root
+     - NaN
+     - canonical NaN
+     - NV if signaling
+   * - square root
+     - negative non-zero, including -infinity
+     - canonical NaN
+     - NV
+   * - square root
+     - -0, +0 or +infinity
+     - the operand
+     - none
+
 Memory path
 -----------
 
