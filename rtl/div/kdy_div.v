@@ -160,7 +160,7 @@ module kdy_div (
     endcase
   end
 
-  // Radix-4 step: try three, two and one times the divisor
+  // Try three, two and one times the divisor in one radix-4 step
   reg [KDY_ELEN-1:0] part_rem_q;
   reg [KDY_ELEN-1:0] quo_q;
   reg [KDY_ELEN+1:0] dvs1_q;

@@ -33,7 +33,7 @@ module kdy_mul_heap (
   integer count[0:COLS-1];
   integer next_count[0:COLS];
 
-  // Dadda column heights, largest first
+  // List the Dadda column heights, largest first
   function integer stage_height;
     input integer index;
     begin
@@ -111,7 +111,7 @@ module kdy_mul_heap (
         end
       end
 
-      // Carries out of the top column leave the lane
+      // Take the next stage, dropping carries out of the top column
       for (c = 0; c < COLS; c = c + 1) begin
         count[c] = next_count[c];
         for (k = 0; k < HEIGHT; k = k + 1) begin

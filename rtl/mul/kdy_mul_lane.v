@@ -63,7 +63,7 @@ module kdy_mul_lane (
   integer s;
   integer bit_idx;
 
-  // Byte product that a multiplier takes at SEW 8, or -1
+  // Map each SEW 8 byte product to a multiplier, or -1 for an idle one
   function integer byte_of;
     input integer row;
     input integer col;
@@ -82,7 +82,9 @@ module kdy_mul_lane (
     end
   endfunction
 
-  // Multipliers that hold their byte shifted up by 8 bits
+  // Shift bytes 6 and 7 up by 8 bits in both operands. No free multiplier
+  // sits at their own offsets, and the shift moves each product up 16 bits
+  // from the (2,3) and (3,3) multipliers into its field.
   function integer byte_shifted;
     input integer row;
     input integer col;
@@ -91,7 +93,7 @@ module kdy_mul_lane (
     end
   endfunction
 
-  // Multiplier in use at a SEW
+  // Mark the multipliers in use at a SEW
   function integer part_active;
     input integer sew;
     input integer row;
