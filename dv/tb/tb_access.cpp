@@ -208,7 +208,8 @@ void test_segment_restart(Builder& b) {
     b.segment(true, 8, eew, 8, boundary - segment * 8 * bytes - (1 + b.pick(7)) * bytes, eew == 32);
     b.unit_load(eew, 24, boundary - 8 * bytes, false);
   }
-  b.program.min_restarts = static_cast<int>(pair);
+  // Count only the unmasked pairs, because v0 can leave every segment past the boundary inactive
+  b.program.min_restarts = static_cast<int>(pair) - 2;
 }
 
 // Trim fault-only-first loads at element 37 and trap them at element 0
