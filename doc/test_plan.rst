@@ -14,11 +14,12 @@ Strided, indexed and segment accesses
 -------------------------------------
 
 Each case below is a top-level test in ``dv/tb/tests.txt``. The model gives
-the expected registers, bytes and responses, and the harness also checks
-that every AR and W beat of an indexed access carries its elements in
-element order, ordered and unordered alike. Reads of one byte by two
-elements of the same instruction may overlap on the bus, because no write
-can come between them.
+the expected registers, bytes and responses. The harness also checks that
+the AR and W beats of every strided, indexed and segment access carry its
+fields in element order and then field order, ordered and unordered
+indexed alike, that each read transfer and W beat moves exactly one field,
+and that a byte is not read again while its earlier read is outstanding,
+within one load as well.
 
 .. list-table::
    :header-rows: 1

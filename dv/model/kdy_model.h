@@ -86,6 +86,7 @@ struct MemAccess {
   bool write = false;
   uint8_t value = 0;     // value written, or value the load returns
   uint64_t element = 0;  // element index, or segment index for segments
+  unsigned field = 0;    // field within the segment
 };
 
 struct Outcome {

@@ -249,6 +249,7 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
         access.pa = pas[f] + k;
         access.write = store;
         access.element = i;
+        access.field = f;
         if (store) {
           access.value = vrf_[byte];
           mem_.write(access.pa, access.value);

@@ -33,6 +33,7 @@ void Expectations::add(const kdy::MemAccess& access, uint64_t serial, bool privi
   expect.privileged = privileged;
   expect.value = access.value;
   expect.element = access.element;
+  expect.field = access.field;
   (access.write ? writes_ : reads_)[access.pa].push_back(expect);
   ++busy_lines_[access.pa / LINE_BYTES];
   ++pending_;
@@ -60,24 +61,41 @@ bool Expectations::peek(uint64_t pa, bool write, size_t depth, ByteExpect& expec
   return true;
 }
 
-// Fail when a burst carries an element below one that an earlier burst of its instruction carried
+// Fail when a burst carries a field below one that an earlier burst of its instruction carried
 void Expectations::check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address) {
   std::unordered_map<uint64_t, std::pair<uint64_t, uint64_t>> span;
   for (const ByteExpect& expect : burst) {
     if (!element_order_.count(expect.serial)) continue;
-    auto inserted = span.emplace(expect.serial, std::make_pair(expect.element, expect.element));
+    uint64_t key = expect.element * 8 + expect.field;
+    auto inserted = span.emplace(expect.serial, std::make_pair(key, key));
     auto& range = inserted.first->second;
-    range.first = std::min(range.first, expect.element);
-    range.second = std::max(range.second, expect.element);
+    range.first = std::min(range.first, key);
+    range.second = std::max(range.second, key);
   }
   for (const auto& [serial, range] : span) {
-    uint64_t& highest = element_order_[serial];
+    uint64_t& highest = element_order_[serial].highest;
     if (range.first < highest)
-      fail("%s at 0x%llx carries element %llu after element %llu of the same indexed access", channel,
-           static_cast<unsigned long long>(address), static_cast<unsigned long long>(range.first),
-           static_cast<unsigned long long>(highest));
+      fail("%s at 0x%llx carries element %llu field %llu after element %llu field %llu of the same access", channel,
+           static_cast<unsigned long long>(address), static_cast<unsigned long long>(range.first / 8),
+           static_cast<unsigned long long>(range.first % 8), static_cast<unsigned long long>(highest / 8),
+           static_cast<unsigned long long>(highest % 8));
     highest = std::max(highest, range.second);
   }
+}
+
+// Fail when one transfer of a strided, indexed or segment access is not exactly one field of one element
+void Expectations::check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, const char* channel,
+                                  uint64_t address) {
+  if (transfer.empty()) return;
+  auto order = element_order_.find(transfer.front().serial);
+  if (order == element_order_.end()) return;
+  bool single = bytes == order->second.field_bytes;
+  for (const ByteExpect& expect : transfer)
+    single = single && expect.serial == transfer.front().serial && expect.element == transfer.front().element &&
+             expect.field == transfer.front().field;
+  if (!single)
+    fail("%s at 0x%llx moves %u bytes that are not one field of one element (field EEW %u bytes)", channel,
+         static_cast<unsigned long long>(address), bytes, order->second.field_bytes);
 }
 
 void Expectations::release_line(uint64_t pa) {
@@ -283,6 +301,7 @@ void AxiSlave::write_beat() {
   }
 
   expect_.check_order(taken, "W beat", container);
+  expect_.check_transfer(taken, static_cast<unsigned>(taken.size()), "W beat", container);
 
   burst->data_at = cycle + 1 + data_gap(burst->data_gap);
   if (++burst->beats > burst->length) {
@@ -342,28 +361,30 @@ void AxiSlave::sample() {
       burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
       burst.error_resp = pick_error();
     }
-    // A second read of a byte in flight could return on another ID ahead of the older one. Reads of one
-    // byte by two elements of the same instruction (a zero stride or a repeated index) may overlap,
-    // because nothing can write the byte between them.
+    // A second read of a byte in flight could return on another ID ahead of the older one, and the
+    // specification keeps it back within one load too (a zero stride or a repeated index)
     bool overlap = false;
     std::vector<ByteExpect> wanted;
     for (unsigned beat = 0; beat <= burst.length; ++beat) {
-      for (uint64_t pa = beat_address(burst.address, burst.size, beat); pa < beat_end(burst.address, burst.size, beat); ++pa) {
+      std::vector<ByteExpect> transfer;
+      uint64_t begin = beat_address(burst.address, burst.size, beat);
+      uint64_t end = beat_end(burst.address, burst.size, beat);
+      for (uint64_t pa = begin; pa < end; ++pa) {
         if (writing_.count(pa))
           fail("read of byte 0x%llx before the write of it has its B response", static_cast<unsigned long long>(pa));
         auto in_flight = reading_.find(pa);
         size_t depth = in_flight == reading_.end() ? 0 : static_cast<size_t>(in_flight->second);
-        ByteExpect mine, oldest;
-        bool known = expect_.peek(pa, false, depth, mine);
-        if (known) wanted.push_back(mine);
-        bool same_instruction = known && expect_.peek(pa, false, 0, oldest) && oldest.serial == mine.serial;
-        if (depth > 0 && !same_instruction && !overlap) {
+        ByteExpect mine;
+        if (expect_.peek(pa, false, depth, mine)) transfer.push_back(mine);
+        if (depth > 0 && !overlap) {
           fail("AR id %u at 0x%llx reads byte 0x%llx while an older read of it has not returned", ar.id,
                static_cast<unsigned long long>(ar.address), static_cast<unsigned long long>(pa));
           overlap = true;
         }
         ++reading_[pa];
       }
+      expect_.check_transfer(transfer, static_cast<unsigned>(end - begin), "AR", ar.address);
+      wanted.insert(wanted.end(), transfer.begin(), transfer.end());
     }
     expect_.check_order(wanted, "AR", ar.address);
     reads_.push_back(burst);

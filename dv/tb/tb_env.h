@@ -26,6 +26,7 @@ struct ByteExpect {
   bool privileged = false;
   uint8_t value = 0;
   uint64_t element = 0;
+  unsigned field = 0;
 };
 
 class Expectations {
@@ -33,8 +34,9 @@ class Expectations {
   void add(const kdy::MemAccess& access, uint64_t serial, bool privileged);
   bool take(uint64_t pa, bool write, ByteExpect& expect);
   bool peek(uint64_t pa, bool write, size_t depth, ByteExpect& expect) const;
-  void keep_order(uint64_t serial) { element_order_[serial] = 0; }
+  void keep_order(uint64_t serial, unsigned field_bytes) { element_order_[serial] = {0, field_bytes}; }
   void check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address);
+  void check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, const char* channel, uint64_t address);
   void release_line(uint64_t pa);
   bool line_busy(uint64_t pa) const;
   bool empty() const { return pending_ == 0 && busy_lines_.empty(); }
@@ -45,7 +47,11 @@ class Expectations {
  private:
   std::unordered_map<uint64_t, std::deque<ByteExpect>> reads_, writes_;
   std::unordered_map<uint64_t, int> busy_lines_;
-  std::unordered_map<uint64_t, uint64_t> element_order_;
+  struct Order {
+    uint64_t highest = 0;
+    unsigned field_bytes = 0;
+  };
+  std::unordered_map<uint64_t, Order> element_order_;
   size_t pending_ = 0;
 };
 

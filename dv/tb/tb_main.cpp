@@ -429,7 +429,8 @@ void Bench::accept_dispatch() {
     for (const kdy::EgWrite& write : outcome.writes)
       eg_queues_[write.eg & 63].push_back(
           {write, step.dispatch.insn, pc_, in_prologue_, mask_result, required[write.eg & 63]});
-    if (memory && is_indexed(step.dispatch.insn)) expect_.keep_order(serial_);
+    if (memory && is_element_access(step.dispatch.insn))
+      expect_.keep_order(serial_, element_bytes(step.dispatch.insn, model_->vtype()));
     for (const kdy::MemAccess& access : outcome.accesses) expect_.add(access, serial_, step.dispatch.priv != 0);
     if (memory && !outcome.accesses.empty()) memory_accepted_now_ = true;
     if (!in_prologue_) step_of_serial_[serial_] = pc_;

@@ -75,6 +75,21 @@ bool is_indexed(uint32_t insn) {
   return is_vector_memory(insn) && ((insn >> 26) & 1);
 }
 
+// Strided, indexed and segment accesses, whose fields move one transfer each in element order
+bool is_element_access(uint32_t insn) {
+  unsigned mop = (insn >> 26) & 3;
+  unsigned nf = insn >> 29;
+  unsigned lumop = (insn >> 20) & 31;
+  return is_vector_memory(insn) && (mop != 0 || (nf != 0 && lumop != 0x08));
+}
+
+// Data bytes of one field: the width field, or SEW for indexed accesses
+unsigned element_bytes(uint32_t insn, uint64_t vtype) {
+  unsigned width = (insn >> 12) & 7;
+  if (is_indexed(insn)) return 1u << ((vtype >> 3) & 3);
+  return width == 0 ? 1 : 1u << (width - 4);
+}
+
 namespace {
 
 const unsigned int_funct6[INT_OP_COUNT] = {

@@ -202,6 +202,8 @@ void add_access_tests(std::map<std::string, TestBuilder>& table);
 
 bool is_vector_memory(uint32_t insn);
 bool is_indexed(uint32_t insn);
+bool is_element_access(uint32_t insn);
+unsigned element_bytes(uint32_t insn, uint64_t vtype);
 
 }  // namespace tb
 
