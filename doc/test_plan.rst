@@ -88,24 +88,29 @@ within one load as well.
        nf 2 to 8, fractional LMUL to 8, vl 0 to VLMAX, masked and unmasked
      - as the model gives
 
-The address check testbench takes ``+element``, which mixes strided
-accesses and unit-stride, strided and fault-only-first segments into its
-random instructions. It expects one piece per segment and line in element
-order, accepts a request that joins consecutive pieces of one line whose
-bytes do not overlap, and checks every field of a segment before any piece
-of it, so that a fault at a later field sends nothing of that segment. It
-also counts segments split by a page and faults at a later field, and fails
-when either count is zero. The destination offset of these requests is not
-checked, because the specification leaves its encoding to the unit.
-Indexed accesses are not driven, because the unit has no input for the
-index EGs yet. You run it with::
+The address check testbench mixes strided accesses, ordered and unordered
+indexed accesses, and unit-stride, strided, indexed and fault-only-first
+segments into half of its random instructions. It expects one piece per
+field in element order, accepts a request that joins consecutive pieces of
+one line whose bytes do not overlap, and accepts the end of an instruction
+either on its last piece or on an empty request after it. Every field of a
+segment is checked before any piece of it, so a fault at a later field
+sends nothing of that segment. The destination offset of these requests is
+not checked, because the specification leaves its encoding to the unit.
 
-    make BUILD=build unit-test-adr
-    build/unit/adr/Vtb_adr +element +seed=3
+For indexed accesses the testbench plays the scoreboard and the register
+file. Each EG of the index group is ready after a random delay, a read is
+granted in seven cycles of ten and its data arrives in the next cycle. The
+unit must check an index EG, and see it ready, before it reads it, must
+stay within the index group, and must never read an EG below the index
+progress it has reported. The run fails when no segment is split by a page,
+no later field faults or no index EG is read. ``+unit_only`` leaves out the
+new accesses.
 
-The run is not part of ``make test`` yet. It fails on the current address
-check at the first strided request, which the unit still treats as
-unit-stride.
+``+index_vstart`` adds indexed accesses with vl = 0 and a vstart past the
+index group. These fail on the current address check, which checks an
+index EG outside the group (for example ``Vtb_adr +seed=3 +index_vstart``),
+so they are left out of ``make test``.
 
 Planned cases
 -------------

@@ -71,6 +71,9 @@ module tb_adr;
   logic [5:0]    idx_chk_eg;
   logic          idx_rd_req;
   logic [5:0]    idx_rd_eg;
+  logic          idx_chk_ok;
+  logic          idx_rd_gnt;
+  logic [127:0]  idx_rd_data;
 
   kdy_adr u_dut (
       .clk_i               (clk),
@@ -90,11 +93,11 @@ module tb_adr;
       .adr_src_upd_prog_o  (src_upd_prog),
       .adr_idx_chk_valid_o (idx_chk_valid),
       .adr_idx_chk_eg_o    (idx_chk_eg),
-      .adr_idx_chk_ok_i    (1'b0),
+      .adr_idx_chk_ok_i    (idx_chk_ok),
       .adr_rd_req_o        (idx_rd_req),
       .adr_rd_eg_o         (idx_rd_eg),
-      .adr_rd_gnt_i        (1'b0),
-      .adr_rd_data_i       (128'd0),
+      .adr_rd_gnt_i        (idx_rd_gnt),
+      .adr_rd_data_i       (idx_rd_data),
       .ptw_req_valid_o     (ptw_req_valid),
       .ptw_req_ready_i     (ptw_req_ready),
       .ptw_req_vpn_o       (ptw_req_vpn),
@@ -134,6 +137,7 @@ module tb_adr;
   int          fault_pct;
   int          ready_pct;
   logic        element_runs;
+  logic        index_vstart_runs;
 
   // Page tables, one generation per ASID so that sfence can change them
   logic [63:0] table_key;
@@ -151,6 +155,17 @@ module tb_adr;
   logic [3:0]  cur_id;
   logic        cur_store;
   logic        cur_element;
+  logic        cur_indexed;
+
+  // Index group of the current indexed access, with the cycle each EG is ready
+  logic [7:0]  idx_bytes [0:255];
+  int          idx_time [0:15];
+  logic        idx_ready [0:15];
+  logic        idx_ok_seen [0:15];
+  int          s2_base;
+  int          s2_cnt;
+  int          s2_prog;
+  logic        idx_gnt_en;
   logic        cur_masked;
   logic [255:0] cur_v0;
   logic        insn_busy;
@@ -185,6 +200,8 @@ module tb_adr;
   int n_split;
   int n_merged;
   int n_field_fault;
+  int n_idx_reads;
+  int n_idx_insns;
   logic exp_cross;
   string cur_desc;
   int    latency;
@@ -350,7 +367,16 @@ module tb_adr;
     end
   endtask
 
-  // Build the expected pieces of a strided or segment access, one per segment and line
+  // Zero-extend index element i from the index EEW
+  int idx_bytes_per;
+  function automatic logic [63:0] index_of(input int i);
+    logic [63:0] value;
+    value = '0;
+    for (int b = 0; b < idx_bytes_per; b++) value[8*b+:8] = idx_bytes[i * idx_bytes_per + b];
+    return value;
+  endfunction
+
+  // Build the expected pieces of a strided, indexed or segment access, one per field
   task automatic model_element(input logic [2:0] mode, input logic store, input int eew_bytes,
                                input int fields, input logic [63:0] stride, input int vstart,
                                input int evl, input logic masked, input logic [255:0] v0,
@@ -362,8 +388,6 @@ module tb_adr;
     logic [4:0]  cause;
     logic        fault;
     req_t        req;
-    logic        open;
-    logic [63:0] line_va;
     exp_q.delete();
     exp_fault = 1'b0;
     exp_trim  = 1'b0;
@@ -373,6 +397,7 @@ module tb_adr;
     for (int i = vstart; i < evl; i++) begin
       if (masked && !v0[i]) continue;
       if (mode == KDY_MEM_STRIDE) seg_va = base + 64'(i) * stride;
+      else if (mode == KDY_MEM_IDX_UNO || mode == KDY_MEM_IDX_ORD) seg_va = base + index_of(i);
       else seg_va = base + 64'(i * fields * eew_bytes);
 
       // Check every field before any piece of the segment
@@ -391,26 +416,15 @@ module tb_adr;
       end
       if (exp_fault) break;
 
-      // Cut the segment at line boundaries
-      open = 1'b0;
-      line_va = '0;
-      req = '0;
+      // Send each field as its own piece
       for (int f = 0; f < fields; f++) begin
         va = seg_va + 64'(f * eew_bytes);
-        if (open && (va >> 6) != line_va) begin
-          exp_q.push_back(req);
-          open = 1'b0;
-          if ((va >> 12) != (line_va >> 6)) n_split++;
-        end
-        if (!open) begin
-          open    = 1'b1;
-          line_va = va >> 6;
-          req     = '0;
-          req.line = pa[f][39:6];
-        end
+        if (f != 0 && (va >> 12) != (seg_va >> 12)) n_split++;
+        req      = '0;
+        req.line = pa[f][39:6];
         for (int b = 0; b < eew_bytes; b++) req.be[int'(va[5:0]) + b] = 1'b1;
+        exp_q.push_back(req);
       end
-      exp_q.push_back(req);
     end
     if (!exp_fault && exp_q.size() != 0) begin
       exp_q[exp_q.size()-1].last = 1'b1;
@@ -482,13 +496,52 @@ module tb_adr;
 
   assign chk_ok = chk_valid & v0_final;
 
+  // Answer the index check and the index read, with data in the cycle after the grant
+  always @(posedge clk) begin
+    idx_gnt_en <= ($urandom_range(99) < 70);
+    for (int k = 0; k < 16; k++) idx_ready[k] <= insn_busy && cur_indexed && cycle >= idx_time[k];
+    if (idx_rd_req && idx_rd_gnt && int'(idx_rd_eg) >= s2_base && int'(idx_rd_eg) < s2_base + s2_cnt) begin
+      for (int b = 0; b < 16; b++) idx_rd_data[8*b+:8] <= idx_bytes[16 * (int'(idx_rd_eg) - s2_base) + b];
+    end else begin
+      idx_rd_data <= {$urandom, $urandom, $urandom, $urandom};
+    end
+  end
+
+  assign idx_rd_gnt = idx_rd_req & idx_gnt_en;
+
+  always @* begin
+    idx_chk_ok = 1'b0;
+    if (idx_chk_valid && int'(idx_chk_eg) >= s2_base && int'(idx_chk_eg) < s2_base + s2_cnt)
+      idx_chk_ok = idx_ready[int'(idx_chk_eg) - s2_base];
+  end
+
   // Check every output at the clock edge
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (!rst_n) begin
-      if (req_valid || ptw_req_valid || chk_valid != 0 || src_upd_valid != 0 || xlt_done)
+      if (req_valid || ptw_req_valid || chk_valid != 0 || src_upd_valid != 0 || xlt_done || idx_chk_valid
+          || idx_rd_req)
         $fatal(1, "output valid during reset");
     end else begin
+      if (idx_chk_valid) begin
+        if (!cur_indexed || int'(idx_chk_eg) < s2_base || int'(idx_chk_eg) >= s2_base + s2_cnt) begin
+          $display("instruction: %s, index group EG %0d count %0d, busy %0d", cur_desc, s2_base, s2_cnt, insn_busy);
+          $fatal(1, "index check of EG %0d outside the index group", idx_chk_eg);
+        end
+        if (idx_chk_ok) idx_ok_seen[int'(idx_chk_eg) - s2_base] = 1'b1;
+      end
+
+      // Read an index EG only once its check has passed and while its progress allows
+      if (idx_rd_req && idx_rd_gnt) begin
+        if (!cur_indexed || int'(idx_rd_eg) < s2_base || int'(idx_rd_eg) >= s2_base + s2_cnt)
+          $fatal(1, "index read of EG %0d outside the index group", idx_rd_eg);
+        if (!idx_ok_seen[int'(idx_rd_eg) - s2_base])
+          $fatal(1, "index EG %0d read before its check passed", idx_rd_eg);
+        if (int'(idx_rd_eg) - s2_base < s2_prog)
+          $fatal(1, "index EG %0d read below the reported progress %0d", idx_rd_eg, s2_prog);
+        n_idx_reads++;
+      end
+
       if (chk_valid != 0) begin
         if (!cur_masked) $fatal(1, "v0 check for an unmasked instruction");
         if (chk_id != {cur_id, cur_id} || chk_eg != {6'd1, 6'd0} || chk_write != 0)
@@ -496,10 +549,19 @@ module tb_adr;
       end
 
       if (src_upd_valid != 0) begin
-        if (!cur_masked || src_seen) $fatal(1, "unexpected v0 progress");
-        if (src_upd_valid != 4'b1000 || src_upd_id != cur_id || src_upd_prog[19:15] != 5'd2)
-          $fatal(1, "bad v0 progress fields");
-        src_seen = 1'b1;
+        if (src_upd_valid[KDY_SRC_S1] || src_upd_valid[KDY_SRC_S3] || src_upd_id != cur_id)
+          $fatal(1, "bad progress fields");
+        if (src_upd_valid[KDY_SRC_V0]) begin
+          if (!cur_masked || src_seen) $fatal(1, "unexpected v0 progress");
+          if (src_upd_prog[5*KDY_SRC_V0+:5] != 5'd2) $fatal(1, "bad v0 progress fields");
+          src_seen = 1'b1;
+        end
+        if (src_upd_valid[KDY_SRC_S2]) begin
+          if (!cur_indexed) $fatal(1, "index progress for an access without indices");
+          if (int'(src_upd_prog[5*KDY_SRC_S2+:5]) < s2_prog || int'(src_upd_prog[5*KDY_SRC_S2+:5]) > s2_cnt)
+            $fatal(1, "index progress %0d after %0d of %0d EGs", src_upd_prog[5*KDY_SRC_S2+:5], s2_prog, s2_cnt);
+          s2_prog = int'(src_upd_prog[5*KDY_SRC_S2+:5]);
+        end
       end
 
       if (req_valid && (req_store ? stu_ready : ldu_ready)) begin
@@ -516,6 +578,17 @@ module tb_adr;
           exp.last = exp_q[0].last;
           void'(exp_q.pop_front());
           n_merged++;
+        end
+
+        // Accept the end of the instruction on the last piece or on an empty request after it
+        if (cur_element && exp.be != 0 && req_be == exp.be) begin
+          if (!exp.last && req_last && exp_q.size() == 1 && exp_q[0].be == 0) begin
+            exp.last = 1'b1;
+            void'(exp_q.pop_front());
+          end else if (exp.last && !req_last) begin
+            exp.last = 1'b0;
+            exp_q.push_front('{line: '0, be: '0, dst_off: '0, last: 1'b1});
+          end
         end
         if (req_store != cur_store || req_id != cur_id) $fatal(1, "bad request route or ID");
         if (req_be != exp.be || req_last != exp.last
@@ -610,6 +683,12 @@ module tb_adr;
     int          fields;
     logic [63:0] stride;
     logic        element;
+    logic        indexed;
+    int          sew;
+    int          index_eew;
+    int          vs2;
+    int          pattern;
+    logic [63:0] value;
 
     case ($urandom_range(9))
       0, 1, 2, 3: mode = KDY_MEM_UNIT;
@@ -620,16 +699,22 @@ module tb_adr;
     fields  = 1;
     stride  = '0;
     element = 1'b0;
+    indexed = 1'b0;
+    sew     = 0;
+    index_eew = 0;
 
     // Draw strided accesses and segments in half of the element-mode runs
     if (element_runs && $urandom_range(1) == 1) begin
       element = 1'b1;
-      case ($urandom_range(3))
+      case ($urandom_range(5))
         0, 1:    mode = KDY_MEM_STRIDE;
         2:       mode = KDY_MEM_UNIT;
-        default: mode = KDY_MEM_FF;
+        3:       mode = KDY_MEM_FF;
+        4:       mode = KDY_MEM_IDX_UNO;
+        default: mode = KDY_MEM_IDX_ORD;
       endcase
-      fields = (mode != KDY_MEM_STRIDE || $urandom_range(2) == 0) ? 2 + $urandom_range(6) : 1;
+      indexed = (mode == KDY_MEM_IDX_UNO || mode == KDY_MEM_IDX_ORD);
+      fields = ((mode != KDY_MEM_STRIDE && !indexed) || $urandom_range(2) == 0) ? 2 + $urandom_range(6) : 1;
     end
     store = (mode != KDY_MEM_FF) && ($urandom_range(1) == 1);
     eew   = (mode == KDY_MEM_MASK) ? 0 : $urandom_range(3);
@@ -659,6 +744,16 @@ module tb_adr;
     // Keep every field group within eight registers
     if (element) begin
       evl = 256 / (fields * eew_bytes);
+
+      // Take SEW data through an index group of its own EEW, also within eight registers
+      if (indexed) begin
+        index_eew = eew;
+        sew = $urandom_range(3);
+        eew = sew;
+        eew_bytes = 1 << sew;
+        evl = 256 / (fields * eew_bytes);
+        if (evl > (256 >> index_eew)) evl = 256 >> index_eew;
+      end
       vl  = ($urandom_range(3) == 0) ? evl : $urandom_range(evl);
       evl = vl;
       case ($urandom_range(5))
@@ -672,12 +767,47 @@ module tb_adr;
       if ($urandom_range(39) == 0) stride = stride + 64'd1;
     end
 
+    // Fill the index group: ascending, scattered, repeated, page-crossing or wide
+    if (indexed) begin
+      idx_bytes_per = 1 << index_eew;
+
+      // Size the index group as dispatch does, from the data group that holds vl elements
+      s2_cnt = 1;
+      while (s2_cnt * 32 < evl * eew_bytes) s2_cnt = s2_cnt * 2;
+      s2_cnt = (2 * s2_cnt * idx_bytes_per) / eew_bytes;
+      if (s2_cnt < 1) s2_cnt = 1;
+      if (s2_cnt > 16) s2_cnt = 16;
+      vs2 = (s2_cnt > 2) ? (s2_cnt / 2) * $urandom_range(32 / (s2_cnt / 2) - 1) : $urandom_range(31);
+      s2_base = 2 * vs2;
+      s2_prog = 0;
+      pattern = $urandom_range(4);
+      for (int b = 0; b < 256; b++) idx_bytes[b] = 8'($urandom);
+      for (int i = 0; i < evl; i++) begin
+        case (pattern)
+          0:       value = 64'(i * fields * eew_bytes * (1 + $urandom_range(2)));
+          1:       value = 64'($urandom_range(16383));
+          2:       value = 64'(64 * $urandom_range(3));
+          3:       value = 64'(4096 - 64 + 8 * $urandom_range(16));
+          default: value = {$urandom, $urandom};
+        endcase
+        if (pattern != 4 && $urandom_range(29) != 0) value = value & ~64'(eew_bytes - 1);
+        for (int b = 0; b < idx_bytes_per; b++) idx_bytes[i * idx_bytes_per + b] = value[8*b+:8];
+      end
+      for (int k = 0; k < 16; k++) begin
+        idx_time[k] = cycle + (($urandom_range(3) == 0) ? $urandom_range(40) : $urandom_range(4));
+        idx_ok_seen[k] = 1'b0;
+      end
+      n_idx_insns++;
+    end
+
     case ($urandom_range(9))
       0, 1, 2, 3, 4, 5: vstart = 0;
       6, 7, 8:          vstart = (evl == 0) ? 0 : $urandom_range(evl - 1);
       default:          vstart = $urandom_range(255);
     endcase
 
+    // Leave vstart past an empty body's index group to the index_vstart runs
+    if (indexed && evl == 0 && !index_vstart_runs) vstart = 0;
     density = $urandom_range(4);
     for (int i = 0; i < 256; i++) begin
       case (density)
@@ -706,6 +836,11 @@ module tb_adr;
 
     // Replace the draw with an aligned vle32.v at m8 for the latency check
     if (directed) begin
+      element = 1'b0;
+      indexed = 1'b0;
+      fields = 1;
+      stride = '0;
+      sew    = 0;
       mode   = KDY_MEM_UNIT;
       store  = 1'b0;
       eew    = 2;
@@ -724,6 +859,7 @@ module tb_adr;
     cur_masked  = !vm && (mode != KDY_MEM_WHOLE);
     cur_store   = store;
     cur_element = element;
+    cur_indexed = indexed;
     cur_id      = 4'($urandom);
     if (element)
       model_element(mode, store, eew_bytes, fields, stride, vstart, vl, cur_masked, cur_v0, base, xlate,
@@ -743,9 +879,13 @@ module tb_adr;
     iss_bus[KDY_ISS_VSTART+:8]         = 8'(vstart);
     iss_bus[KDY_ISS_SCALAR+:64]        = base;
     iss_bus[KDY_ISS_V0_V]              = cur_masked;
-    iss_bus[KDY_ISS_MEM_EEW+:2]        = 2'(eew);
     iss_bus[KDY_ISS_MEM_MODE+:3]       = mode;
-    iss_bus[KDY_ISS_MEM_NF+:3]         = 3'(fields - 1);
+    iss_bus[KDY_ISS_MEM_NF+:3]         = (mode == KDY_MEM_WHOLE) ? 3'((evl << eew) / 32 - 1) : 3'(fields - 1);
+    iss_bus[KDY_ISS_MEM_EEW+:2]        = 2'(indexed ? index_eew : eew);
+    iss_bus[KDY_ISS_SEW+:2]            = 2'(sew);
+    iss_bus[KDY_ISS_S2_V]              = indexed;
+    iss_bus[KDY_ISS_S2_BASE+:6]        = 6'(s2_base);
+    iss_bus[KDY_ISS_S2_CNT+:5]         = 5'(s2_cnt);
     iss_bus[KDY_ISS_RS2+:64]           = stride;
     iss_bus[KDY_ISS_MEM_ST]            = store;
     iss_bus[KDY_ISS_MEM_EVL+:9]        = 9'(evl);
@@ -794,7 +934,8 @@ module tb_adr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("insns=%d", num_insns)) num_insns = 4000;
-    element_runs = $test$plusargs("element");
+    element_runs = !$test$plusargs("unit_only");
+    index_vstart_runs = $test$plusargs("index_vstart");
     void'($urandom(seed));
     table_key = {$urandom, $urandom};
     fault_pct = 6;
@@ -822,8 +963,15 @@ module tb_adr;
     {n_reqs, n_traps, n_trims, n_walks, n_empty, n_masked} = '0;
     {n_cross, n_late_fault, n_super, n_flush} = '0;
     {n_elem, n_split, n_merged, n_field_fault} = '0;
+    {n_idx_reads, n_idx_insns} = '0;
+    cur_indexed   = 1'b0;
+    s2_base       = 0;
+    s2_cnt        = 0;
+    s2_prog       = 0;
+    idx_gnt_en    = 1'b0;
+    idx_bytes_per = 1;
     $display("address check test, seed %0d, %0d instructions%s", seed, num_insns,
-             element_runs ? ", strided and segment accesses included" : "");
+             element_runs ? ", strided, indexed and segment accesses included" : "");
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -879,7 +1027,9 @@ module tb_adr;
     if (element_runs) begin
       $display("element requests %0d, merged pieces %0d, segments split by a page %0d, faults at a later field %0d",
                n_elem, n_merged, n_split, n_field_fault);
-      if (n_elem == 0 || n_split == 0 || n_field_fault == 0) $fatal(1, "element mix missed a case");
+      $display("indexed accesses %0d, index EG reads %0d", n_idx_insns, n_idx_reads);
+      if (n_elem == 0 || n_split == 0 || n_field_fault == 0 || n_idx_reads == 0)
+        $fatal(1, "element mix missed a case");
     end
     $display("%0d cycles", cycle);
     $display("PASS tb_adr seed %0d", seed);
