@@ -358,7 +358,7 @@ module kdy_adr_elem (
         g_elem_q     <= {KDY_VL_W{1'b0}};
         fault_q      <= 1'b0;
         e_open_q     <= 1'b1;
-        f_run_q      <= index_q;
+        f_run_q      <= index_q & ({1'b0, vstart_q} < evl_q);
         f_eg_q       <= f_first_byte[8:4];
         f_head_q     <= f_first_byte[8:4];
         f_last_q     <= f_last_byte[8:4];
