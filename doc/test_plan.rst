@@ -108,9 +108,10 @@ no later field faults or no index EG is read. ``+unit_only`` leaves out the
 new accesses.
 
 ``+index_vstart`` adds indexed accesses with vl = 0 and a vstart past the
-index group. These fail on the current address check, which checks an
-index EG outside the group (for example ``Vtb_adr +seed=3 +index_vstart``),
-so they are left out of ``make test``.
+index group, which the dispatch unit never sends to the address check.
+An earlier address check read an index EG outside the group for them (for
+example ``Vtb_adr +seed=3 +index_vstart``). Seeds 1 to 6 pass now, but
+``make test`` still leaves this option out.
 
 Planned cases
 -------------
