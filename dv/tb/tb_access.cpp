@@ -431,7 +431,7 @@ void test_vluxei32_rate(Builder& b) {
     unsigned reads = 0;
     for (const BusEvent& event : timeline.bus)
       reads += event.channel == Channel::AR && event.address >= RATE_BASE &&
-               event.address < RATE_BASE + (RATE_LOADS + 1) * RATE_SPACING;
+               event.address < RATE_BASE + RATE_LOADS * RATE_SPACING;
     std::printf("[tb] vluxei32_rate: %llu elements, %u AR, first write %llu cycles after dispatch, %llu cycles "
                 "first to last write\n",
                 static_cast<unsigned long long>(elements), reads,
