@@ -75,6 +75,10 @@ within one load as well.
        whole-register store of its fields
      - no field of the faulting segment is read, written or stored, and
        vstart is its segment index
+   * - ``index_empty_body``
+     - indexed loads and stores with vl = 0 or vstart at or past vl, at
+       random SEW, index EEW and nf, behind loads of other registers
+     - no access and no register write, vstart 0 afterwards, and no hang
    * - ``vluxei32_rate``
      - three ``vluxei32.v`` at m8 with random indices over 64 KB, back to
        back from a quiet unit, against the fixed 24-cycle memory

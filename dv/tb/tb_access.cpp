@@ -445,6 +445,24 @@ void test_vluxei32_rate(Builder& b) {
   };
 }
 
+// Give indexed accesses an empty body (vl 0, or vstart at or past vl) behind loads of other registers
+void test_index_empty_body(Builder& b) {
+  for (unsigned trial = 0; trial < 32; ++trial) {
+    unsigned index_eew = 8u << b.pick(4);
+    unsigned sew = 8u << b.pick(4);
+    unsigned vs2 = 8 * static_cast<unsigned>(b.pick(2));
+    b.set(8, 3, 256);
+    b.unit_load(8, 16, ACCESS_BASE + b.pick(0x100) * 64, false);
+    b.unit_load(8, 24, ACCESS_BASE + 0x4000 + b.pick(0x100) * 64, false);
+    b.set(sew, 0, trial % 2 ? 0 : 1 + b.pick(8));
+    b.write_vstart(trial % 2 ? b.pick(256) : 8 + b.pick(248));
+    b.indexed(b.chance(0.5), b.chance(0.5), index_eew, 4, vs2, ACCESS_BASE + 0x8000, b.chance(0.5),
+              1 + static_cast<unsigned>(b.pick(3)));
+    b.csr_read(csr_number::VSTART);
+    b.int_op(VADD, VV, 2, 4, 6, 0, false);
+  }
+}
+
 void test_random_access(Builder& b) {
   random_program(b, 800, false, true);
 }
@@ -486,6 +504,7 @@ void add_access_tests(std::map<std::string, TestBuilder>& table) {
   table["random_access_xlate"] = test_random_access_xlate;
   table["random_access_errors"] = test_random_access_errors;
   table["reset_access"] = test_reset_access;
+  table["index_empty_body"] = test_index_empty_body;
 }
 
 }  // namespace tb
