@@ -208,6 +208,16 @@ void test_segment_restart(Builder& b) {
     b.segment(true, 8, eew, 8, boundary - segment * 8 * bytes - (1 + b.pick(7)) * bytes, eew == 32);
     b.unit_load(eew, 24, boundary - 8 * bytes, false);
   }
+  // Straddle with a strided segment load and an indexed segment store too
+  b.set(16, 0, 16);
+  uint64_t boundary = fault_boundary(b, pair++, true);
+  b.strided(false, 16, 8, boundary - 5 * 24 - 4, STRIDE_REG, 24, false, 4);
+  b.whole_store(4, 8, PAGE4K_VA + 0x2000);
+  b.set(32, 0, 8);
+  boundary = fault_boundary(b, pair++, true);
+  b.int_op(VMV, VX, 24, 0, 0, 0x1F8, false);
+  b.indexed(true, true, 32, 12, 24, boundary - 0x200, false, 3);
+
   // Count only the unmasked pairs, because v0 can leave every segment past the boundary inactive
   b.program.min_restarts = static_cast<int>(pair) - 2;
 }
