@@ -31,7 +31,7 @@ within one load as well.
      - ``vlseg8e8.v`` to ``vlseg8e64.v`` at m1 with one segment straddling
        a 4 KB page that faults, the matching ``vsseg8`` stores across
        another such page, and a ``vlsseg4e16.v`` and a ``vsoxseg3ei32.v``
-       whose last field lands on such a page; each page is mapped after the
+       whose later fields land on such a page; each page is mapped after the
        trap and the instruction is dispatched again
      - the trap reports the straddling segment as vstart and its first
        field on the faulting page as tval, and the restart accesses exactly
