@@ -29,9 +29,10 @@ within one load as well.
      - Expected outcome
    * - ``segment_restart``
      - ``vlseg8e8.v`` to ``vlseg8e64.v`` at m1 with one segment straddling
-       a 4 KB page that faults, and the matching ``vsseg8`` stores across
-       another such page; each page is mapped after the trap and the
-       instruction is dispatched again
+       a 4 KB page that faults, the matching ``vsseg8`` stores across
+       another such page, and a ``vlsseg4e16.v`` and a ``vsoxseg3ei32.v``
+       whose later fields land on such a page; each page is mapped after the
+       trap and the instruction is dispatched again
      - the trap reports the straddling segment as vstart and its first
        field on the faulting page as tval, and the restart accesses exactly
        the remaining active segments
@@ -75,6 +76,10 @@ within one load as well.
        whole-register store of its fields
      - no field of the faulting segment is read, written or stored, and
        vstart is its segment index
+   * - ``index_empty_body``
+     - indexed loads and stores with vl = 0 or vstart at or past vl, at
+       random SEW, index EEW and nf, behind loads of other registers
+     - no access and no register write, vstart 0 afterwards, and no hang
    * - ``vluxei32_rate``
      - three ``vluxei32.v`` at m8 with random indices over 64 KB, back to
        back from a quiet unit, against the fixed 24-cycle memory

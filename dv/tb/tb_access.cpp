@@ -208,6 +208,16 @@ void test_segment_restart(Builder& b) {
     b.segment(true, 8, eew, 8, boundary - segment * 8 * bytes - (1 + b.pick(7)) * bytes, eew == 32);
     b.unit_load(eew, 24, boundary - 8 * bytes, false);
   }
+  // Straddle with a strided segment load and an indexed segment store too
+  b.set(16, 0, 16);
+  uint64_t boundary = fault_boundary(b, pair++, true);
+  b.strided(false, 16, 8, boundary - 5 * 24 - 4, STRIDE_REG, 24, false, 4);
+  b.whole_store(4, 8, PAGE4K_VA + 0x2000);
+  b.set(32, 0, 8);
+  boundary = fault_boundary(b, pair++, true);
+  b.int_op(VMV, VX, 24, 0, 0, 0x1F8, false);
+  b.indexed(true, true, 32, 12, 24, boundary - 0x200, false, 3);
+
   // Count only the unmasked pairs, because v0 can leave every segment past the boundary inactive
   b.program.min_restarts = static_cast<int>(pair) - 2;
 }
@@ -431,7 +441,7 @@ void test_vluxei32_rate(Builder& b) {
     unsigned reads = 0;
     for (const BusEvent& event : timeline.bus)
       reads += event.channel == Channel::AR && event.address >= RATE_BASE &&
-               event.address < RATE_BASE + (RATE_LOADS + 1) * RATE_SPACING;
+               event.address < RATE_BASE + RATE_LOADS * RATE_SPACING;
     std::printf("[tb] vluxei32_rate: %llu elements, %u AR, first write %llu cycles after dispatch, %llu cycles "
                 "first to last write\n",
                 static_cast<unsigned long long>(elements), reads,
@@ -443,6 +453,24 @@ void test_vluxei32_rate(Builder& b) {
       return "vluxei32.v sustained " + std::to_string(steady) + " elements per cycle, less than 0.5";
     return "";
   };
+}
+
+// Give indexed accesses an empty body (vl 0, or vstart at or past vl) behind loads of other registers
+void test_index_empty_body(Builder& b) {
+  for (unsigned trial = 0; trial < 32; ++trial) {
+    unsigned index_eew = 8u << b.pick(4);
+    unsigned sew = 8u << b.pick(4);
+    unsigned vs2 = 8 * static_cast<unsigned>(b.pick(2));
+    b.set(8, 3, 256);
+    b.unit_load(8, 16, ACCESS_BASE + b.pick(0x100) * 64, false);
+    b.unit_load(8, 24, ACCESS_BASE + 0x4000 + b.pick(0x100) * 64, false);
+    b.set(sew, 0, trial % 2 ? 0 : 1 + b.pick(8));
+    b.write_vstart(trial % 2 ? b.pick(256) : 8 + b.pick(248));
+    b.indexed(b.chance(0.5), b.chance(0.5), index_eew, 4, vs2, ACCESS_BASE + 0x8000, b.chance(0.5),
+              1 + static_cast<unsigned>(b.pick(3)));
+    b.csr_read(csr_number::VSTART);
+    b.int_op(VADD, VV, 2, 4, 6, 0, false);
+  }
 }
 
 void test_random_access(Builder& b) {
@@ -486,6 +514,7 @@ void add_access_tests(std::map<std::string, TestBuilder>& table) {
   table["random_access_xlate"] = test_random_access_xlate;
   table["random_access_errors"] = test_random_access_errors;
   table["reset_access"] = test_reset_access;
+  table["index_empty_body"] = test_index_empty_body;
 }
 
 }  // namespace tb
