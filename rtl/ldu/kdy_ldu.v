@@ -695,13 +695,13 @@ module kdy_ldu (
       end
     end
 
-    // Segment loads report the written prefix of field 0 only
+    // Segment loads count a row once its last field is written
     if (wb_push) begin
       wq_eg_q[wq_tail_q]   <= iq_base_q[head] + (seg_head ? seg_wr_off : {1'b0, wb_cur_q});
       wq_data_q[wq_tail_q] <= seg_head ? seg_data_q[seg_field_q] : asm0_data_q;
       wq_be_q[wq_tail_q]   <= seg_head ? seg_be_q[seg_field_q] : asm0_be_q;
       wq_id_q[wq_tail_q]   <= iq_id_q[head];
-      wq_prog_q[wq_tail_q] <= cur_next;
+      wq_prog_q[wq_tail_q] <= (seg_head & ~seg_row_done) ? wb_cur_q : cur_next;
     end
   end
 
