@@ -126,6 +126,7 @@ module kdy_seq_sva #(
   logic [ 5:0] ift_dst_base[  Depth];
   logic [ 4:0] ift_dst_cnt [  Depth];
   logic [ 4:0] ift_dst_prog[  Depth];
+  int          ift_dst_rows[  Depth];
   logic        ift_src_v   [  Depth] [Groups];
   logic [ 5:0] ift_src_base[  Depth] [Groups];
   logic [ 4:0] ift_src_cnt [  Depth] [Groups];
@@ -174,6 +175,23 @@ module kdy_seq_sva #(
   function automatic logic covers(input int eg, input logic v, input int base, input int cnt,
                                   input int prog);
     return v && eg >= base + prog && eg < base + cnt;
+  endfunction
+
+  // A segment load's progress counts rows, EG j of every field
+  function automatic logic covers_dst(input int eg, input logic v, input int base, input int cnt,
+                                      input int prog, input int rows);
+    if (rows == 0) return covers(eg, v, base, cnt, prog);
+    return v && eg >= base && eg < base + cnt && (eg - base) % rows >= prog;
+  endfunction
+
+  // Rows of a segment load: its group count split over its fields
+  function automatic int segment_rows(input logic [KDY_ISS_W-1:0] bus);
+    int fields;
+    if (bus[KDY_ISS_PIPE+:KDY_ISS_PIPE_W] != KDY_PIPE_LDU || bus[KDY_ISS_MEM_NF+:3] == 3'd0 ||
+        bus[KDY_ISS_MEM_MODE+:3] == KDY_MEM_WHOLE)
+      return 0;
+    fields = int'(bus[KDY_ISS_MEM_NF+:3]) + 1;
+    return int'(bus[KDY_ISS_DST_CNT+:5]) / fields;
   endfunction
 
   // Model the table and the queue
@@ -274,6 +292,7 @@ module kdy_seq_sva #(
           ift_dst_base[ift_alloc[2:0]]             <= dsp_iss_bus_i[KDY_ISS_DST_BASE+:6];
           ift_dst_cnt[ift_alloc[2:0]]              <= dsp_iss_bus_i[KDY_ISS_DST_CNT+:5];
           ift_dst_prog[ift_alloc[2:0]]             <= '0;
+          ift_dst_rows[ift_alloc[2:0]]             <= segment_rows(dsp_iss_bus_i);
           ift_src_v[ift_alloc[2:0]][KDY_SRC_S1]    <= dsp_iss_bus_i[KDY_ISS_S1_V];
           ift_src_base[ift_alloc[2:0]][KDY_SRC_S1] <= dsp_iss_bus_i[KDY_ISS_S1_BASE+:6];
           ift_src_cnt[ift_alloc[2:0]][KDY_SRC_S1]  <= dsp_iss_bus_i[KDY_ISS_S1_CNT+:5];
@@ -320,12 +339,13 @@ module kdy_seq_sva #(
       src_pending[p] = 1'b0;
       for (int e = 0; e < Depth; e++) begin
         if (is_older(e, id) && !ift_done[e]) begin
-          if (covers(
+          if (covers_dst(
                   eg,
                   ift_dst_v[e],
                   int'(ift_dst_base[e]),
                   int'(ift_dst_cnt[e]),
-                  int'(ift_dst_prog[e])
+                  int'(ift_dst_prog[e]),
+                  ift_dst_rows[e]
               )) begin
             dst_pending[p] = 1'b1;
           end

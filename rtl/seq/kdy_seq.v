@@ -105,7 +105,7 @@ module kdy_seq (
 
   input wire dsp_iss_valid_i;
   // The sequencer reads only the pipe, group, response and FP_RED fields of
-  // the bus.
+  // the bus, and the memory shape of segment loads.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [KDY_ISS_W-1:0] dsp_iss_bus_i;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -214,6 +214,7 @@ module kdy_seq (
   wire [            VEC_SRCS-1:0] iss_src_v;
   wire [   VEC_SRCS*KDY_EG_W-1:0] iss_src_base;
   wire [VEC_SRCS*KDY_EGCNT_W-1:0] iss_src_cnt;
+  wire [         KDY_EGCNT_W-1:0] iss_dst_rows;
   wire [        KDY_RQ_IDX_W-1:0] rq_tail;
   wire                            rq_empty;
   wire                            ift_empty;
@@ -230,6 +231,8 @@ module kdy_seq (
   wire [       KDY_IFT_DEPTH-1:0] entry_fp_red;
   wire [            GROUPS_W-1:0] entry_dst_next;
   wire [            GROUPS_W-1:0] entry_dst_end;
+  wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows;
+  wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row;
   wire [        SRC_GROUPS_W-1:0] entry_src_next;
   wire [        SRC_GROUPS_W-1:0] entry_src_end;
 
@@ -244,6 +247,19 @@ module kdy_seq (
                     dsp_iss_rsp_kind_i;
   assign iss_fpu = iss_pipe == KDY_PIPE_FPU;
   assign iss_fp_red = (iss_pipe == KDY_PIPE_PRM) & dsp_iss_bus_i[KDY_ISS_FP_RED];
+
+  // Size the row mask of a segment load, whose fields each span a power of two EGs
+  wire [2:0] iss_mem_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
+  wire [2:0] iss_mem_nf = dsp_iss_bus_i[KDY_ISS_MEM_NF+:3];
+  wire [1:0] iss_mem_eew = dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
+  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
+  wire [2:0] iss_lmul = dsp_iss_bus_i[KDY_ISS_LMUL+:3];
+  wire iss_index = (iss_mem_mode == KDY_MEM_IDX_UNO) | (iss_mem_mode == KDY_MEM_IDX_ORD);
+  wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
+  wire [3:0] iss_data_bias = iss_index ? iss_lmul_bias : iss_lmul_bias + {2'd0, iss_mem_eew} - {2'd0, iss_sew};
+  wire [3:0] iss_field_shift = (iss_data_bias > 4'd3) ? iss_data_bias - 4'd3 : 4'd0;
+  wire iss_segment = (iss_pipe == KDY_PIPE_LDU) & (iss_mem_nf != 3'd0) & (iss_mem_mode != KDY_MEM_WHOLE);
+  assign iss_dst_rows = iss_segment ? (5'd2 << iss_field_shift) - 5'd1 : 5'd0;
 
   assign iss_src_v = {
     dsp_iss_bus_i[KDY_ISS_S3_V], dsp_iss_bus_i[KDY_ISS_S2_V], dsp_iss_bus_i[KDY_ISS_S1_V]
@@ -313,6 +329,7 @@ module kdy_seq (
       .alloc_dst_v_i      (dsp_iss_bus_i[KDY_ISS_DST_V]),
       .alloc_dst_base_i   (dsp_iss_bus_i[KDY_ISS_DST_BASE+:KDY_EG_W]),
       .alloc_dst_cnt_i    (dsp_iss_bus_i[KDY_ISS_DST_CNT+:KDY_EGCNT_W]),
+      .alloc_dst_rows_i   (iss_dst_rows),
       .alloc_src_v_i      (iss_src_v),
       .alloc_src_base_i   (iss_src_base),
       .alloc_src_cnt_i    (iss_src_cnt),
@@ -375,6 +392,8 @@ module kdy_seq (
       .entry_fp_red_o     (entry_fp_red),
       .entry_dst_next_o   (entry_dst_next),
       .entry_dst_end_o    (entry_dst_end),
+      .entry_dst_rows_o   (entry_dst_rows),
+      .entry_dst_row_o    (entry_dst_row),
       .entry_src_next_o   (entry_src_next),
       .entry_src_end_o    (entry_src_end)
   );
@@ -392,6 +411,8 @@ module kdy_seq (
           .entry_wrap_i    (entry_wrap),
           .entry_dst_next_i(entry_dst_next),
           .entry_dst_end_i (entry_dst_end),
+          .entry_dst_rows_i(entry_dst_rows),
+          .entry_dst_row_i (entry_dst_row),
           .entry_src_next_i(entry_src_next),
           .entry_src_end_i (entry_src_end)
       );

@@ -10,6 +10,8 @@ module kdy_seq_chk (
     entry_wrap_i,
     entry_dst_next_i,
     entry_dst_end_i,
+    entry_dst_rows_i,
+    entry_dst_row_i,
     entry_src_next_i,
     entry_src_end_i
 );
@@ -33,6 +35,8 @@ module kdy_seq_chk (
   input wire [KDY_IFT_DEPTH-1:0] entry_wrap_i;
   input wire [GROUPS_W-1:0] entry_dst_next_i;
   input wire [GROUPS_W-1:0] entry_dst_end_i;
+  input wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows_i;
+  input wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row_i;
   input wire [SRC_GROUPS_W-1:0] entry_src_next_i;
   input wire [SRC_GROUPS_W-1:0] entry_src_end_i;
 
@@ -59,9 +63,16 @@ module kdy_seq_chk (
       wire                dst_pending;
       wire [KDY_SRCS-1:0] src_pending;
 
-      // Find unwritten and unread groups
+      wire [KDY_EGCNT_W-1:0] rows;
+      wire                   row_pending;
+
+      // Find unwritten and unread groups. The rows of a segment load are a power of
+      // two and its group is aligned to them, so the EG's low bits give its row.
+      assign rows = entry_dst_rows_i[e*KDY_EGCNT_W +: KDY_EGCNT_W];
+      assign row_pending = ~|rows | ((chk_eg_i[KDY_EGCNT_W-1:0] & rows) >=
+                                     entry_dst_row_i[e*KDY_EGCNT_W +: KDY_EGCNT_W]);
       assign dst_pending = (req_eg >= entry_dst_next_i[e*BOUND_W +: BOUND_W]) &
-                           (req_eg < entry_dst_end_i[e*BOUND_W +: BOUND_W]);
+                           (req_eg < entry_dst_end_i[e*BOUND_W +: BOUND_W]) & row_pending;
 
       for (s = 0; s < KDY_SRCS; s = s + 1) begin : g_src
         assign src_pending[s] = (req_eg >= entry_src_next_i[(e*KDY_SRCS+s)*BOUND_W +: BOUND_W]) &

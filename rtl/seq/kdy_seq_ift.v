@@ -7,6 +7,7 @@ module kdy_seq_ift (
     alloc_dst_v_i,
     alloc_dst_base_i,
     alloc_dst_cnt_i,
+    alloc_dst_rows_i,
     alloc_src_v_i,
     alloc_src_base_i,
     alloc_src_cnt_i,
@@ -69,6 +70,8 @@ module kdy_seq_ift (
     entry_fp_red_o,
     entry_dst_next_o,
     entry_dst_end_o,
+    entry_dst_rows_o,
+    entry_dst_row_o,
     entry_src_next_o,
     entry_src_end_o
 );
@@ -93,6 +96,7 @@ module kdy_seq_ift (
   input wire alloc_dst_v_i;
   input wire [KDY_EG_W-1:0] alloc_dst_base_i;
   input wire [KDY_EGCNT_W-1:0] alloc_dst_cnt_i;
+  input wire [KDY_EGCNT_W-1:0] alloc_dst_rows_i;
   input wire [VEC_SRCS-1:0] alloc_src_v_i;
   input wire [VEC_SRCS*KDY_EG_W-1:0] alloc_src_base_i;
   input wire [VEC_SRCS*KDY_EGCNT_W-1:0] alloc_src_cnt_i;
@@ -162,6 +166,8 @@ module kdy_seq_ift (
   output wire [KDY_IFT_DEPTH-1:0] entry_fp_red_o;
   output wire [GROUPS_W-1:0] entry_dst_next_o;
   output wire [GROUPS_W-1:0] entry_dst_end_o;
+  output wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows_o;
+  output wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row_o;
   output wire [SRC_GROUPS_W-1:0] entry_src_next_o;
   output wire [SRC_GROUPS_W-1:0] entry_src_end_o;
 
@@ -228,6 +234,8 @@ module kdy_seq_ift (
       reg  [    KDY_EG_W-1:0] dst_base_q;
       reg  [     BOUND_W-1:0] dst_next_q;
       reg  [     BOUND_W-1:0] dst_end_q;
+      reg  [ KDY_EGCNT_W-1:0] dst_rows_q;
+      reg  [ KDY_EGCNT_W-1:0] dst_row_q;
       reg  [KDY_RQ_IDX_W-1:0] slot_q;
       reg                     v0_v_q;
       reg  [   V0_NEXT_W-1:0] v0_next_q;
@@ -301,14 +309,20 @@ module kdy_seq_ift (
         end
       end
 
-      // Track destination progress as the lowest unwritten group
+      // Track destination progress as the lowest unwritten group. A segment load
+      // counts rows of every field instead, and its lower bound stays at the base.
       always @(posedge clk_i) begin
         if (alloc_hit) begin
           dst_base_q <= alloc_dst_base_i;
           dst_next_q <= {1'b0, alloc_dst_base_i};
           dst_end_q  <= {1'b0, alloc_dst_base_i} + (alloc_dst_v_i ? {2'b00, alloc_dst_cnt_i} : {BOUND_W{1'b0}});
+          dst_rows_q <= alloc_dst_rows_i;
+          dst_row_q  <= {KDY_EGCNT_W{1'b0}};
         end else if (alu_dst_hit | ldu_dst_hit | fpu_dst_hit | prm_dst_hit) begin
-          dst_next_q <= {1'b0, dst_base_q} + {2'b00, dst_prog};
+          if (dst_rows_q == {KDY_EGCNT_W{1'b0}}) begin
+            dst_next_q <= {1'b0, dst_base_q} + {2'b00, dst_prog};
+          end
+          dst_row_q <= dst_prog;
         end
       end
 
@@ -384,6 +398,8 @@ module kdy_seq_ift (
 
       assign entry_dst_next_o[e*BOUND_W+:BOUND_W] = dst_next_q;
       assign entry_dst_end_o[e*BOUND_W+:BOUND_W] = dst_end_q;
+      assign entry_dst_rows_o[e*KDY_EGCNT_W+:KDY_EGCNT_W] = dst_rows_q;
+      assign entry_dst_row_o[e*KDY_EGCNT_W+:KDY_EGCNT_W] = dst_row_q;
       assign entry_slot[e*KDY_RQ_IDX_W+:KDY_RQ_IDX_W] = slot_q;
     end
   endgenerate

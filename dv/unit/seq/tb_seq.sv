@@ -424,6 +424,8 @@ module tb_seq;
     bus[KDY_ISS_S3_BASE+:6]  = 6'(s_grp_base[3]);
     bus[KDY_ISS_S3_CNT+:5]   = 5'(s_grp_cnt[3]);
     bus[KDY_ISS_V0_V]        = s_grp_v[4];
+    // Keep every destination contiguous; segment rows are checked at the top level
+    bus[KDY_ISS_MEM_NF+:3]   = 3'd0;
     return bus;
   endfunction
 
