@@ -473,6 +473,40 @@ void test_index_empty_body(Builder& b) {
   }
 }
 
+// Chain a vadd on the last field of a segment load, which needs progress by rows
+void test_segment_chain(Builder& b) {
+  b.program.fixed_memory = true;
+  std::vector<std::pair<size_t, size_t>> pairs;
+  for (unsigned fields = 2; fields <= 4; ++fields) {
+    b.settle_next();
+    b.set(32, 1, 16);
+    size_t load = b.next_step();
+    b.segment(false, fields, 32, 8, ACCESS_BASE + fields * 0x400, false);
+    size_t add = b.next_step();
+    unsigned last_field = 8 + 2 * (fields - 1);
+    b.int_op(VADD, VV, 24, last_field, last_field, 0, false);
+    pairs.emplace_back(load, add);
+  }
+
+  // Require the vadd's first write before the load's last one
+  b.program.measure = [pairs](const Timeline& timeline) -> std::string {
+    for (const auto& pair : pairs) {
+      uint64_t load_last = 0;
+      uint64_t add_first = UINT64_MAX;
+      for (const auto& [step, cycle] : timeline.writes) {
+        if (step == pair.first) load_last = std::max(load_last, cycle);
+        if (step == pair.second) add_first = std::min(add_first, cycle);
+      }
+      if (load_last == 0 || add_first == UINT64_MAX) return "a segment load or its vadd made no register-file write";
+      std::printf("[tb] segment_chain: load step %zu last write at cycle %llu, vadd step %zu first write at cycle %llu\n",
+                  pair.first, static_cast<unsigned long long>(load_last), pair.second,
+                  static_cast<unsigned long long>(add_first));
+      if (add_first >= load_last) return "the vadd on the last field did not chain on the segment load";
+    }
+    return "";
+  };
+}
+
 void test_random_access(Builder& b) {
   random_program(b, 800, false, true);
 }
@@ -515,6 +549,7 @@ void add_access_tests(std::map<std::string, TestBuilder>& table) {
   table["random_access_errors"] = test_random_access_errors;
   table["reset_access"] = test_reset_access;
   table["index_empty_body"] = test_index_empty_body;
+  table["segment_chain"] = test_segment_chain;
 }
 
 }  // namespace tb
