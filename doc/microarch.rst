@@ -163,7 +163,12 @@ The in-flight table has eight entries, allocated and freed in program order.
 Each entry records the destination group, the three vector sources and the
 v0 source, each with a progress counter, and a done bit. Destination
 progress counts the EGs from the group start whose single final write is
-done. Source progress counts the EGs from the source group start that the
+done. For a segment load it counts rows instead: row ``j`` is EG ``j`` of
+every field, and the entry keeps a row mask (field EGs minus one, from
+nf, EEW, SEW and LMUL). Because each field spans a power of two EGs and the
+group is aligned to it, the low bits of an EG number give its row, and an
+EG of the group is unwritten when its row is at or above the progress.
+Source progress counts the EGs from the source group start that the
 instruction will never read again. A pipe reports new progress values on its
 update ports, and the table takes them at the clock edge of the update.
 Done sets every counter to its end. Entries free from the oldest once done.
@@ -887,12 +892,13 @@ deinterleave buffer, one assembly EG per field. Returned fields of row
 ``j`` (EG ``j`` of each field) merge into their field's EG. When a field of
 a later row arrives, or the last data of the instruction is in, row ``j`` is
 written field by field, one EG per cycle, so EG ``j`` of every field is
-written before EG ``j+1`` of any field. Destination progress of a segment
-load counts rows of field 0 only, so only a consumer of field 0 chains.
-The other fields are released by ``ldu_done``. The youngest store-table and LRQ entries are found from the
-generation bits (``kdy_lsu_gen_tail`` and ``kdy_lsu_youngest``, shared by
-both units), which requires both tables to allocate in index order from
-entry 0 after reset. The load-after-load wait looks only at entries of
+written before EG ``j+1`` of any field. The load reports a row as written
+once its last field is written, so a consumer of any field chains.
+
+The youngest store-table and LRQ entries are found from the generation bits
+(``kdy_lsu_gen_tail`` and ``kdy_lsu_youngest``, shared by both units), which
+requires both tables to allocate in index order from entry 0 after reset.
+Apart from repeated bytes, the load-after-load wait looks only at entries of
 other instructions. ``ldu_done`` follows the last EG write by one cycle.
 After a cut-short instruction the remaining body EGs are written with every
 byte enable low.

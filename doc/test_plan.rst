@@ -80,6 +80,11 @@ within one load as well.
      - indexed loads and stores with vl = 0 or vstart at or past vl, at
        random SEW, index EEW and nf, behind loads of other registers
      - no access and no register write, vstart 0 afterwards, and no hang
+   * - ``segment_chain``
+     - ``vlseg2e32.v`` to ``vlseg4e32.v`` at e32 m2 from a quiet unit,
+       each followed by a ``vadd.vv`` that reads the last field, against the
+       fixed 24-cycle memory
+     - the ``vadd`` writes its first EG before the load writes its last
    * - ``vluxei32_rate``
      - three ``vluxei32.v`` at m8 with random indices over 64 KB, back to
        back from a quiet unit, against the fixed 24-cycle memory
