@@ -1,0 +1,7 @@
+rtl/fpu/kdy_fpu_est_table.v
+rtl/fpu/kdy_fpu_elem.v
+rtl/fpu/kdy_fpu_cvt.v
+rtl/fpu/kdy_fpu_lane.v
+rtl/fpu/kdy_fpu_widen.v
+rtl/fpu/kdy_fpu_dseq.v
+rtl/fpu/kdy_fpu.v

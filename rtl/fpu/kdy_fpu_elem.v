@@ -1,0 +1,230 @@
+// FP element operations without rounding
+
+module kdy_fpu_elem #(
+    parameter EXP_W = 8,
+    parameter MAN_W = 23
+) (
+    elem_op_i,
+    elem_rm_i,
+    elem_a_i,
+    elem_b_i,
+    elem_v0_i,
+    elem_res_o,
+    elem_flags_o,
+    elem_cmp_o
+);
+
+  `include "kdy_fpu.vh"
+
+  localparam W = 1 + EXP_W + MAN_W;
+  localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
+  localparam [EXP_W+1:0] BIAS = {3'b000, {(EXP_W - 1) {1'b1}}};
+
+  input wire [3:0] elem_op_i;
+  input wire [2:0] elem_rm_i;
+  input wire [W-1:0] elem_a_i;
+  input wire [W-1:0] elem_b_i;
+  input wire elem_v0_i;
+  output reg [W-1:0] elem_res_o;
+  output reg [4:0] elem_flags_o;
+  output reg elem_cmp_o;
+
+  // Classify both operands
+  wire a_sign = elem_a_i[W-1];
+  wire b_sign = elem_b_i[W-1];
+  wire [EXP_W-1:0] a_exp = elem_a_i[W-2:MAN_W];
+  wire [EXP_W-1:0] b_exp = elem_b_i[W-2:MAN_W];
+  wire [MAN_W-1:0] a_frac = elem_a_i[MAN_W-1:0];
+  wire [MAN_W-1:0] b_frac = elem_b_i[MAN_W-1:0];
+  wire a_nan = (a_exp == EXP_ONES) & (a_frac != {MAN_W{1'b0}});
+  wire b_nan = (b_exp == EXP_ONES) & (b_frac != {MAN_W{1'b0}});
+  wire a_snan = a_nan & ~a_frac[MAN_W-1];
+  wire b_snan = b_nan & ~b_frac[MAN_W-1];
+  wire a_inf = (a_exp == EXP_ONES) & (a_frac == {MAN_W{1'b0}});
+  wire a_zero = (a_exp == {EXP_W{1'b0}}) & (a_frac == {MAN_W{1'b0}});
+  wire a_sub = (a_exp == {EXP_W{1'b0}}) & (a_frac != {MAN_W{1'b0}});
+  wire b_zero = (b_exp == {EXP_W{1'b0}}) & (b_frac == {MAN_W{1'b0}});
+  wire any_nan = a_nan | b_nan;
+  wire any_snan = a_snan | b_snan;
+  wire [W-1:0] qnan = {1'b0, EXP_ONES, 1'b1, {(MAN_W - 1) {1'b0}}};
+
+  // Compare magnitudes once and order both ways
+  wire [W-2:0] a_mag = elem_a_i[W-2:0];
+  wire [W-2:0] b_mag = elem_b_i[W-2:0];
+  wire mag_lt = (a_mag < b_mag);
+  wire mag_eq = (a_mag == b_mag);
+  wire both_zero = a_zero & b_zero;
+  wire ord_eq = ~any_nan & ((mag_eq & (a_sign == b_sign)) | both_zero);
+  wire ord_lt = ~any_nan & ~both_zero &
+                ((a_sign & ~b_sign) | (~a_sign & ~b_sign & mag_lt) |
+                 (a_sign & b_sign & ~mag_lt & ~mag_eq));
+  wire ord_gt = ~any_nan & ~ord_eq & ~ord_lt;
+
+  // Normalize a subnormal a for the estimates
+  reg [EXP_W:0] a_lz;
+  integer bit_idx;
+
+  always @* begin
+    a_lz = MAN_W[EXP_W:0];
+    for (bit_idx = 0; bit_idx < MAN_W; bit_idx = bit_idx + 1) begin
+      if (a_frac[bit_idx]) a_lz = MAN_W[EXP_W:0] - 1'b1 - bit_idx[EXP_W:0];
+    end
+  end
+
+  wire [EXP_W+1:0] norm_exp = a_sub ? ({(EXP_W + 2) {1'b0}} - {1'b0, a_lz}) : {2'b00, a_exp};
+  wire [MAN_W-1:0] norm_frac = a_sub ? (a_frac << (a_lz + 1'b1)) : a_frac;
+
+  // Look up the estimate tables
+  wire est_sqrt = (elem_op_i == KDY_FPU_RSQRT7);
+  wire [6:0] est_index = est_sqrt ? {norm_exp[0], norm_frac[MAN_W-1-:6]} : norm_frac[MAN_W-1-:7];
+  wire [6:0] est_value;
+
+  kdy_fpu_est_table u_table (
+      .est_sqrt_i (est_sqrt),
+      .est_index_i(est_index),
+      .est_value_o(est_value)
+  );
+
+  // Form the reciprocal estimate
+  wire [EXP_W+1:0] rec_exp = {BIAS[EXP_W:0], 1'b0} - 1'b1 - norm_exp;
+  wire rec_ovf = norm_exp[EXP_W+1] & (norm_exp != {(EXP_W + 2) {1'b1}});
+  wire rec_sub = (rec_exp == {(EXP_W + 2) {1'b0}}) | (rec_exp == {(EXP_W + 2) {1'b1}});
+  wire [MAN_W:0] rec_full = {1'b1, est_value, {(MAN_W - 7) {1'b0}}};
+  wire [MAN_W:0] rec_shift = rec_exp[EXP_W+1] ? (rec_full >> 2) : (rec_full >> 1);
+  wire rec_to_inf = (elem_rm_i == KDY_FPU_RNE) | (elem_rm_i == KDY_FPU_RMM) |
+                    ((elem_rm_i == KDY_FPU_RDN) & a_sign) | ((elem_rm_i == KDY_FPU_RUP) & ~a_sign);
+
+  reg [W-1:0] rec_res;
+  reg [4:0] rec_flags;
+
+  always @* begin
+    rec_flags = 5'd0;
+    if (a_nan) begin
+      rec_res = qnan;
+      rec_flags[KDY_FPU_NV] = a_snan;
+    end else if (a_inf) begin
+      rec_res = {a_sign, {(W - 1) {1'b0}}};
+    end else if (a_zero) begin
+      rec_res = {a_sign, EXP_ONES, {MAN_W{1'b0}}};
+      rec_flags[KDY_FPU_DZ] = 1'b1;
+    end else if (rec_ovf) begin
+      rec_res = rec_to_inf ? {a_sign, EXP_ONES, {MAN_W{1'b0}}} :
+                             {a_sign, EXP_ONES - 1'b1, {MAN_W{1'b1}}};
+      rec_flags[KDY_FPU_OF] = 1'b1;
+      rec_flags[KDY_FPU_NX] = 1'b1;
+    end else if (rec_sub) begin
+      rec_res = {a_sign, {EXP_W{1'b0}}, rec_shift[MAN_W-1:0]};
+    end else begin
+      rec_res = {a_sign, rec_exp[EXP_W-1:0], est_value, {(MAN_W - 7) {1'b0}}};
+    end
+  end
+
+  // Form the square-root estimate
+  wire [EXP_W+2:0] rsq_sum = {BIAS, 1'b0} + {1'b0, BIAS} - 1'b1 - {norm_exp[EXP_W+1], norm_exp};
+  wire [EXP_W-1:0] rsq_exp = rsq_sum[EXP_W:1];
+
+  reg [W-1:0] rsq_res;
+  reg [4:0] rsq_flags;
+
+  always @* begin
+    rsq_flags = 5'd0;
+    if (a_nan) begin
+      rsq_res = qnan;
+      rsq_flags[KDY_FPU_NV] = a_snan;
+    end else if (a_zero) begin
+      rsq_res = {a_sign, EXP_ONES, {MAN_W{1'b0}}};
+      rsq_flags[KDY_FPU_DZ] = 1'b1;
+    end else if (a_sign) begin
+      rsq_res = qnan;
+      rsq_flags[KDY_FPU_NV] = 1'b1;
+    end else if (a_inf) begin
+      rsq_res = {W{1'b0}};
+    end else begin
+      rsq_res = {1'b0, rsq_exp, est_value, {(MAN_W - 7) {1'b0}}};
+    end
+  end
+
+  // Build the class mask
+  wire [9:0] class_bits = {
+    a_nan & ~a_snan,
+    a_snan,
+    ~a_sign & a_inf,
+    ~a_sign & ~a_nan & ~a_inf & ~a_zero & ~a_sub,
+    ~a_sign & a_sub,
+    ~a_sign & a_zero,
+    a_sign & a_zero,
+    a_sign & a_sub,
+    a_sign & ~a_nan & ~a_inf & ~a_zero & ~a_sub,
+    a_sign & a_inf
+  };
+
+  // Select the operation
+  wire pick_a_min = ord_lt | (ord_eq & a_sign);
+  wire pick_a_max = ord_gt | (ord_eq & b_sign);
+
+  always @* begin
+    elem_res_o   = elem_a_i;
+    elem_flags_o = 5'd0;
+    elem_cmp_o   = 1'b0;
+    case (elem_op_i)
+      KDY_FPU_SGNJ: elem_res_o = {b_sign, elem_a_i[W-2:0]};
+      KDY_FPU_SGNJN: elem_res_o = {~b_sign, elem_a_i[W-2:0]};
+      KDY_FPU_SGNJX: elem_res_o = {a_sign ^ b_sign, elem_a_i[W-2:0]};
+      KDY_FPU_MIN, KDY_FPU_MAX: begin
+        if (a_nan & b_nan) begin
+          elem_res_o = qnan;
+        end else if (a_nan) begin
+          elem_res_o = elem_b_i;
+        end else if (b_nan) begin
+          elem_res_o = elem_a_i;
+        end else if (elem_op_i == KDY_FPU_MIN) begin
+          elem_res_o = pick_a_min ? elem_a_i : elem_b_i;
+        end else begin
+          elem_res_o = pick_a_max ? elem_a_i : elem_b_i;
+        end
+        elem_flags_o[KDY_FPU_NV] = any_snan;
+      end
+      KDY_FPU_FEQ: begin
+        elem_cmp_o = ord_eq;
+        elem_flags_o[KDY_FPU_NV] = any_snan;
+      end
+      KDY_FPU_FNE: begin
+        elem_cmp_o = ~ord_eq;
+        elem_flags_o[KDY_FPU_NV] = any_snan;
+      end
+      KDY_FPU_FLT: begin
+        elem_cmp_o = ord_lt;
+        elem_flags_o[KDY_FPU_NV] = any_nan;
+      end
+      KDY_FPU_FLE: begin
+        elem_cmp_o = ord_lt | ord_eq;
+        elem_flags_o[KDY_FPU_NV] = any_nan;
+      end
+      KDY_FPU_FGT: begin
+        elem_cmp_o = ord_gt;
+        elem_flags_o[KDY_FPU_NV] = any_nan;
+      end
+      KDY_FPU_FGE: begin
+        elem_cmp_o = ord_gt | ord_eq;
+        elem_flags_o[KDY_FPU_NV] = any_nan;
+      end
+      KDY_FPU_CLASS: elem_res_o = {{(W - 10) {1'b0}}, class_bits};
+      KDY_FPU_MERGE: elem_res_o = elem_v0_i ? elem_b_i : elem_a_i;
+      KDY_FPU_REC7: begin
+        elem_res_o   = rec_res;
+        elem_flags_o = rec_flags;
+      end
+      KDY_FPU_RSQRT7: begin
+        elem_res_o   = rsq_res;
+        elem_flags_o = rsq_flags;
+      end
+      default: ;
+    endcase
+  end
+
+  // Only the table index bits of the fraction and the fitting exponent bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, norm_frac, rec_shift, rsq_sum};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
