@@ -153,7 +153,7 @@ module kdy_fpu (
   always @* begin
     iss_unit = KDY_FPU_UNIT_MISC;
     iss_op = KDY_FPU_SGNJ;
-    iss_mode = KDY_FPU_FMA_ADD;
+    iss_mode = KDY_FMA_ADD;
     iss_route = ROUTE_AB;
     iss_neg_a = 1'b0;
     iss_neg_c = 1'b0;
@@ -228,7 +228,7 @@ module kdy_fpu (
       end
       6'b100100: begin
         iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FPU_FMA_MUL;
+        iss_mode = KDY_FMA_MUL;
       end
       6'b100111: begin
         iss_unit  = KDY_FPU_UNIT_FMA;
@@ -236,7 +236,7 @@ module kdy_fpu (
       end
       6'b1010??: begin
         iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FPU_FMA_MADD;
+        iss_mode = KDY_FMA_MADD;
         iss_route = ROUTE_MADD;
         iss_neg_a = iss_f6[0];
         iss_neg_c = iss_f6[0] ^ iss_f6[1];
@@ -244,7 +244,7 @@ module kdy_fpu (
       end
       6'b1011??: begin
         iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FPU_FMA_MADD;
+        iss_mode = KDY_FMA_MADD;
         iss_route = ROUTE_MACC;
         iss_neg_a = iss_f6[0];
         iss_neg_c = iss_f6[0] ^ iss_f6[1];
@@ -265,14 +265,14 @@ module kdy_fpu (
       end
       6'b111000: begin
         iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FPU_FMA_MUL;
+        iss_mode = KDY_FMA_MUL;
         iss_wide = 1'b1;
         iss_a_narrow = 1'b1;
         iss_b_narrow = 1'b1;
       end
       6'b1111??: begin
         iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FPU_FMA_MADD;
+        iss_mode = KDY_FMA_MADD;
         iss_route = ROUTE_MACC;
         iss_neg_a = iss_f6[0];
         iss_neg_c = iss_f6[0] ^ iss_f6[1];
@@ -862,7 +862,7 @@ module kdy_fpu (
       if (prm_fire) begin
         xr_unit_q <= prm_add ? KDY_FPU_UNIT_FMA : KDY_FPU_UNIT_MISC;
         xr_op_q <= prm_widen ? KDY_FPU_CVT : (prm_fpu_req_op_i == 2'd1) ? KDY_FPU_MIN : KDY_FPU_MAX;
-        xr_mode_q <= KDY_FPU_FMA_ADD;
+        xr_mode_q <= KDY_FMA_ADD;
         xr_dbl_q <= prm_fpu_req_dbl_i;
         xr_sqrt_q <= 1'b0;
         xr_code_q <= CVT_WIDEN_FF;

@@ -27,11 +27,6 @@ localparam [1:0] KDY_FPU_FMT_D = 2'd2;
 localparam [31:0] KDY_FPU_QNAN_S = 32'h7fc0_0000;
 localparam [63:0] KDY_FPU_QNAN_D = 64'h7ff8_0000_0000_0000;
 
-// FMA modes
-localparam [1:0] KDY_FPU_FMA_MADD = 2'd0;
-localparam [1:0] KDY_FPU_FMA_MUL = 2'd1;
-localparam [1:0] KDY_FPU_FMA_ADD = 2'd2;
-
 // Execution units of a micro-op
 localparam [1:0] KDY_FPU_UNIT_FMA = 2'd0;
 localparam [1:0] KDY_FPU_UNIT_MISC = 2'd1;
