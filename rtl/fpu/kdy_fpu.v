@@ -581,7 +581,10 @@ module kdy_fpu (
   reg x_dst_narrow_q;
   reg x_mask_dst_q;
 
-  wire x_live = pq_valid_q[x_slot_q];
+  // A slot whose micro-ops have all issued stays valid until its last write,
+  // several cycles later, so it must not be stepped again meanwhile
+  reg [1:0] pq_issued_q;
+  wire x_live = pq_valid_q[x_slot_q] & ~pq_issued_q[x_slot_q];
   wire x_last = (x_idx_q == x_end_q);
   wire x_pair = (x_ulog_q == 2'd2);
   wire x_dbl = ~x_pair;
@@ -625,6 +628,19 @@ module kdy_fpu (
   wire x_fill_other = seq_fpu_valid_i & (pq_tail_q == x_other);
 
   // Step through the micro-ops of each instruction
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pq_issued_q <= 2'b00;
+    end else begin
+      if (x_turn) begin
+        pq_issued_q[x_slot_q] <= 1'b1;
+      end
+      if (seq_fpu_valid_i) begin
+        pq_issued_q[pq_tail_q] <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       x_slot_q <= 1'b0;
