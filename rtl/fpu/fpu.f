@@ -9,3 +9,4 @@ rtl/fpu/kdy_fpu_cvt.v
 rtl/fpu/kdy_fpu_lane.v
 rtl/fpu/kdy_fpu_widen.v
 rtl/fpu/kdy_fpu_dseq.v
+rtl/fpu/kdy_fpu.v

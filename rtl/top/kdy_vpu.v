@@ -316,62 +316,51 @@ module kdy_vpu (
   // Tie off the pipes and ports not built yet
   wire                              fpu_age_ok;
   wire                              prm_age_ok;
+  wire                              prm_fpu_req_valid;
+  wire                              fpu_prm_req_ready;
+  wire                              fpu_prm_rsp_valid;
+  wire [63:0]                       fpu_prm_rsp_data;
+  wire [4:0]                        fpu_prm_rsp_flags;
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_sink = &{
-    seq_fpu_valid,
     seq_prm_valid,
-    fpu_age_ok,
     prm_age_ok,
-    chk_ok[KDY_SB_PRM_W:KDY_SB_ADR_IDX],
-    vrf_rd_gnt[KDY_VRF_RD_PRM_C:KDY_VRF_RD_ADR],
-    vrf_rd_data[KDY_VRF_RD_PORTS*KDY_DLEN-1:KDY_VRF_RD_ADR*KDY_DLEN],
-    vrf_wr_gnt[KDY_VRF_WR_PRM:KDY_VRF_WR_FPU]
+    chk_ok[KDY_SB_PRM_W:KDY_SB_PRM_A],
+    chk_ok[KDY_SB_ADR_IDX],
+    vrf_rd_gnt[KDY_VRF_RD_PRM_C:KDY_VRF_RD_PRM_A],
+    vrf_rd_gnt[KDY_VRF_RD_ADR],
+    vrf_rd_data[KDY_VRF_RD_PORTS*KDY_DLEN-1:KDY_VRF_RD_PRM_A*KDY_DLEN],
+    vrf_rd_data[KDY_VRF_RD_ADR*KDY_DLEN+:KDY_DLEN],
+    vrf_wr_gnt[KDY_VRF_WR_PRM],
+    fpu_prm_req_ready,
+    fpu_prm_rsp_valid,
+    fpu_prm_rsp_data,
+    fpu_prm_rsp_flags
   };
   /* verilator lint_on UNUSEDSIGNAL */
-  assign fpu_room          = 1'b0;
+  assign prm_fpu_req_valid = 1'b0;
   assign prm_room          = 1'b0;
-  assign fpu_chk_valid     = 5'd0;
-  assign fpu_chk_id        = {5 * KDY_IFT_ID_W{1'b0}};
-  assign fpu_chk_eg        = {5 * KDY_EG_W{1'b0}};
-  assign fpu_chk_write     = 5'd0;
   assign prm_chk_valid     = 5'd0;
   assign prm_chk_id        = {5 * KDY_IFT_ID_W{1'b0}};
   assign prm_chk_eg        = {5 * KDY_EG_W{1'b0}};
   assign prm_chk_write     = 5'd0;
-  assign fpu_rd_req        = 3'd0;
-  assign fpu_rd_eg         = {3 * KDY_EG_W{1'b0}};
   assign prm_rd_req        = 3'd0;
   assign prm_rd_eg         = {3 * KDY_EG_W{1'b0}};
-  assign fpu_wr_req        = 1'b0;
-  assign fpu_wr_eg         = {KDY_EG_W{1'b0}};
-  assign fpu_wr_data       = {KDY_DLEN{1'b0}};
-  assign fpu_wr_be         = {KDY_EG_BYTES{1'b0}};
   assign prm_wr_req        = 1'b0;
   assign prm_wr_eg         = {KDY_EG_W{1'b0}};
   assign prm_wr_data       = {KDY_DLEN{1'b0}};
   assign prm_wr_be         = {KDY_EG_BYTES{1'b0}};
-  assign fpu_dst_upd_valid = 1'b0;
-  assign fpu_dst_upd_id    = {KDY_IFT_ID_W{1'b0}};
-  assign fpu_dst_upd_prog  = {KDY_EGCNT_W{1'b0}};
   assign prm_dst_upd_valid = 1'b0;
   assign prm_dst_upd_id    = {KDY_IFT_ID_W{1'b0}};
   assign prm_dst_upd_prog  = {KDY_EGCNT_W{1'b0}};
-  assign fpu_src_upd_valid = {KDY_SRCS{1'b0}};
-  assign fpu_src_upd_id    = {KDY_IFT_ID_W{1'b0}};
-  assign fpu_src_upd_prog  = {KDY_SRCS * KDY_EGCNT_W{1'b0}};
   assign prm_src_upd_valid = {KDY_SRCS{1'b0}};
   assign prm_src_upd_id    = {KDY_IFT_ID_W{1'b0}};
   assign prm_src_upd_prog  = {KDY_SRCS * KDY_EGCNT_W{1'b0}};
-  assign fpu_done_valid    = 1'b0;
-  assign fpu_done_id       = {KDY_IFT_ID_W{1'b0}};
-  assign fpu_done_fflags   = 5'd0;
   assign prm_done_valid    = 1'b0;
   assign prm_done_id       = {KDY_IFT_ID_W{1'b0}};
   assign prm_done_fflags   = 5'd0;
   assign prm_done_scalar   = 64'd0;
-  assign fpu_age_id        = {KDY_IFT_ID_W{1'b0}};
   assign prm_age_id        = {KDY_IFT_ID_W{1'b0}};
-  assign fpu_idle          = 1'b1;
   assign prm_idle          = 1'b1;
   assign adr_idx_chk_valid = 1'b0;
   assign adr_idx_chk_id    = {KDY_IFT_ID_W{1'b0}};
@@ -584,6 +573,52 @@ module kdy_vpu (
       .alu_done_id_o       (alu_done_id),
       .alu_done_vxsat_o    (alu_done_vxsat),
       .alu_idle_o          (alu_idle)
+  );
+
+  kdy_fpu u_fpu (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .seq_fpu_valid_i     (seq_fpu_valid),
+      .seq_iss_id_i        (seq_iss_id),
+      .dsp_iss_bus_i       (dsp_iss_bus),
+      .fpu_room_o          (fpu_room),
+      .fpu_chk_valid_o     (fpu_chk_valid),
+      .fpu_chk_id_o        (fpu_chk_id),
+      .fpu_chk_eg_o        (fpu_chk_eg),
+      .fpu_chk_write_o     (fpu_chk_write),
+      .fpu_chk_ok_i        (chk_ok[KDY_SB_FPU_W:KDY_SB_FPU_A]),
+      .fpu_rd_req_o        (fpu_rd_req),
+      .fpu_rd_eg_o         (fpu_rd_eg),
+      .fpu_rd_gnt_i        (vrf_rd_gnt[KDY_VRF_RD_FPU_C:KDY_VRF_RD_FPU_A]),
+      .fpu_rd_data_i       (vrf_rd_data[KDY_VRF_RD_FPU_A*KDY_DLEN+:3*KDY_DLEN]),
+      .fpu_wr_req_o        (fpu_wr_req),
+      .fpu_wr_eg_o         (fpu_wr_eg),
+      .fpu_wr_data_o       (fpu_wr_data),
+      .fpu_wr_be_o         (fpu_wr_be),
+      .fpu_wr_gnt_i        (vrf_wr_gnt[KDY_VRF_WR_FPU]),
+      .vrf_v0_i            (vrf_v0),
+      .fpu_dst_upd_valid_o (fpu_dst_upd_valid),
+      .fpu_dst_upd_id_o    (fpu_dst_upd_id),
+      .fpu_dst_upd_prog_o  (fpu_dst_upd_prog),
+      .fpu_src_upd_valid_o (fpu_src_upd_valid),
+      .fpu_src_upd_id_o    (fpu_src_upd_id),
+      .fpu_src_upd_prog_o  (fpu_src_upd_prog),
+      .fpu_done_valid_o    (fpu_done_valid),
+      .fpu_done_id_o       (fpu_done_id),
+      .fpu_done_fflags_o   (fpu_done_fflags),
+      .fpu_idle_o          (fpu_idle),
+      .fpu_age_id_o        (fpu_age_id),
+      .fpu_age_ok_i        (fpu_age_ok),
+      .prm_fpu_req_valid_i (prm_fpu_req_valid),
+      .fpu_prm_req_ready_o (fpu_prm_req_ready),
+      .prm_fpu_req_op_i    (2'd0),
+      .prm_fpu_req_dbl_i   (1'b0),
+      .prm_fpu_req_rm_i    (3'd0),
+      .prm_fpu_req_a_i     (64'd0),
+      .prm_fpu_req_b_i     (64'd0),
+      .fpu_prm_rsp_valid_o (fpu_prm_rsp_valid),
+      .fpu_prm_rsp_data_o  (fpu_prm_rsp_data),
+      .fpu_prm_rsp_flags_o (fpu_prm_rsp_flags)
   );
 
   kdy_adr u_adr (

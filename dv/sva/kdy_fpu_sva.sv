@@ -1,0 +1,154 @@
+// FP pipe checker
+
+module kdy_fpu_sva (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         seq_fpu_valid,
+    input logic         fpu_room,
+    input logic [  1:0] pq_valid,
+    input logic [  3:0] head_id,
+    input logic [  2:0] opq_pop,
+    input logic [  2:0] opq_head_valid,
+    input logic         x_go,
+    input logic         hold,
+    input logic         xr_load,
+    input logic [  5:1] tag_valid,
+    input logic [  1:0] tag_unit,
+    input logic         tag_rsp,
+    input logic [  1:0] fma_valid,
+    input logic         w_valid,
+    input logic         w_fire,
+    input logic [  5:0] w_eg,
+    input logic [127:0] w_data,
+    input logic [ 15:0] w_be,
+    input logic         wr_req,
+    input logic         chk_ok_w,
+    input logic         dst_upd_valid,
+    input logic [  3:0] dst_upd_id,
+    input logic         done_valid,
+    input logic [  3:0] done_id,
+    input logic         dseq_load,
+    input logic         dseq_busy,
+    input logic         mask_load,
+    input logic         mask_old_valid,
+    input logic         mask_take,
+    input logic         fdiv_valid,
+    input logic         fdiv_ready,
+    input logic [ 63:0] fdiv_a,
+    input logic [ 63:0] fdiv_b,
+    input logic         prm_req_fire,
+    input logic         prm_rsp_valid
+);
+
+  // Issue only into a free pipe queue slot
+  a_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_fpu_valid |-> fpu_room);
+
+  // Operand queues pop only a present head
+  a_opq_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (opq_pop & ~opq_head_valid) == 3'b000);
+
+  // Nothing enters the operand stage during a write stall
+  a_no_load_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> !xr_load);
+
+  // The tags and the FMA lanes agree on every FMA result
+  a_fma_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (tag_valid[5] && tag_unit == 2'd0) |-> fma_valid == 2'b11);
+  a_fma_no_stray :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fma_valid != 2'b00 |-> (tag_valid[5] && tag_unit == 2'd0));
+
+  // A stalled write keeps its EG, data and enables
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_valid && !w_fire |=> w_valid && $stable(w_eg) && $stable(w_data) &&
+                   $stable(w_be));
+  a_w_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> w_valid && chk_ok_w);
+
+  // Progress and done name the oldest instruction
+  a_done_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid |-> pq_valid != 2'b00 && done_id == head_id);
+  a_upd_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dst_upd_valid |-> dst_upd_id == head_id);
+
+  // The divide sequencer takes one micro-op at a time
+  a_dseq_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dseq_load |-> !dseq_busy);
+  a_fdiv_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fdiv_valid && !fdiv_ready |=> fdiv_valid && $stable(fdiv_a) && $stable(fdiv_b));
+
+  // The old mask register is never overwritten before its merge
+  a_mask_old :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mask_load |-> !mask_old_valid || mask_take);
+
+  // Reduction steps answer in order, at most one per pipeline stage in flight
+  int unsigned prm_outstanding;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) prm_outstanding <= 0;
+    else prm_outstanding <= prm_outstanding + prm_req_fire - prm_rsp_valid;
+  end
+  a_prm_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prm_rsp_valid |-> prm_outstanding + prm_req_fire > 0);
+  a_prm_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prm_outstanding <= 6);
+  a_prm_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prm_rsp_valid |-> tag_valid[5] && tag_rsp);
+
+  // Cover a write stall, a divide and a reduction step
+  c_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold && tag_valid[5]);
+  c_div :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dseq_load);
+  c_prm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) prm_rsp_valid);
+
+endmodule
+
+bind kdy_fpu kdy_fpu_sva u_fpu_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .seq_fpu_valid(seq_fpu_valid_i),
+    .fpu_room(fpu_room_o),
+    .pq_valid(pq_valid_q),
+    .head_id(pq_id_q[pq_head_q]),
+    .opq_pop({c_pop, b_pop, a_pop}),
+    .opq_head_valid({c_head_valid, b_head_valid, a_head_valid}),
+    .x_go(x_go),
+    .hold(hold),
+    .xr_load(xr_load),
+    .tag_valid(tag_valid_q),
+    .tag_unit(tag_unit_q[5]),
+    .tag_rsp(tag_rsp_q[5]),
+    .fma_valid(fma_valid),
+    .w_valid(w_valid_q),
+    .w_fire(w_fire),
+    .w_eg(w_eg_q),
+    .w_data(w_data_q),
+    .w_be(w_be_q),
+    .wr_req(fpu_wr_req_o),
+    .chk_ok_w(fpu_chk_ok_i[4]),
+    .dst_upd_valid(fpu_dst_upd_valid_o),
+    .dst_upd_id(fpu_dst_upd_id_o),
+    .done_valid(fpu_done_valid_o),
+    .done_id(fpu_done_id_o),
+    .dseq_load(dseq_load),
+    .dseq_busy(dseq_busy),
+    .mask_load(c_pop & x_mask_dst_q),
+    .mask_old_valid(mask_old_valid_q),
+    .mask_take(mask_take),
+    .fdiv_valid(fdiv_valid),
+    .fdiv_ready(fdiv_ready),
+    .fdiv_a(fdiv_a),
+    .fdiv_b(fdiv_b),
+    .prm_req_fire(prm_fire),
+    .prm_rsp_valid(fpu_prm_rsp_valid_o)
+);
