@@ -9,4 +9,7 @@ rtl/fpu/kdy_fpu_cvt.v
 rtl/fpu/kdy_fpu_lane.v
 rtl/fpu/kdy_fpu_widen.v
 rtl/fpu/kdy_fpu_dseq.v
+rtl/fpu/kdy_fpu_dec.v
+rtl/fpu/kdy_fpu_opnd.v
+rtl/fpu/kdy_fpu_wb.v
 rtl/fpu/kdy_fpu.v

@@ -110,11 +110,6 @@ module kdy_fpu (
   localparam CHK_V0 = 3;
   localparam CHK_W = 4;
 
-  // FMA operand routes
-  localparam [1:0] ROUTE_AB = 2'd0;
-  localparam [1:0] ROUTE_MACC = 2'd1;
-  localparam [1:0] ROUTE_MADD = 2'd2;
-
   // Conversion code of the reduction widen request (vfwcvt.f.f.v)
   localparam [4:0] CVT_WIDEN_FF = 5'b01100;
 
@@ -134,161 +129,45 @@ module kdy_fpu (
   wire [EG_W-1:0] iss_s2_base = dsp_iss_bus_i[KDY_ISS_S2_BASE+:EG_W];
 
   // Decode the operation
-  reg [1:0] iss_unit;
-  reg [3:0] iss_op;
-  reg [1:0] iss_mode;
-  reg [1:0] iss_route;
-  reg iss_neg_a;
-  reg iss_neg_c;
-  reg iss_swap;
-  reg iss_sqrt;
-  reg iss_a_narrow;
-  reg iss_b_narrow;
-  reg iss_wide;
-  reg iss_dst_narrow;
-  reg iss_mask_dst;
-  reg iss_unary;
-  reg iss_use_c;
+  wire [1:0] iss_unit;
+  wire [3:0] iss_op;
+  wire [1:0] iss_mode;
+  wire [1:0] iss_route;
+  wire iss_neg_a;
+  wire iss_neg_c;
+  wire iss_swap;
+  wire iss_sqrt;
+  wire iss_a_narrow;
+  wire iss_b_narrow;
+  wire iss_wide;
+  wire iss_dst_narrow;
+  wire iss_mask_dst;
+  wire iss_need_a;
+  wire iss_need_b;
+  wire iss_need_c;
 
-  always @* begin
-    iss_unit = KDY_FPU_UNIT_MISC;
-    iss_op = KDY_FPU_SGNJ;
-    iss_mode = KDY_FMA_ADD;
-    iss_route = ROUTE_AB;
-    iss_neg_a = 1'b0;
-    iss_neg_c = 1'b0;
-    iss_swap = 1'b0;
-    iss_sqrt = 1'b0;
-    iss_a_narrow = 1'b0;
-    iss_b_narrow = 1'b0;
-    iss_wide = 1'b0;
-    iss_dst_narrow = 1'b0;
-    iss_mask_dst = 1'b0;
-    iss_unary = 1'b0;
-    iss_use_c = 1'b0;
-    casez (iss_f6)
-      6'b000000: iss_unit = KDY_FPU_UNIT_FMA;
-      6'b000010: begin
-        iss_unit  = KDY_FPU_UNIT_FMA;
-        iss_neg_c = 1'b1;
-      end
-      6'b000100: iss_op = KDY_FPU_MIN;
-      6'b000110: iss_op = KDY_FPU_MAX;
-      6'b001000: iss_op = KDY_FPU_SGNJ;
-      6'b001001: iss_op = KDY_FPU_SGNJN;
-      6'b001010: iss_op = KDY_FPU_SGNJX;
-      6'b010010: begin
-        iss_op = KDY_FPU_CVT;
-        iss_unary = 1'b1;
-        iss_wide = (iss_code[4:3] != 2'b00);
-        iss_a_narrow = (iss_code[4:3] == 2'b01);
-        iss_dst_narrow = (iss_code[4:3] == 2'b10);
-      end
-      6'b010011: begin
-        iss_unary = 1'b1;
-        case (iss_code)
-          5'b00000: begin
-            iss_unit = KDY_FPU_UNIT_DIV;
-            iss_sqrt = 1'b1;
-          end
-          5'b00100: iss_op = KDY_FPU_RSQRT7;
-          5'b00101: iss_op = KDY_FPU_REC7;
-          default:  iss_op = KDY_FPU_CLASS;
-        endcase
-      end
-      6'b010111: iss_op = KDY_FPU_MERGE;
-      6'b011000: begin
-        iss_op = KDY_FPU_FEQ;
-        iss_mask_dst = 1'b1;
-      end
-      6'b011001: begin
-        iss_op = KDY_FPU_FLE;
-        iss_mask_dst = 1'b1;
-      end
-      6'b011011: begin
-        iss_op = KDY_FPU_FLT;
-        iss_mask_dst = 1'b1;
-      end
-      6'b011100: begin
-        iss_op = KDY_FPU_FNE;
-        iss_mask_dst = 1'b1;
-      end
-      6'b011101: begin
-        iss_op = KDY_FPU_FGT;
-        iss_mask_dst = 1'b1;
-      end
-      6'b011111: begin
-        iss_op = KDY_FPU_FGE;
-        iss_mask_dst = 1'b1;
-      end
-      6'b100000: iss_unit = KDY_FPU_UNIT_DIV;
-      6'b100001: begin
-        iss_unit = KDY_FPU_UNIT_DIV;
-        iss_swap = 1'b1;
-      end
-      6'b100100: begin
-        iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FMA_MUL;
-      end
-      6'b100111: begin
-        iss_unit  = KDY_FPU_UNIT_FMA;
-        iss_neg_a = 1'b1;
-      end
-      6'b1010??: begin
-        iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FMA_MADD;
-        iss_route = ROUTE_MADD;
-        iss_neg_a = iss_f6[0];
-        iss_neg_c = iss_f6[0] ^ iss_f6[1];
-        iss_use_c = 1'b1;
-      end
-      6'b1011??: begin
-        iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FMA_MADD;
-        iss_route = ROUTE_MACC;
-        iss_neg_a = iss_f6[0];
-        iss_neg_c = iss_f6[0] ^ iss_f6[1];
-        iss_use_c = 1'b1;
-      end
-      6'b1100?0: begin
-        iss_unit = KDY_FPU_UNIT_FMA;
-        iss_neg_c = iss_f6[1];
-        iss_wide = 1'b1;
-        iss_a_narrow = 1'b1;
-        iss_b_narrow = 1'b1;
-      end
-      6'b1101?0: begin
-        iss_unit = KDY_FPU_UNIT_FMA;
-        iss_neg_c = iss_f6[1];
-        iss_wide = 1'b1;
-        iss_b_narrow = 1'b1;
-      end
-      6'b111000: begin
-        iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FMA_MUL;
-        iss_wide = 1'b1;
-        iss_a_narrow = 1'b1;
-        iss_b_narrow = 1'b1;
-      end
-      6'b1111??: begin
-        iss_unit = KDY_FPU_UNIT_FMA;
-        iss_mode = KDY_FMA_MADD;
-        iss_route = ROUTE_MACC;
-        iss_neg_a = iss_f6[0];
-        iss_neg_c = iss_f6[0] ^ iss_f6[1];
-        iss_use_c = 1'b1;
-        iss_wide = 1'b1;
-        iss_a_narrow = 1'b1;
-        iss_b_narrow = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  wire iss_merge = (iss_op == KDY_FPU_MERGE) & (iss_unit == KDY_FPU_UNIT_MISC);
-  wire iss_need_a = ~(iss_merge & iss_vm);
-  wire iss_need_b = iss_vv & ~iss_unary;
-  wire iss_need_c = iss_use_c | iss_mask_dst;
+  kdy_fpu_dec u_dec (
+      .dec_f6_i        (iss_f6),
+      .dec_code_i      (iss_code),
+      .dec_vv_i        (iss_vv),
+      .dec_vm_i        (iss_vm),
+      .dec_unit_o      (iss_unit),
+      .dec_op_o        (iss_op),
+      .dec_mode_o      (iss_mode),
+      .dec_route_o     (iss_route),
+      .dec_neg_a_o     (iss_neg_a),
+      .dec_neg_c_o     (iss_neg_c),
+      .dec_swap_o      (iss_swap),
+      .dec_sqrt_o      (iss_sqrt),
+      .dec_a_narrow_o  (iss_a_narrow),
+      .dec_b_narrow_o  (iss_b_narrow),
+      .dec_wide_o      (iss_wide),
+      .dec_dst_narrow_o(iss_dst_narrow),
+      .dec_mask_dst_o  (iss_mask_dst),
+      .dec_need_a_o    (iss_need_a),
+      .dec_need_b_o    (iss_need_b),
+      .dec_need_c_o    (iss_need_c)
+  );
   wire [1:0] iss_ulog = iss_sew + {1'b0, iss_wide};
 
   // Micro-ops cover four elements at 32 bits and two at 64 bits
@@ -762,63 +641,29 @@ module kdy_fpu (
     end
   end
 
-  // Take the lane operands; narrow sources give each lane 32 bits
-  wire [63:0] a_half = x_idx_q[0] ? a_head[127:64] : a_head[63:0];
-  wire [63:0] b_half = x_idx_q[0] ? b_head[127:64] : b_head[63:0];
-  wire [127:0] a_raw = x_a_narrow_q ? {32'd0, a_half[63:32], 32'd0, a_half[31:0]} : a_head;
-  wire [127:0] b_vec = x_b_narrow_q ? {32'd0, b_half[63:32], 32'd0, b_half[31:0]} : b_head;
-  wire [127:0] b_scalar = (x_dbl & ~x_b_narrow_q) ? {2{x_scalar_q}} :
-                          x_b_narrow_q ? {2{32'd0, x_scalar_q[31:0]}} : {4{x_scalar_q[31:0]}};
-  wire [127:0] b_raw = x_vv_q ? b_vec : b_scalar;
+  // Prepare the operands of each unit
+  wire [127:0] opnd_a;
+  wire [127:0] opnd_b;
+  wire [127:0] opnd_c;
 
-  // Widen binary32 sources of the widening FMA forms
-  wire [127:0] a_wide;
-  wire [127:0] b_wide;
-
-  genvar lane_gen;
-  generate
-    for (lane_gen = 0; lane_gen < 2; lane_gen = lane_gen + 1) begin : g_widen
-      kdy_fpu_widen u_widen_a (
-          .widen_i(a_raw[64*lane_gen+:32]),
-          .widen_o(a_wide[64*lane_gen+:64])
-      );
-
-      kdy_fpu_widen u_widen_b (
-          .widen_i(b_raw[64*lane_gen+:32]),
-          .widen_o(b_wide[64*lane_gen+:64])
-      );
-    end
-  endgenerate
-
-  // Route and negate the FMA operands
-  wire [127:0] fma_src_a = x_a_narrow_q ? a_wide : a_raw;
-  wire [127:0] fma_src_b = x_b_narrow_q ? b_wide : b_raw;
-  wire [127:0] sign_bits = x_dbl ? {1'b1, 63'd0, 1'b1, 63'd0} : {4{1'b1, 31'd0}};
-  reg [127:0] fma_a;
-  reg [127:0] fma_b;
-  reg [127:0] fma_c;
-
-  always @* begin
-    case (x_route_q)
-      ROUTE_MACC: begin
-        fma_a = fma_src_b;
-        fma_b = fma_src_a;
-        fma_c = c_head;
-      end
-      ROUTE_MADD: begin
-        fma_a = fma_src_b;
-        fma_b = c_head;
-        fma_c = fma_src_a;
-      end
-      default: begin
-        fma_a = fma_src_a;
-        fma_b = fma_src_b;
-        fma_c = fma_src_b;
-      end
-    endcase
-    if (x_neg_q[0]) fma_a = fma_a ^ sign_bits;
-    if (x_neg_q[1]) fma_c = fma_c ^ sign_bits;
-  end
+  kdy_fpu_opnd u_opnd (
+      .opnd_a_head_i  (a_head),
+      .opnd_b_head_i  (b_head),
+      .opnd_c_head_i  (c_head),
+      .opnd_scalar_i  (x_scalar_q),
+      .opnd_part_i    (x_idx_q[0]),
+      .opnd_a_narrow_i(x_a_narrow_q),
+      .opnd_b_narrow_i(x_b_narrow_q),
+      .opnd_vv_i      (x_vv_q),
+      .opnd_dbl_i     (x_dbl),
+      .opnd_unit_i    (x_unit_q),
+      .opnd_route_i   (x_route_q),
+      .opnd_neg_i     (x_neg_q),
+      .opnd_swap_i    (x_swap_q),
+      .opnd_a_o       (opnd_a),
+      .opnd_b_o       (opnd_b),
+      .opnd_c_o       (opnd_c)
+  );
 
   // Select the v0 bits of each lane for vfmerge
   wire [3:0] merge_sel = x_vm_q ? 4'hf : v0_bits;
@@ -905,23 +750,9 @@ module kdy_fpu (
         xr_sew_q <= x_sew_q;
         xr_rm_q <= x_rm_q;
         xr_v0_q <= lane_v0;
-        case (x_unit_q)
-          KDY_FPU_UNIT_FMA: begin
-            xr_a_q <= fma_a;
-            xr_b_q <= fma_b;
-            xr_c_q <= fma_c;
-          end
-          KDY_FPU_UNIT_DIV: begin
-            xr_a_q <= x_swap_q ? b_raw : a_raw;
-            xr_b_q <= x_swap_q ? a_raw : b_raw;
-            xr_c_q <= c_head;
-          end
-          default: begin
-            xr_a_q <= a_raw;
-            xr_b_q <= b_raw;
-            xr_c_q <= c_head;
-          end
-        endcase
+        xr_a_q <= opnd_a;
+        xr_b_q <= opnd_b;
+        xr_c_q <= opnd_c;
         tag_rsp_q[0] <= 1'b0;
         tag_dbl_q[0] <= x_dbl;
         tag_last_q[0] <= x_last;
@@ -975,6 +806,8 @@ module kdy_fpu (
   end
 
   // FMA lanes
+  genvar lane_gen;
+
   wire [127:0] fma_res;
   wire [19:0] fma_flags;
   wire [1:0] fma_valid;
@@ -1109,7 +942,7 @@ module kdy_fpu (
   // Exit stage: one micro-op from the lanes or the divider
   wire e_pipe = tag_valid_q[5];
   wire e_valid = e_pipe | dseq_done;
-  wire e_fire = e_valid & ~hold;
+  wire e_fire;
   wire e_rsp = e_pipe & tag_rsp_q[5];
   wire e_fma = (tag_unit_q[5] == KDY_FPU_UNIT_FMA);
   wire e_dbl = e_pipe ? tag_dbl_q[5] : d_dbl_q;
@@ -1133,158 +966,53 @@ module kdy_fpu (
   assign fpu_prm_rsp_data_o = e_dbl ? e_data[63:0] : {32'd0, e_data[31:0]};
   assign fpu_prm_rsp_flags_o = e_lane_flags[4:0];
 
-  // Keep the old mask EG for the compare that will merge into it
-  reg mask_old_valid_q;
-  reg [127:0] mask_old_q;
-  wire mask_take = e_fire & e_mask & e_last;
-
-  assign mask_old_busy = mask_old_valid_q & ~mask_take;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_old_valid_q <= 1'b0;
-    end else if (c_pop & x_mask_dst_q) begin
-      mask_old_valid_q <= 1'b1;
-    end else if (mask_take) begin
-      mask_old_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (c_pop & x_mask_dst_q) begin
-      mask_old_q <= c_head;
-    end
-  end
-
   // Gather compare bits in element order
   wire [3:0] e_cmp = e_dbl ? {2'b00, lane_cmp[2], lane_cmp[0]} : lane_cmp;
-  wire [127:0] mask_data;
-  wire [15:0] mask_be;
 
-  kdy_alu_mask u_mask (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .upd_i   (e_fire & e_mask),
-      .push_i  (e_last),
-      .offset_i({1'b0, tag_elem_q[5]}),
-      .bits_i  ({12'd0, e_cmp}),
-      .active_i({12'd0, e_active}),
-      .body_i  ({12'd0, tag_body_q[5]}),
-      .old_i   (mask_old_q),
-      .data_o  (mask_data),
-      .be_o    (mask_be)
+  // Merge, assemble and write the results
+  kdy_fpu_wb u_wb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wb_valid_i       (e_valid),
+      .wb_rsp_i         (e_rsp),
+      .wb_mask_i        (e_mask),
+      .wb_narrow_i      (e_narrow),
+      .wb_part_i        (tag_part_q[5]),
+      .wb_last_i        (e_last),
+      .wb_elem_i        (tag_elem_q[5]),
+      .wb_active_i      (tag_active_q[5]),
+      .wb_body_i        (tag_body_q[5]),
+      .wb_cmp_i         (e_cmp),
+      .wb_data_i        (e_data),
+      .wb_flags_i       (e_flags),
+      .wb_eg_i          (e_pipe ? tag_eg_q[5] : d_eg_q),
+      .wb_idx_i         (e_pipe ? tag_idx_q[5] : d_idx_q),
+      .wb_be_i          (e_pipe ? tag_be_q[5] : d_be_q),
+      .wb_id_i          (e_pipe ? tag_id_q[5] : d_id_q),
+      .wb_mask_load_i   (c_pop & x_mask_dst_q),
+      .wb_mask_old_i    (c_head),
+      .wb_hold_o        (hold),
+      .wb_fire_o        (e_fire),
+      .wb_mask_busy_o   (mask_old_busy),
+      .wb_chk_valid_o   (fpu_chk_valid_o[CHK_W]),
+      .wb_chk_id_o      (fpu_chk_id_o[CHK_W*ID_W+:ID_W]),
+      .wb_chk_eg_o      (fpu_chk_eg_o[CHK_W*EG_W+:EG_W]),
+      .wb_chk_ok_i      (fpu_chk_ok_i[CHK_W]),
+      .wb_req_o         (fpu_wr_req_o),
+      .wb_eg_o          (fpu_wr_eg_o),
+      .wb_data_o        (fpu_wr_data_o),
+      .wb_be_o          (fpu_wr_be_o),
+      .wb_gnt_i         (fpu_wr_gnt_i),
+      .wb_upd_valid_o   (fpu_dst_upd_valid_o),
+      .wb_upd_id_o      (fpu_dst_upd_id_o),
+      .wb_upd_prog_o    (fpu_dst_upd_prog_o),
+      .wb_done_valid_o  (fpu_done_valid_o),
+      .wb_done_id_o     (fpu_done_id_o),
+      .wb_done_fflags_o (fpu_done_fflags_o)
   );
 
-  // Assemble narrowed halves into one EG
-  wire [63:0] e_half = {e_data[95:64], e_data[31:0]};
-  reg [63:0] narrow_lo_q;
-  reg [7:0] narrow_be_q;
-  wire e_part = tag_part_q[5];
-  wire narrow_keep = e_fire & e_narrow & ~e_part & ~e_last;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      narrow_be_q <= 8'd0;
-    end else if (narrow_keep) begin
-      narrow_be_q <= tag_be_q[5][7:0];
-    end else if (e_fire & e_narrow) begin
-      narrow_be_q <= 8'd0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (narrow_keep) begin
-      narrow_lo_q <= e_half;
-    end
-  end
-
-  // Accumulate the flags of each instruction
-  reg [4:0] flags_acc_q;
-  wire [4:0] flags_next = flags_acc_q | e_flags;
-  wire e_instr = e_fire & ~e_rsp;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flags_acc_q <= 5'd0;
-    end else if (e_instr) begin
-      flags_acc_q <= e_last ? 5'd0 : flags_next;
-    end
-  end
-
-  // Write stage
-  reg w_valid_q;
-  reg [EG_W-1:0] w_eg_q;
-  reg [DATA_W-1:0] w_data_q;
-  reg [15:0] w_be_q;
-  reg [ID_W-1:0] w_id_q;
-  reg w_last_q;
-  reg [PROG_W-1:0] w_prog_q;
-  reg [4:0] w_fflags_q;
-
-  wire w_fire = fpu_wr_req_o & fpu_wr_gnt_i;
-  wire w_push = e_instr & (e_mask ? e_last : e_narrow ? (e_part | e_last) : 1'b1);
-  wire [EG_W-1:0] e_eg = e_pipe ? tag_eg_q[5] : d_eg_q;
-  wire [IDX_W-1:0] e_idx = e_pipe ? tag_idx_q[5] : d_idx_q;
-  wire [15:0] e_be = e_pipe ? tag_be_q[5] : d_be_q;
-
-  reg [127:0] w_data_next;
-  reg [15:0] w_be_next;
-
-  always @* begin
-    if (e_mask) begin
-      w_data_next = mask_data;
-      w_be_next   = mask_be;
-    end else if (e_narrow) begin
-      w_data_next = e_part ? {e_half, narrow_lo_q} : {64'd0, e_half};
-      w_be_next   = e_part ? {e_be[7:0], narrow_be_q} : {8'd0, e_be[7:0]};
-    end else begin
-      w_data_next = e_data;
-      w_be_next   = e_be;
-    end
-  end
-
-  assign hold = w_valid_q & ~w_fire;
-  assign done_fire = w_fire & w_last_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-    end else if (w_push) begin
-      w_valid_q <= 1'b1;
-    end else if (w_fire) begin
-      w_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (w_push) begin
-      w_eg_q <= e_eg;
-      w_data_q <= w_data_next;
-      w_be_q <= w_be_next;
-      w_id_q <= e_pipe ? tag_id_q[5] : d_id_q;
-      w_last_q <= e_last;
-      w_prog_q <= {1'b0, e_idx} + 1'b1;
-      w_fflags_q <= flags_next;
-    end
-  end
-
-  assign fpu_chk_valid_o[CHK_W] = w_valid_q;
-  assign fpu_chk_id_o[CHK_W*ID_W+:ID_W] = w_id_q;
-  assign fpu_chk_eg_o[CHK_W*EG_W+:EG_W] = w_eg_q;
+  assign done_fire = fpu_done_valid_o;
   assign fpu_chk_write_o = 5'b10000;
-
-  assign fpu_wr_req_o = w_valid_q & fpu_chk_ok_i[CHK_W];
-  assign fpu_wr_eg_o = w_eg_q;
-  assign fpu_wr_data_o = w_data_q;
-  assign fpu_wr_be_o = w_be_q;
-
-  // Done replaces the progress update of the final write
-  assign fpu_dst_upd_valid_o = w_fire & ~w_last_q;
-  assign fpu_dst_upd_id_o = w_id_q;
-  assign fpu_dst_upd_prog_o = w_prog_q;
-  assign fpu_done_valid_o = done_fire;
-  assign fpu_done_id_o = w_id_q;
-  assign fpu_done_fflags_o = w_fflags_q;
 
   // Source progress, held per slot until the update port takes it
   reg [PROG_W-1:0] src_prog_q[0:1][0:KDY_SRCS-1];

@@ -181,8 +181,14 @@ module kdy_fpu_cvt (
   wire int_half = ~int_small & int_has_rem & int_rem[63];
   wire int_sticky = int_small ? ~s2_zero_q : (int_has_rem & (|int_rem[62:0]));
 
+  // Keep the result bits and fold the rest into round and sticky bits
+  wire [63:0] flt_final = flt_exp_neg ? flt_denorm : flt_sig;
+  wire [53:0] flt_trunc = dst_dbl2 ? {1'b0, flt_final[62:10]} : {30'd0, flt_final[62:39]};
+  wire flt_round_half = dst_dbl2 ? flt_final[9] : flt_final[38];
+  wire flt_round_sticky = dst_dbl2 ? (|flt_final[8:0]) : (|flt_final[37:0]);
+
   reg s3_sign_q;
-  reg [63:0] s3_sig_q;
+  reg [63:0] s3_base_q;
   reg [10:0] s3_exp_q;
   reg s3_half_q;
   reg s3_sticky_q;
@@ -201,10 +207,10 @@ module kdy_fpu_cvt (
   always @(posedge clk_i) begin
     if (cvt_en_i) begin
       s3_sign_q <= s2_sign_q;
-      s3_sig_q <= s2_dst_int_q ? int_kept : (flt_exp_neg ? flt_denorm : flt_sig);
+      s3_base_q <= s2_dst_int_q ? int_kept : {10'd0, flt_trunc};
       s3_exp_q <= flt_exp_neg ? 11'd0 : flt_exp_sf[10:0];
-      s3_half_q <= int_half;
-      s3_sticky_q <= int_sticky;
+      s3_half_q <= s2_dst_int_q ? int_half : flt_round_half;
+      s3_sticky_q <= s2_dst_int_q ? int_sticky : flt_round_sticky;
       s3_tiny_q <= ~s2_zero_q & flt_tiny;
       s3_ovf_q <= ~s2_zero_q & (s2_dst_int_q ? int_ovf : flt_ovf);
       s3_zero_q <= s2_zero_q;
@@ -220,17 +226,9 @@ module kdy_fpu_cvt (
   end
 
   // Round
-  wire dst_dbl3 = (s3_dst_fmt_q == KDY_FPU_FMT_D);
-  wire [53:0] rnd_trunc = dst_dbl3 ? {1'b0, s3_sig_q[62:10]} : {30'd0, s3_sig_q[62:39]};
-  wire rnd_half_f = dst_dbl3 ? s3_sig_q[9] : s3_sig_q[38];
-  wire rnd_sticky_f = dst_dbl3 ? (|s3_sig_q[8:0]) : (|s3_sig_q[37:0]);
-  wire rnd_half = s3_dst_int_q ? s3_half_q : rnd_half_f;
-  wire rnd_sticky = s3_dst_int_q ? s3_sticky_q : rnd_sticky_f;
-  wire rnd_lsb = s3_dst_int_q ? s3_sig_q[0] : rnd_trunc[0];
-  wire rnd_inexact = rnd_half | rnd_sticky;
-  wire rnd_up = round_up(s3_sign_q, s3_rm_q, rnd_lsb, rnd_half, rnd_sticky) & ~s3_rod_q;
-  wire [64:0] rnd_base = s3_dst_int_q ? {1'b0, s3_sig_q} : {11'd0, rnd_trunc};
-  wire [64:0] rnd_sum = rnd_base + {64'd0, rnd_up};
+  wire rnd_inexact = s3_half_q | s3_sticky_q;
+  wire rnd_up = round_up(s3_sign_q, s3_rm_q, s3_base_q[0], s3_half_q, s3_sticky_q) & ~s3_rod_q;
+  wire [64:0] rnd_sum = {1'b0, s3_base_q} + {64'd0, rnd_up};
 
   reg s4_sign_q;
   reg [64:0] s4_mag_q;
@@ -369,9 +367,9 @@ module kdy_fpu_cvt (
     end
   end
 
-  // The sign is placed separately from the packed sum
+  // The sign is placed separately, and bit 63 of a float result is always clear
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, pack_sum[63]};
+  wire unused_ok = &{1'b0, pack_sum[63], flt_final[63]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cvt_res_o   = s5_res_q;

@@ -1,0 +1,243 @@
+// FP pipe result assembly and write
+
+module kdy_fpu_wb (
+    clk_i,
+    rst_ni,
+    wb_valid_i,
+    wb_rsp_i,
+    wb_mask_i,
+    wb_narrow_i,
+    wb_part_i,
+    wb_last_i,
+    wb_elem_i,
+    wb_active_i,
+    wb_body_i,
+    wb_cmp_i,
+    wb_data_i,
+    wb_flags_i,
+    wb_eg_i,
+    wb_idx_i,
+    wb_be_i,
+    wb_id_i,
+    wb_mask_load_i,
+    wb_mask_old_i,
+    wb_hold_o,
+    wb_fire_o,
+    wb_mask_busy_o,
+    wb_chk_valid_o,
+    wb_chk_id_o,
+    wb_chk_eg_o,
+    wb_chk_ok_i,
+    wb_req_o,
+    wb_eg_o,
+    wb_data_o,
+    wb_be_o,
+    wb_gnt_i,
+    wb_upd_valid_o,
+    wb_upd_id_o,
+    wb_upd_prog_o,
+    wb_done_valid_o,
+    wb_done_id_o,
+    wb_done_fflags_o
+);
+
+  // Shared tables define more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IDX_W = 4;
+  localparam ID_W = KDY_IFT_ID_W;
+  localparam EG_W = KDY_EG_W;
+  localparam PROG_W = KDY_EGCNT_W;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire wb_valid_i;
+  input wire wb_rsp_i;
+  input wire wb_mask_i;
+  input wire wb_narrow_i;
+  input wire wb_part_i;
+  input wire wb_last_i;
+  input wire [5:0] wb_elem_i;
+  input wire [3:0] wb_active_i;
+  input wire [3:0] wb_body_i;
+  input wire [3:0] wb_cmp_i;
+  input wire [KDY_DLEN-1:0] wb_data_i;
+  input wire [4:0] wb_flags_i;
+  input wire [EG_W-1:0] wb_eg_i;
+  input wire [IDX_W-1:0] wb_idx_i;
+  input wire [KDY_EG_BYTES-1:0] wb_be_i;
+  input wire [ID_W-1:0] wb_id_i;
+  input wire wb_mask_load_i;
+  input wire [KDY_DLEN-1:0] wb_mask_old_i;
+  output wire wb_hold_o;
+  output wire wb_fire_o;
+  output wire wb_mask_busy_o;
+  output wire wb_chk_valid_o;
+  output wire [ID_W-1:0] wb_chk_id_o;
+  output wire [EG_W-1:0] wb_chk_eg_o;
+  input wire wb_chk_ok_i;
+  output wire wb_req_o;
+  output wire [EG_W-1:0] wb_eg_o;
+  output wire [KDY_DLEN-1:0] wb_data_o;
+  output wire [KDY_EG_BYTES-1:0] wb_be_o;
+  input wire wb_gnt_i;
+  output wire wb_upd_valid_o;
+  output wire [ID_W-1:0] wb_upd_id_o;
+  output wire [PROG_W-1:0] wb_upd_prog_o;
+  output wire wb_done_valid_o;
+  output wire [ID_W-1:0] wb_done_id_o;
+  output wire [4:0] wb_done_fflags_o;
+
+  reg w_valid_q;
+  wire w_fire = wb_req_o & wb_gnt_i;
+  wire hold = w_valid_q & ~w_fire;
+  wire e_fire = wb_valid_i & ~hold;
+  wire e_instr = e_fire & ~wb_rsp_i;
+
+  assign wb_hold_o = hold;
+  assign wb_fire_o = e_fire;
+
+  // Keep the old mask EG for the compare that will merge into it
+  reg mask_old_valid_q;
+  reg [127:0] mask_old_q;
+  wire mask_take = e_fire & wb_mask_i & wb_last_i;
+
+  assign wb_mask_busy_o = mask_old_valid_q & ~mask_take;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_old_valid_q <= 1'b0;
+    end else if (wb_mask_load_i) begin
+      mask_old_valid_q <= 1'b1;
+    end else if (mask_take) begin
+      mask_old_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (wb_mask_load_i) begin
+      mask_old_q <= wb_mask_old_i;
+    end
+  end
+
+  // Collect compare bits
+  wire [127:0] mask_data;
+  wire [15:0] mask_be;
+
+  kdy_alu_mask u_mask (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .upd_i   (e_fire & wb_mask_i),
+      .push_i  (wb_last_i),
+      .offset_i({1'b0, wb_elem_i}),
+      .bits_i  ({12'd0, wb_cmp_i}),
+      .active_i({12'd0, wb_active_i}),
+      .body_i  ({12'd0, wb_body_i}),
+      .old_i   (mask_old_q),
+      .data_o  (mask_data),
+      .be_o    (mask_be)
+  );
+
+  // Assemble narrowed halves into one EG
+  wire [63:0] half = {wb_data_i[95:64], wb_data_i[31:0]};
+  reg [63:0] narrow_lo_q;
+  reg [7:0] narrow_be_q;
+  wire narrow_keep = e_fire & wb_narrow_i & ~wb_part_i & ~wb_last_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      narrow_be_q <= 8'd0;
+    end else if (narrow_keep) begin
+      narrow_be_q <= wb_be_i[7:0];
+    end else if (e_fire & wb_narrow_i) begin
+      narrow_be_q <= 8'd0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (narrow_keep) begin
+      narrow_lo_q <= half;
+    end
+  end
+
+  // Accumulate the flags of each instruction
+  reg [4:0] flags_acc_q;
+  wire [4:0] flags_next = flags_acc_q | wb_flags_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_acc_q <= 5'd0;
+    end else if (e_instr) begin
+      flags_acc_q <= wb_last_i ? 5'd0 : flags_next;
+    end
+  end
+
+  // Write stage
+  reg [EG_W-1:0] w_eg_q;
+  reg [KDY_DLEN-1:0] w_data_q;
+  reg [15:0] w_be_q;
+  reg [ID_W-1:0] w_id_q;
+  reg w_last_q;
+  reg [PROG_W-1:0] w_prog_q;
+  reg [4:0] w_fflags_q;
+
+  wire w_push = e_instr & (wb_mask_i ? wb_last_i : wb_narrow_i ? (wb_part_i | wb_last_i) : 1'b1);
+
+  reg [127:0] w_data_next;
+  reg [15:0] w_be_next;
+
+  always @* begin
+    if (wb_mask_i) begin
+      w_data_next = mask_data;
+      w_be_next   = mask_be;
+    end else if (wb_narrow_i) begin
+      w_data_next = wb_part_i ? {half, narrow_lo_q} : {64'd0, half};
+      w_be_next   = wb_part_i ? {wb_be_i[7:0], narrow_be_q} : {8'd0, wb_be_i[7:0]};
+    end else begin
+      w_data_next = wb_data_i;
+      w_be_next   = wb_be_i;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else if (w_push) begin
+      w_valid_q <= 1'b1;
+    end else if (w_fire) begin
+      w_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (w_push) begin
+      w_eg_q <= wb_eg_i;
+      w_data_q <= w_data_next;
+      w_be_q <= w_be_next;
+      w_id_q <= wb_id_i;
+      w_last_q <= wb_last_i;
+      w_prog_q <= {1'b0, wb_idx_i} + 1'b1;
+      w_fflags_q <= flags_next;
+    end
+  end
+
+  assign wb_chk_valid_o = w_valid_q;
+  assign wb_chk_id_o = w_id_q;
+  assign wb_chk_eg_o = w_eg_q;
+
+  assign wb_req_o = w_valid_q & wb_chk_ok_i;
+  assign wb_eg_o = w_eg_q;
+  assign wb_data_o = w_data_q;
+  assign wb_be_o = w_be_q;
+
+  // Done replaces the progress update of the final write
+  assign wb_upd_valid_o = w_fire & ~w_last_q;
+  assign wb_upd_id_o = w_id_q;
+  assign wb_upd_prog_o = w_prog_q;
+  assign wb_done_valid_o = w_fire & w_last_q;
+  assign wb_done_id_o = w_id_q;
+  assign wb_done_fflags_o = w_fflags_q;
+
+endmodule
