@@ -228,7 +228,10 @@ module kdy_fpu_cvt (
   // Round
   wire rnd_inexact = s3_half_q | s3_sticky_q;
   wire rnd_up = round_up(s3_sign_q, s3_rm_q, s3_base_q[0], s3_half_q, s3_sticky_q) & ~s3_rod_q;
-  wire [64:0] rnd_sum = {1'b0, s3_base_q} + {64'd0, rnd_up};
+
+  // Increment beside the rounding decision, which arrives late
+  wire [64:0] rnd_inc = {1'b0, s3_base_q} + 65'd1;
+  wire [64:0] rnd_sum = rnd_up ? rnd_inc : {1'b0, s3_base_q};
 
   reg s4_sign_q;
   reg [64:0] s4_mag_q;
