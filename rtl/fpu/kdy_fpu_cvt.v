@@ -49,6 +49,23 @@ module kdy_fpu_cvt (
     end
   endfunction
 
+  // Add one with a prefix carry, because a rippled increment misses the cycle
+  function [64:0] increment;
+    input [63:0] value;
+    reg [63:0] ones;
+    integer level;
+    integer bit_idx;
+    begin
+      ones = value;
+      for (level = 1; level < 64; level = level * 2) begin
+        for (bit_idx = 63; bit_idx >= level; bit_idx = bit_idx - 1) begin
+          ones[bit_idx] = ones[bit_idx] & ones[bit_idx-level];
+        end
+      end
+      increment = {ones[63], value ^ {ones[62:0], 1'b1}};
+    end
+  endfunction
+
   function [6:0] lead_zeros;
     input [63:0] value;
     integer bit_idx;
@@ -72,7 +89,8 @@ module kdy_fpu_cvt (
   end
 
   wire int_neg = cvt_src_signed_i & int_raw[63];
-  wire [63:0] int_mag = int_neg ? (~int_raw + 64'd1) : int_raw;
+  wire [64:0] int_neg_raw = increment(~int_raw);
+  wire [63:0] int_mag = int_neg ? int_neg_raw[63:0] : int_raw;
 
   // Split a float source
   wire src_dbl = (cvt_src_fmt_i == KDY_FPU_FMT_D);
@@ -230,7 +248,7 @@ module kdy_fpu_cvt (
   wire rnd_up = round_up(s3_sign_q, s3_rm_q, s3_base_q[0], s3_half_q, s3_sticky_q) & ~s3_rod_q;
 
   // Increment beside the rounding decision, which arrives late
-  wire [64:0] rnd_inc = {1'b0, s3_base_q} + 65'd1;
+  wire [64:0] rnd_inc = increment(s3_base_q);
   wire [64:0] rnd_sum = rnd_up ? rnd_inc : {1'b0, s3_base_q};
 
   reg s4_sign_q;
@@ -339,7 +357,8 @@ module kdy_fpu_cvt (
     endcase
   end
 
-  wire [63:0] int_signed_val = s4_sign_q ? (~s4_mag_q[63:0] + 64'd1) : s4_mag_q[63:0];
+  wire [64:0] int_negated = increment(~s4_mag_q[63:0]);
+  wire [63:0] int_signed_val = s4_sign_q ? int_negated[63:0] : s4_mag_q[63:0];
   wire int_invalid = s4_nan_q | s4_inf_q | s4_ovf_q | int_over;
 
   reg [63:0] int_res;
@@ -370,9 +389,10 @@ module kdy_fpu_cvt (
     end
   end
 
-  // The sign is placed separately, and bit 63 of a float result is always clear
+  // The sign is placed separately, bit 63 of a float result is always clear,
+  // and a negation never carries out
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, pack_sum[63], flt_final[63]};
+  wire unused_ok = &{1'b0, pack_sum[63], flt_final[63], int_neg_raw[64], int_negated[64]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cvt_res_o   = s5_res_q;

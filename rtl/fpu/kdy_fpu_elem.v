@@ -60,23 +60,33 @@ module kdy_fpu_elem #(
                  (a_sign & b_sign & ~mag_lt & ~mag_eq));
   wire ord_gt = ~any_nan & ~ord_eq & ~ord_lt;
 
-  // Normalize a subnormal a for the estimates
-  reg [EXP_W:0] a_lz;
-  integer bit_idx;
+  // Normalize a subnormal a for the estimates in halving steps
+  reg [63:0] norm_bits;
+  reg [5:0] norm_shift;
 
   always @* begin
-    a_lz = MAN_W[EXP_W:0];
-    for (bit_idx = 0; bit_idx < MAN_W; bit_idx = bit_idx + 1) begin
-      if (a_frac[bit_idx]) a_lz = MAN_W[EXP_W:0] - 1'b1 - bit_idx[EXP_W:0];
-    end
+    norm_bits = {a_frac, {(64 - MAN_W) {1'b0}}};
+    norm_shift[5] = ~(|norm_bits[63:32]);
+    if (norm_shift[5]) norm_bits = norm_bits << 32;
+    norm_shift[4] = ~(|norm_bits[63:48]);
+    if (norm_shift[4]) norm_bits = norm_bits << 16;
+    norm_shift[3] = ~(|norm_bits[63:56]);
+    if (norm_shift[3]) norm_bits = norm_bits << 8;
+    norm_shift[2] = ~(|norm_bits[63:60]);
+    if (norm_shift[2]) norm_bits = norm_bits << 4;
+    norm_shift[1] = ~(|norm_bits[63:62]);
+    if (norm_shift[1]) norm_bits = norm_bits << 2;
+    norm_shift[0] = ~norm_bits[63];
+    if (norm_shift[0]) norm_bits = norm_bits << 1;
   end
 
-  wire [EXP_W+1:0] norm_exp = a_sub ? ({(EXP_W + 2) {1'b0}} - {1'b0, a_lz}) : {2'b00, a_exp};
-  wire [MAN_W-1:0] norm_frac = a_sub ? (a_frac << (a_lz + 1'b1)) : a_frac;
+  wire [EXP_W+1:0] norm_exp = a_sub ? ({(EXP_W + 2) {1'b0}} - {{(EXP_W - 4) {1'b0}}, norm_shift}) :
+                                      {2'b00, a_exp};
+  wire [6:0] norm_top = a_sub ? norm_bits[62:56] : a_frac[MAN_W-1-:7];
 
   // Look up the estimate tables
   wire est_sqrt = (elem_op_i == KDY_FPU_RSQRT7);
-  wire [6:0] est_index = est_sqrt ? {norm_exp[0], norm_frac[MAN_W-1-:6]} : norm_frac[MAN_W-1-:7];
+  wire [6:0] est_index = est_sqrt ? {norm_exp[0], norm_top[6:1]} : norm_top;
   wire [6:0] est_value;
 
   kdy_fpu_est_table u_table (
@@ -224,7 +234,7 @@ module kdy_fpu_elem #(
 
   // Only the table index bits of the fraction and the fitting exponent bits are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, norm_frac, rec_shift, rsq_sum};
+  wire unused_ok = &{1'b0, norm_bits, rec_shift, rsq_sum};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

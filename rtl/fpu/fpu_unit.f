@@ -1,0 +1,4 @@
+rtl/alu/kdy_alu_fetch.v
+rtl/alu/kdy_alu_mask.v
+-f rtl/fpu/fpu.f
+-f rtl/fpu/fpu_div.f
