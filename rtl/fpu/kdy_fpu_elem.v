@@ -4,6 +4,8 @@ module kdy_fpu_elem #(
     parameter EXP_W = 8,
     parameter MAN_W = 23
 ) (
+    clk_i,
+    elem_en_i,
     elem_op_i,
     elem_rm_i,
     elem_a_i,
@@ -11,7 +13,9 @@ module kdy_fpu_elem #(
     elem_v0_i,
     elem_res_o,
     elem_flags_o,
-    elem_cmp_o
+    elem_cmp_o,
+    elem_est_res_o,
+    elem_est_flags_o
 );
 
   `include "kdy_fpu.vh"
@@ -20,6 +24,8 @@ module kdy_fpu_elem #(
   localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
   localparam [EXP_W+1:0] BIAS = {3'b000, {(EXP_W - 1) {1'b1}}};
 
+  input wire clk_i;
+  input wire elem_en_i;
   input wire [3:0] elem_op_i;
   input wire [2:0] elem_rm_i;
   input wire [W-1:0] elem_a_i;
@@ -28,6 +34,8 @@ module kdy_fpu_elem #(
   output reg [W-1:0] elem_res_o;
   output reg [4:0] elem_flags_o;
   output reg elem_cmp_o;
+  output reg [W-1:0] elem_est_res_o;
+  output reg [4:0] elem_est_flags_o;
 
   // Classify both operands
   wire a_sign = elem_a_i[W-1];
@@ -84,53 +92,77 @@ module kdy_fpu_elem #(
                                       {2'b00, a_exp};
   wire [6:0] norm_top = a_sub ? norm_bits[62:56] : a_frac[MAN_W-1-:7];
 
+  // Register the normalized input, then finish the estimates a cycle later
+  reg est_sqrt_q;
+  reg est_sign_q;
+  reg est_nan_q;
+  reg est_snan_q;
+  reg est_inf_q;
+  reg est_zero_q;
+  reg [2:0] est_rm_q;
+  reg [EXP_W+1:0] est_exp_q;
+  reg [6:0] est_top_q;
+
+  always @(posedge clk_i) begin
+    if (elem_en_i) begin
+      est_sqrt_q <= (elem_op_i == KDY_FPU_RSQRT7);
+      est_sign_q <= a_sign;
+      est_nan_q <= a_nan;
+      est_snan_q <= a_snan;
+      est_inf_q <= a_inf;
+      est_zero_q <= a_zero;
+      est_rm_q <= elem_rm_i;
+      est_exp_q <= norm_exp;
+      est_top_q <= norm_top;
+    end
+  end
+
   // Look up the estimate tables
-  wire est_sqrt = (elem_op_i == KDY_FPU_RSQRT7);
-  wire [6:0] est_index = est_sqrt ? {norm_exp[0], norm_top[6:1]} : norm_top;
+  wire [6:0] est_index = est_sqrt_q ? {est_exp_q[0], est_top_q[6:1]} : est_top_q;
   wire [6:0] est_value;
 
   kdy_fpu_est_table u_table (
-      .est_sqrt_i (est_sqrt),
+      .est_sqrt_i (est_sqrt_q),
       .est_index_i(est_index),
       .est_value_o(est_value)
   );
 
   // Form the reciprocal estimate
-  wire [EXP_W+1:0] rec_exp = {BIAS[EXP_W:0], 1'b0} - 1'b1 - norm_exp;
-  wire rec_ovf = norm_exp[EXP_W+1] & (norm_exp != {(EXP_W + 2) {1'b1}});
+  wire [EXP_W+1:0] rec_exp = {BIAS[EXP_W:0], 1'b0} - 1'b1 - est_exp_q;
+  wire rec_ovf = est_exp_q[EXP_W+1] & (est_exp_q != {(EXP_W + 2) {1'b1}});
   wire rec_sub = (rec_exp == {(EXP_W + 2) {1'b0}}) | (rec_exp == {(EXP_W + 2) {1'b1}});
   wire [MAN_W:0] rec_full = {1'b1, est_value, {(MAN_W - 7) {1'b0}}};
   wire [MAN_W:0] rec_shift = rec_exp[EXP_W+1] ? (rec_full >> 2) : (rec_full >> 1);
-  wire rec_to_inf = (elem_rm_i == KDY_FPU_RNE) | (elem_rm_i == KDY_FPU_RMM) |
-                    ((elem_rm_i == KDY_FPU_RDN) & a_sign) | ((elem_rm_i == KDY_FPU_RUP) & ~a_sign);
+  wire rec_to_inf = (est_rm_q == KDY_FPU_RNE) | (est_rm_q == KDY_FPU_RMM) |
+                    ((est_rm_q == KDY_FPU_RDN) & est_sign_q) | ((est_rm_q == KDY_FPU_RUP) & ~est_sign_q);
 
   reg [W-1:0] rec_res;
   reg [4:0] rec_flags;
 
   always @* begin
     rec_flags = 5'd0;
-    if (a_nan) begin
+    if (est_nan_q) begin
       rec_res = qnan;
-      rec_flags[KDY_FPU_NV] = a_snan;
-    end else if (a_inf) begin
-      rec_res = {a_sign, {(W - 1) {1'b0}}};
-    end else if (a_zero) begin
-      rec_res = {a_sign, EXP_ONES, {MAN_W{1'b0}}};
+      rec_flags[KDY_FPU_NV] = est_snan_q;
+    end else if (est_inf_q) begin
+      rec_res = {est_sign_q, {(W - 1) {1'b0}}};
+    end else if (est_zero_q) begin
+      rec_res = {est_sign_q, EXP_ONES, {MAN_W{1'b0}}};
       rec_flags[KDY_FPU_DZ] = 1'b1;
     end else if (rec_ovf) begin
-      rec_res = rec_to_inf ? {a_sign, EXP_ONES, {MAN_W{1'b0}}} :
-                             {a_sign, EXP_ONES - 1'b1, {MAN_W{1'b1}}};
+      rec_res = rec_to_inf ? {est_sign_q, EXP_ONES, {MAN_W{1'b0}}} :
+                             {est_sign_q, EXP_ONES - 1'b1, {MAN_W{1'b1}}};
       rec_flags[KDY_FPU_OF] = 1'b1;
       rec_flags[KDY_FPU_NX] = 1'b1;
     end else if (rec_sub) begin
-      rec_res = {a_sign, {EXP_W{1'b0}}, rec_shift[MAN_W-1:0]};
+      rec_res = {est_sign_q, {EXP_W{1'b0}}, rec_shift[MAN_W-1:0]};
     end else begin
-      rec_res = {a_sign, rec_exp[EXP_W-1:0], est_value, {(MAN_W - 7) {1'b0}}};
+      rec_res = {est_sign_q, rec_exp[EXP_W-1:0], est_value, {(MAN_W - 7) {1'b0}}};
     end
   end
 
   // Form the square-root estimate
-  wire [EXP_W+2:0] rsq_sum = {BIAS, 1'b0} + {1'b0, BIAS} - 1'b1 - {norm_exp[EXP_W+1], norm_exp};
+  wire [EXP_W+2:0] rsq_sum = {BIAS, 1'b0} + {1'b0, BIAS} - 1'b1 - {est_exp_q[EXP_W+1], est_exp_q};
   wire [EXP_W-1:0] rsq_exp = rsq_sum[EXP_W:1];
 
   reg [W-1:0] rsq_res;
@@ -138,20 +170,25 @@ module kdy_fpu_elem #(
 
   always @* begin
     rsq_flags = 5'd0;
-    if (a_nan) begin
+    if (est_nan_q) begin
       rsq_res = qnan;
-      rsq_flags[KDY_FPU_NV] = a_snan;
-    end else if (a_zero) begin
-      rsq_res = {a_sign, EXP_ONES, {MAN_W{1'b0}}};
+      rsq_flags[KDY_FPU_NV] = est_snan_q;
+    end else if (est_zero_q) begin
+      rsq_res = {est_sign_q, EXP_ONES, {MAN_W{1'b0}}};
       rsq_flags[KDY_FPU_DZ] = 1'b1;
-    end else if (a_sign) begin
+    end else if (est_sign_q) begin
       rsq_res = qnan;
       rsq_flags[KDY_FPU_NV] = 1'b1;
-    end else if (a_inf) begin
+    end else if (est_inf_q) begin
       rsq_res = {W{1'b0}};
     end else begin
       rsq_res = {1'b0, rsq_exp, est_value, {(MAN_W - 7) {1'b0}}};
     end
+  end
+
+  always @* begin
+    elem_est_res_o   = est_sqrt_q ? rsq_res : rec_res;
+    elem_est_flags_o = est_sqrt_q ? rsq_flags : rec_flags;
   end
 
   // Build the class mask
@@ -220,14 +257,6 @@ module kdy_fpu_elem #(
       end
       KDY_FPU_CLASS: elem_res_o = {{(W - 10) {1'b0}}, class_bits};
       KDY_FPU_MERGE: elem_res_o = elem_v0_i ? elem_b_i : elem_a_i;
-      KDY_FPU_REC7: begin
-        elem_res_o   = rec_res;
-        elem_flags_o = rec_flags;
-      end
-      KDY_FPU_RSQRT7: begin
-        elem_res_o   = rsq_res;
-        elem_flags_o = rsq_flags;
-      end
       default: ;
     endcase
   end

@@ -44,11 +44,19 @@ module kdy_fpu_lane (
   wire [31:0] hi_res;
   wire [4:0] hi_flags;
   wire hi_cmp;
+  wire [63:0] dbl_est_res;
+  wire [4:0] dbl_est_flags;
+  wire [31:0] lo_est_res;
+  wire [4:0] lo_est_flags;
+  wire [31:0] hi_est_res;
+  wire [4:0] hi_est_flags;
 
   kdy_fpu_elem #(
       .EXP_W(11),
       .MAN_W(52)
   ) u_elem_dbl (
+      .clk_i       (clk_i),
+      .elem_en_i   (lane_en_i),
       .elem_op_i   (lane_op_i),
       .elem_rm_i   (lane_rm_i),
       .elem_a_i    (lane_a_i),
@@ -56,13 +64,17 @@ module kdy_fpu_lane (
       .elem_v0_i   (lane_v0_i[0]),
       .elem_res_o  (dbl_res),
       .elem_flags_o(dbl_flags),
-      .elem_cmp_o  (dbl_cmp)
+      .elem_cmp_o  (dbl_cmp),
+      .elem_est_res_o  (dbl_est_res),
+      .elem_est_flags_o(dbl_est_flags)
   );
 
   kdy_fpu_elem #(
       .EXP_W(8),
       .MAN_W(23)
   ) u_elem_lo (
+      .clk_i       (clk_i),
+      .elem_en_i   (lane_en_i),
       .elem_op_i   (lane_op_i),
       .elem_rm_i   (lane_rm_i),
       .elem_a_i    (lane_a_i[31:0]),
@@ -70,13 +82,17 @@ module kdy_fpu_lane (
       .elem_v0_i   (lane_v0_i[0]),
       .elem_res_o  (lo_res),
       .elem_flags_o(lo_flags),
-      .elem_cmp_o  (lo_cmp)
+      .elem_cmp_o  (lo_cmp),
+      .elem_est_res_o  (lo_est_res),
+      .elem_est_flags_o(lo_est_flags)
   );
 
   kdy_fpu_elem #(
       .EXP_W(8),
       .MAN_W(23)
   ) u_elem_hi (
+      .clk_i       (clk_i),
+      .elem_en_i   (lane_en_i),
       .elem_op_i   (lane_op_i),
       .elem_rm_i   (lane_rm_i),
       .elem_a_i    (lane_a_i[63:32]),
@@ -84,7 +100,9 @@ module kdy_fpu_lane (
       .elem_v0_i   (lane_v0_i[1]),
       .elem_res_o  (hi_res),
       .elem_flags_o(hi_flags),
-      .elem_cmp_o  (hi_cmp)
+      .elem_cmp_o  (hi_cmp),
+      .elem_est_res_o  (hi_est_res),
+      .elem_est_flags_o(hi_est_flags)
   );
 
   wire [63:0] elem_res = lane_dbl_i ? dbl_res : {hi_res, lo_res};
@@ -145,6 +163,20 @@ module kdy_fpu_lane (
       .cvt_flags_o     (cvt_hi_flags)
   );
 
+  // Take the estimates, which finish a cycle after the other results
+  reg est_q;
+  reg est_dbl_q;
+
+  always @(posedge clk_i) begin
+    if (lane_en_i) begin
+      est_q <= (lane_op_i == KDY_FPU_REC7) | (lane_op_i == KDY_FPU_RSQRT7);
+      est_dbl_q <= lane_dbl_i;
+    end
+  end
+
+  wire [63:0] est_res = est_dbl_q ? dbl_est_res : {hi_est_res, lo_est_res};
+  wire [9:0] est_flags = est_dbl_q ? {5'd0, dbl_est_flags} : {hi_est_flags, lo_est_flags};
+
   // Delay the single-cycle results to the converter latency
   reg [63:0] delay_res_q[0:DELAY-1];
   reg [9:0] delay_flags_q[0:DELAY-1];
@@ -162,9 +194,13 @@ module kdy_fpu_lane (
       delay_cvt_q[0] <= (lane_op_i == KDY_FPU_CVT);
       delay_pair_q[0] <= cvt_pair;
       delay_fmt_q[0] <= cvt_dst_fmt;
-      for (stage = 1; stage < DELAY; stage = stage + 1) begin
+      delay_res_q[1] <= est_q ? est_res : delay_res_q[0];
+      delay_flags_q[1] <= est_q ? est_flags : delay_flags_q[0];
+      for (stage = 2; stage < DELAY; stage = stage + 1) begin
         delay_res_q[stage] <= delay_res_q[stage-1];
         delay_flags_q[stage] <= delay_flags_q[stage-1];
+      end
+      for (stage = 1; stage < DELAY; stage = stage + 1) begin
         delay_cmp_q[stage] <= delay_cmp_q[stage-1];
         delay_cvt_q[stage] <= delay_cvt_q[stage-1];
         delay_pair_q[stage] <= delay_pair_q[stage-1];
