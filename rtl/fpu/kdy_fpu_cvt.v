@@ -136,9 +136,15 @@ module kdy_fpu_cvt (
   wire [6:0] s1_lz = lead_zeros(s1_sig_q);
   wire s1_zero = s1_lz[6];
 
+  // Bias the exponent for a float result here, to keep the adds out of the
+  // denormalizing stage
+  wire [12:0] s1_bias = (s1_dst_fmt_q == KDY_FPU_FMT_D) ? 13'd1022 : 13'd126;
+
   reg s2_sign_q;
   reg [63:0] s2_sig_q;
   reg [12:0] s2_exp_q;
+  reg [12:0] s2_fexp_q;
+  reg [12:0] s2_fdist_q;
   reg s2_zero_q;
   reg s2_inf_q;
   reg s2_nan_q;
@@ -154,6 +160,8 @@ module kdy_fpu_cvt (
       s2_sign_q <= s1_sign_q;
       s2_sig_q <= s1_sig_q << s1_lz[5:0];
       s2_exp_q <= s1_exp_q - {7'd0, s1_lz[5:0]};
+      s2_fexp_q <= s1_exp_q - {7'd0, s1_lz[5:0]} + s1_bias;
+      s2_fdist_q <= {7'd0, s1_lz[5:0]} - s1_exp_q - s1_bias;
       s2_zero_q <= s1_zero;
       s2_inf_q <= s1_inf_q;
       s2_nan_q <= s1_nan_q;
@@ -169,7 +177,7 @@ module kdy_fpu_cvt (
   // Position the float result with its hidden bit at 62
   wire dst_dbl2 = (s2_dst_fmt_q == KDY_FPU_FMT_D);
   wire [63:0] flt_sig = {1'b0, s2_sig_q[63:1]} | {63'd0, s2_sig_q[0]};
-  wire [12:0] flt_exp_sf = s2_exp_q + (dst_dbl2 ? 13'd1022 : 13'd126);
+  wire [12:0] flt_exp_sf = s2_fexp_q;
   wire flt_exp_neg = flt_exp_sf[12];
   wire flt_all_ones = dst_dbl2 ? (&flt_sig[62:10]) : (&flt_sig[62:39]);
   wire flt_lsb = dst_dbl2 ? flt_sig[10] : flt_sig[39];
@@ -182,7 +190,7 @@ module kdy_fpu_cvt (
   wire flt_ovf = ~flt_exp_neg & (flt_exp_sf > (dst_dbl2 ? 13'd2045 : 13'd253));
 
   // Denormalize a tiny result, keeping lost bits as sticky
-  wire [12:0] flt_dist = 13'd0 - flt_exp_sf;
+  wire [12:0] flt_dist = s2_fdist_q;
   wire flt_far = (flt_dist > 13'd62);
   wire [63:0] flt_kept = flt_sig >> flt_dist[5:0];
   wire [63:0] flt_lost = flt_sig << (7'd64 - {1'b0, flt_dist[5:0]});
