@@ -473,13 +473,13 @@ module tb_dec;
       6'b001000, 6'b001001, 6'b001010, 6'b100000, 6'b100100,
       6'b101000, 6'b101001, 6'b101010, 6'b101011,
       6'b101100, 6'b101101, 6'b101110, 6'b101111: begin
-        accept(GRP_FP, 0);
+        accept(GRP_FP, 1);
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
         fp_op(FPOP_SEW);
       end
       6'b100001, 6'b100111: begin
         if (form_vv) reserve();
-        else begin accept(GRP_FP, 0); shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW); fp_op(FPOP_SEW); end
+        else begin accept(GRP_FP, 1); shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW); fp_op(FPOP_SEW); end
       end
       6'b000001, 6'b000011, 6'b000101, 6'b000111: begin
         if (!form_vv) reserve();
@@ -518,37 +518,37 @@ module tb_dec;
         else begin
           case (vs1)
             5'b00000, 5'b00001, 5'b00010, 5'b00011, 5'b00110, 5'b00111: begin
-              accept(GRP_FP, 0);
+              accept(GRP_FP, 1);
               shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
               fp_op(FPOP_SEW);
             end
             5'b01000, 5'b01001, 5'b01110, 5'b01111: begin
-              accept(GRP_FP, 0);
+              accept(GRP_FP, 1);
               shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
               fp_op(FPOP_SEW);
             end
             5'b01010, 5'b01011: begin
-              accept(GRP_FP, 0);
+              accept(GRP_FP, 1);
               shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
               fp_op(FPOP_WIDE);
             end
             5'b01100: begin
-              accept(GRP_FP, 0);
+              accept(GRP_FP, 1);
               shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
               fp_op(FPOP_BOTH);
             end
             5'b10000, 5'b10001, 5'b10110, 5'b10111: begin
-              accept(GRP_FP, 0);
+              accept(GRP_FP, 1);
               shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
               fp_op(FPOP_WIDE);
             end
             5'b10010, 5'b10011: begin
-              accept(GRP_FP, 0);
+              accept(GRP_FP, 1);
               shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
               fp_op(FPOP_SEW);
             end
             5'b10100, 5'b10101: begin
-              accept(GRP_FP, 0);
+              accept(GRP_FP, 1);
               shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
               fp_op(FPOP_BOTH);
             end
@@ -559,7 +559,7 @@ module tb_dec;
       6'b010011: begin
         if (!form_vv) reserve();
         else if (vs1 == 5'b00000 || vs1 == 5'b00100 || vs1 == 5'b00101 || vs1 == 5'b10000) begin
-          accept(GRP_FP, 0);
+          accept(GRP_FP, 1);
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
           fp_op(FPOP_SEW);
         end else reserve();
@@ -567,27 +567,27 @@ module tb_dec;
       6'b010111: begin
         if (form_vv || (vm && vs2 != 5'd0)) reserve();
         else begin
-          accept(GRP_FP, 0);
+          accept(GRP_FP, 1);
           shape(SHAPE_SEW, SHAPE_NONE, vm ? SHAPE_NONE : SHAPE_SEW);
           fp_op(FPOP_SEW);
         end
       end
       6'b011000, 6'b011001, 6'b011011, 6'b011100: begin
-        accept(GRP_FP, 0);
+        accept(GRP_FP, 1);
         shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW);
         fp_op(FPOP_SEW);
       end
       6'b011101, 6'b011111: begin
         if (form_vv) reserve();
-        else begin accept(GRP_FP, 0); shape(SHAPE_MASK, SHAPE_NONE, SHAPE_SEW); fp_op(FPOP_SEW); end
+        else begin accept(GRP_FP, 1); shape(SHAPE_MASK, SHAPE_NONE, SHAPE_SEW); fp_op(FPOP_SEW); end
       end
       6'b110000, 6'b110010, 6'b111000, 6'b111100, 6'b111101, 6'b111110, 6'b111111: begin
-        accept(GRP_FP, 0);
+        accept(GRP_FP, 1);
         shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW);
         fp_op(FPOP_BOTH);
       end
       6'b110100, 6'b110110: begin
-        accept(GRP_FP, 0);
+        accept(GRP_FP, 1);
         shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_WIDE);
         fp_op(FPOP_BOTH);
       end
