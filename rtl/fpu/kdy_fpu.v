@@ -103,7 +103,7 @@ module kdy_fpu (
   localparam EG_W = KDY_EG_W;
   localparam DATA_W = KDY_DLEN;
 
-  // Local check ports and read requesters
+  // Local check ports
   localparam CHK_A = 0;
   localparam CHK_B = 1;
   localparam CHK_C = 2;
@@ -495,7 +495,8 @@ module kdy_fpu (
 
   assign fpu_age_id_o = x_id_q;
 
-  // Check v0 before reading its mask bits; FP bodies end below element 64
+  // Check v0 before reading its mask bits. FP bodies end below element 64,
+  // so v0 EG 0 holds every bit they need.
   assign fpu_chk_valid_o[CHK_V0] = x_live & x_need_v0_q;
   assign fpu_chk_id_o[CHK_V0*ID_W+:ID_W] = x_id_q;
   assign fpu_chk_eg_o[CHK_V0*EG_W+:EG_W] = {EG_W{1'b0}};

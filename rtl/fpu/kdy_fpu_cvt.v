@@ -66,17 +66,6 @@ module kdy_fpu_cvt (
     end
   endfunction
 
-  function [6:0] lead_zeros;
-    input [63:0] value;
-    integer bit_idx;
-    begin
-      lead_zeros = 7'd64;
-      for (bit_idx = 0; bit_idx < 64; bit_idx = bit_idx + 1) begin
-        if (value[bit_idx]) lead_zeros = 7'd63 - bit_idx[6:0];
-      end
-    end
-  endfunction
-
   // Sign-extend or zero-extend an integer source
   reg [63:0] int_raw;
 
@@ -103,10 +92,17 @@ module kdy_fpu_cvt (
   wire [12:0] flt_bias = src_dbl ? 13'd1023 : 13'd127;
   wire [12:0] flt_e = {2'b00, flt_exp_zero ? 11'd1 : flt_exp} - flt_bias;
 
+  // Bias the exponent for a float result here, to keep the adds out of the
+  // normalizing and denormalizing stages
+  wire [12:0] src_e = cvt_src_int_i ? 13'd63 : flt_e;
+  wire [12:0] dst_bias = (cvt_dst_fmt_i == KDY_FPU_FMT_D) ? 13'd1022 : 13'd126;
+
   // Stage 1: unpacked source
   reg s1_sign_q;
   reg [63:0] s1_sig_q;
   reg [12:0] s1_exp_q;
+  reg [12:0] s1_fexp_q;
+  reg [12:0] s1_fdist_q;
   reg s1_inf_q;
   reg s1_nan_q;
   reg s1_snan_q;
@@ -120,7 +116,9 @@ module kdy_fpu_cvt (
     if (cvt_en_i) begin
       s1_sign_q <= cvt_src_int_i ? int_neg : flt_sign;
       s1_sig_q <= cvt_src_int_i ? int_mag : {~flt_exp_zero, flt_frac, 11'd0};
-      s1_exp_q <= cvt_src_int_i ? 13'd63 : flt_e;
+      s1_exp_q <= src_e;
+      s1_fexp_q <= src_e + dst_bias;
+      s1_fdist_q <= 13'd0 - src_e - dst_bias;
       s1_inf_q <= ~cvt_src_int_i & flt_exp_max & flt_frac_zero;
       s1_nan_q <= ~cvt_src_int_i & flt_exp_max & ~flt_frac_zero;
       s1_snan_q <= ~cvt_src_int_i & flt_exp_max & ~flt_frac_zero & ~flt_frac[51];
@@ -132,13 +130,28 @@ module kdy_fpu_cvt (
     end
   end
 
-  // Normalize the significand
-  wire [6:0] s1_lz = lead_zeros(s1_sig_q);
-  wire s1_zero = s1_lz[6];
+  // Normalize the significand in halving steps
+  reg [63:0] norm_sig;
+  reg [5:0] norm_shift;
 
-  // Bias the exponent for a float result here, to keep the adds out of the
-  // denormalizing stage
-  wire [12:0] s1_bias = (s1_dst_fmt_q == KDY_FPU_FMT_D) ? 13'd1022 : 13'd126;
+  always @* begin
+    norm_sig = s1_sig_q;
+    norm_shift[5] = ~(|norm_sig[63:32]);
+    if (norm_shift[5]) norm_sig = norm_sig << 32;
+    norm_shift[4] = ~(|norm_sig[63:48]);
+    if (norm_shift[4]) norm_sig = norm_sig << 16;
+    norm_shift[3] = ~(|norm_sig[63:56]);
+    if (norm_shift[3]) norm_sig = norm_sig << 8;
+    norm_shift[2] = ~(|norm_sig[63:60]);
+    if (norm_shift[2]) norm_sig = norm_sig << 4;
+    norm_shift[1] = ~(|norm_sig[63:62]);
+    if (norm_shift[1]) norm_sig = norm_sig << 2;
+    norm_shift[0] = ~norm_sig[63];
+    if (norm_shift[0]) norm_sig = norm_sig << 1;
+  end
+
+  wire s1_zero = ~norm_sig[63];
+  wire [12:0] norm_count = {7'd0, norm_shift};
 
   reg s2_sign_q;
   reg [63:0] s2_sig_q;
@@ -158,10 +171,10 @@ module kdy_fpu_cvt (
   always @(posedge clk_i) begin
     if (cvt_en_i) begin
       s2_sign_q <= s1_sign_q;
-      s2_sig_q <= s1_sig_q << s1_lz[5:0];
-      s2_exp_q <= s1_exp_q - {7'd0, s1_lz[5:0]};
-      s2_fexp_q <= s1_exp_q - {7'd0, s1_lz[5:0]} + s1_bias;
-      s2_fdist_q <= {7'd0, s1_lz[5:0]} - s1_exp_q - s1_bias;
+      s2_sig_q <= norm_sig;
+      s2_exp_q <= s1_exp_q - norm_count;
+      s2_fexp_q <= s1_fexp_q - norm_count;
+      s2_fdist_q <= s1_fdist_q + norm_count;
       s2_zero_q <= s1_zero;
       s2_inf_q <= s1_inf_q;
       s2_nan_q <= s1_nan_q;
