@@ -130,27 +130,50 @@ module kdy_fpu_cvt (
     end
   end
 
-  // Normalize the significand in halving steps
-  reg [63:0] norm_sig;
-  reg [5:0] norm_shift;
+  // Count leading zeros in a tree, then shift and adjust the exponents
+  // side by side
+  reg [31:0] lz1_zero;
+  reg [31:0] lz1_count;
+  reg [15:0] lz2_zero;
+  reg [31:0] lz2_count;
+  reg [7:0] lz3_zero;
+  reg [23:0] lz3_count;
+  reg [3:0] lz4_zero;
+  reg [15:0] lz4_count;
+  reg [1:0] lz5_zero;
+  reg [9:0] lz5_count;
+  integer group;
 
   always @* begin
-    norm_sig = s1_sig_q;
-    norm_shift[5] = ~(|norm_sig[63:32]);
-    if (norm_shift[5]) norm_sig = norm_sig << 32;
-    norm_shift[4] = ~(|norm_sig[63:48]);
-    if (norm_shift[4]) norm_sig = norm_sig << 16;
-    norm_shift[3] = ~(|norm_sig[63:56]);
-    if (norm_shift[3]) norm_sig = norm_sig << 8;
-    norm_shift[2] = ~(|norm_sig[63:60]);
-    if (norm_shift[2]) norm_sig = norm_sig << 4;
-    norm_shift[1] = ~(|norm_sig[63:62]);
-    if (norm_shift[1]) norm_sig = norm_sig << 2;
-    norm_shift[0] = ~norm_sig[63];
-    if (norm_shift[0]) norm_sig = norm_sig << 1;
+    for (group = 0; group < 32; group = group + 1) begin
+      lz1_zero[group]  = ~s1_sig_q[2*group+1] & ~s1_sig_q[2*group];
+      lz1_count[group] = ~s1_sig_q[2*group+1];
+    end
+    for (group = 0; group < 16; group = group + 1) begin
+      lz2_zero[group] = lz1_zero[2*group+1] & lz1_zero[2*group];
+      lz2_count[2*group+:2] = lz1_zero[2*group+1] ? {1'b1, lz1_count[2*group]} :
+                                                    {1'b0, lz1_count[2*group+1]};
+    end
+    for (group = 0; group < 8; group = group + 1) begin
+      lz3_zero[group] = lz2_zero[2*group+1] & lz2_zero[2*group];
+      lz3_count[3*group+:3] = lz2_zero[2*group+1] ? {1'b1, lz2_count[4*group+:2]} :
+                                                    {1'b0, lz2_count[4*group+2+:2]};
+    end
+    for (group = 0; group < 4; group = group + 1) begin
+      lz4_zero[group] = lz3_zero[2*group+1] & lz3_zero[2*group];
+      lz4_count[4*group+:4] = lz3_zero[2*group+1] ? {1'b1, lz3_count[6*group+:3]} :
+                                                    {1'b0, lz3_count[6*group+3+:3]};
+    end
+    for (group = 0; group < 2; group = group + 1) begin
+      lz5_zero[group] = lz4_zero[2*group+1] & lz4_zero[2*group];
+      lz5_count[5*group+:5] = lz4_zero[2*group+1] ? {1'b1, lz4_count[8*group+:4]} :
+                                                    {1'b0, lz4_count[8*group+4+:4]};
+    end
   end
 
-  wire s1_zero = ~norm_sig[63];
+  wire s1_zero = lz5_zero[1] & lz5_zero[0];
+  wire [5:0] norm_shift = lz5_zero[1] ? {1'b1, lz5_count[4:0]} : {1'b0, lz5_count[9:5]};
+  wire [63:0] norm_sig = s1_sig_q << norm_shift;
   wire [12:0] norm_count = {7'd0, norm_shift};
 
   reg s2_sign_q;
