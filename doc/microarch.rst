@@ -329,10 +329,12 @@ EG once through C and write the merged EG once, as the integer compares do.
 The operand stage registers the operands of one micro-op for every unit.
 The FMA lanes and the other lanes both take five cycles from the operand
 stage, and a tag for each micro-op travels beside them, so results leave in
-issue order. When the write register cannot write (bank lost or write check
-not yet allowed), ``hold`` freezes the operand stage, the FMA, the other
-lanes and the tags. A micro-op is written seven cycles after it leaves the
-operand queues when nothing stalls.
+issue order. The write stage holds two EGs. When both are held (bank lost
+or write check not yet allowed), ``hold`` freezes the operand stage, the
+FMA, the other lanes and the tags. Because ``hold`` comes from registered
+state only, the bank grant does not reach the enables of those stages. A
+micro-op is written seven cycles after it leaves the operand queues when
+nothing stalls.
 
 FMA operands
 ~~~~~~~~~~~~

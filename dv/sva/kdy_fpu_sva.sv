@@ -18,6 +18,7 @@ module kdy_fpu_sva (
     input logic [  1:0] fma_valid,
     input logic         w_valid,
     input logic         w_fire,
+    input logic [  1:0] w_count,
     input logic [  5:0] w_eg,
     input logic [127:0] w_data,
     input logic [ 15:0] w_be,
@@ -65,6 +66,12 @@ module kdy_fpu_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_valid && !w_fire |=> w_valid && $stable(w_eg) && $stable(w_data) &&
                    $stable(w_be));
+
+  // The pipe stalls only with both write entries full
+  a_hold_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> w_count == 2'd2);
+  a_w_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_count <= 2'd2);
   a_w_checked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> w_valid && chk_ok_w);
 
@@ -129,8 +136,9 @@ bind kdy_fpu kdy_fpu_sva u_fpu_sva (
     .tag_unit(tag_unit_q[5]),
     .tag_rsp(tag_rsp_q[5]),
     .fma_valid(fma_valid),
-    .w_valid(u_wb.w_valid_q),
+    .w_valid(u_wb.w_valid),
     .w_fire(u_wb.w_fire),
+    .w_count(u_wb.w_count_q),
     .w_eg(u_wb.w_eg_q),
     .w_data(u_wb.w_data_q),
     .w_be(u_wb.w_be_q),

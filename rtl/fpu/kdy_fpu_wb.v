@@ -90,9 +90,12 @@ module kdy_fpu_wb (
   output wire [ID_W-1:0] wb_done_id_o;
   output wire [4:0] wb_done_fflags_o;
 
-  reg w_valid_q;
+  // The write stage holds two EGs, so the pipe stalls on registered state
+  // only and the bank grant stays off the stall fan-out
+  reg [1:0] w_count_q;
+  wire w_valid = (w_count_q != 2'd0);
   wire w_fire = wb_req_o & wb_gnt_i;
-  wire hold = w_valid_q & ~w_fire;
+  wire hold = (w_count_q == 2'd2);
   wire e_fire = wb_valid_i & ~hold;
   wire e_instr = e_fire & ~wb_rsp_i;
 
@@ -182,6 +185,13 @@ module kdy_fpu_wb (
   reg w_last_q;
   reg [PROG_W-1:0] w_prog_q;
   reg [4:0] w_fflags_q;
+  reg [EG_W-1:0] n_eg_q;
+  reg [KDY_DLEN-1:0] n_data_q;
+  reg [15:0] n_be_q;
+  reg [ID_W-1:0] n_id_q;
+  reg n_last_q;
+  reg [PROG_W-1:0] n_prog_q;
+  reg [4:0] n_fflags_q;
 
   wire w_push = e_instr & (wb_mask_i ? wb_last_i : wb_narrow_i ? (wb_part_i | wb_last_i) : 1'b1);
 
@@ -201,18 +211,24 @@ module kdy_fpu_wb (
     end
   end
 
+  // Count the held EGs
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-    end else if (w_push) begin
-      w_valid_q <= 1'b1;
-    end else if (w_fire) begin
-      w_valid_q <= 1'b0;
+      w_count_q <= 2'd0;
+    end else if (w_push && !w_fire) begin
+      w_count_q <= w_count_q + 1'b1;
+    end else if (w_fire && !w_push) begin
+      w_count_q <= w_count_q - 1'b1;
     end
   end
 
+  // Load the head from a new result or from the second entry
+  wire head_new = w_push & ((w_count_q == 2'd0) | ((w_count_q == 2'd1) & w_fire));
+  wire head_next = w_fire & (w_count_q == 2'd2);
+  wire next_new = w_push & (w_count_q == 2'd1) & ~w_fire;
+
   always @(posedge clk_i) begin
-    if (w_push) begin
+    if (head_new) begin
       w_eg_q <= wb_eg_i;
       w_data_q <= w_data_next;
       w_be_q <= w_be_next;
@@ -220,14 +236,31 @@ module kdy_fpu_wb (
       w_last_q <= wb_last_i;
       w_prog_q <= {1'b0, wb_idx_i} + 1'b1;
       w_fflags_q <= flags_next;
+    end else if (head_next) begin
+      w_eg_q <= n_eg_q;
+      w_data_q <= n_data_q;
+      w_be_q <= n_be_q;
+      w_id_q <= n_id_q;
+      w_last_q <= n_last_q;
+      w_prog_q <= n_prog_q;
+      w_fflags_q <= n_fflags_q;
+    end
+    if (next_new) begin
+      n_eg_q <= wb_eg_i;
+      n_data_q <= w_data_next;
+      n_be_q <= w_be_next;
+      n_id_q <= wb_id_i;
+      n_last_q <= wb_last_i;
+      n_prog_q <= {1'b0, wb_idx_i} + 1'b1;
+      n_fflags_q <= flags_next;
     end
   end
 
-  assign wb_chk_valid_o = w_valid_q;
+  assign wb_chk_valid_o = w_valid;
   assign wb_chk_id_o = w_id_q;
   assign wb_chk_eg_o = w_eg_q;
 
-  assign wb_req_o = w_valid_q & wb_chk_ok_i;
+  assign wb_req_o = w_valid & wb_chk_ok_i;
   assign wb_eg_o = w_eg_q;
   assign wb_data_o = w_data_q;
   assign wb_be_o = w_be_q;
