@@ -4,6 +4,7 @@
 -f rtl/vrf/vrf.f
 -f rtl/alu/alu.f
 -f rtl/fpu/fpu.f
+-f rtl/arith/arith.f
 -f rtl/mul/mul.f
 -f rtl/div/div.f
 -f rtl/fpu/fpu_div.f

@@ -5,6 +5,8 @@ module kdy_fpu_fma_lane (
     stage_en_i,
     dbl_i,
     rm_i,
+    add_i,
+    mul_i,
     a_i,
     b_i,
     c_i,
@@ -16,7 +18,7 @@ module kdy_fpu_fma_lane (
     flags_o
 );
 
-  // SIG_W 53 runs binary64 or one binary32; SIG_W 24 runs binary32 only
+  // SIG_W 53 runs binary64 or one binary32, and SIG_W 24 runs binary32 only
   parameter SIG_W = 53;
 
   localparam EXP_W = 13;
@@ -36,6 +38,8 @@ module kdy_fpu_fma_lane (
   input wire [4:0] stage_en_i;
   input wire dbl_i;
   input wire [2:0] rm_i;
+  input wire add_i;
+  input wire mul_i;
   input wire [63:0] a_i;
   input wire [63:0] b_i;
   input wire [63:0] c_i;
@@ -46,8 +50,7 @@ module kdy_fpu_fma_lane (
   output wire [RES_W-1:0] res_o;
   output wire [4:0] flags_o;
 
-  // ---------------------------------------------------------------------
-  // Unpack stage
+  // Unpack the operands
 
   wire sign_a;
   wire sign_b;
@@ -55,6 +58,14 @@ module kdy_fpu_fma_lane (
   wire signed [EXP_W-1:0] exp_a;
   wire signed [EXP_W-1:0] exp_b;
   wire signed [EXP_W-1:0] exp_c;
+  wire [5:0] lead_a;
+  wire [5:0] lead_b;
+  wire [5:0] lead_b_raw;
+
+  // Waive the addend count, always zero because the addend is not normalized
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] lead_c;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SIG_W-1:0] sig_a;
   wire [SIG_W-1:0] sig_b;
   wire [SIG_W-1:0] sig_c;
@@ -70,6 +81,20 @@ module kdy_fpu_fma_lane (
   wire snan_a;
   wire snan_b;
   wire snan_c;
+  wire sign_b_raw;
+  wire signed [EXP_W-1:0] exp_b_raw;
+  wire [SIG_W-1:0] sig_b_raw;
+  wire zero_b_raw;
+  wire inf_b_raw;
+  wire nan_b_raw;
+  wire snan_b_raw;
+  wire sign_c_raw;
+  wire signed [EXP_W-1:0] exp_c_raw;
+  wire [SIG_W-1:0] sig_c_raw;
+  wire zero_c_raw;
+  wire inf_c_raw;
+  wire nan_c_raw;
+  wire snan_c_raw;
 
   kdy_fpu_fma_unpack #(
       .SIG_W(SIG_W),
@@ -79,6 +104,7 @@ module kdy_fpu_fma_lane (
       .raw_i (a_i),
       .sign_o(sign_a),
       .exp_o (exp_a),
+      .lead_o(lead_a),
       .sig_o (sig_a),
       .zero_o(zero_a),
       .inf_o (inf_a),
@@ -92,29 +118,54 @@ module kdy_fpu_fma_lane (
   ) u_unpack_b (
       .dbl_i (dbl_i),
       .raw_i (b_i),
-      .sign_o(sign_b),
-      .exp_o (exp_b),
-      .sig_o (sig_b),
-      .zero_o(zero_b),
-      .inf_o (inf_b),
-      .nan_o (nan_b),
-      .snan_o(snan_b)
+      .sign_o(sign_b_raw),
+      .exp_o (exp_b_raw),
+      .lead_o(lead_b_raw),
+      .sig_o (sig_b_raw),
+      .zero_o(zero_b_raw),
+      .inf_o (inf_b_raw),
+      .nan_o (nan_b_raw),
+      .snan_o(snan_b_raw)
   );
 
+  // Leave the addend unnormalized, because its alignment shift covers that
   kdy_fpu_fma_unpack #(
       .SIG_W(SIG_W),
-      .EXP_W(EXP_W)
+      .EXP_W(EXP_W),
+      .NORM (0)
   ) u_unpack_c (
       .dbl_i (dbl_i),
       .raw_i (c_i),
-      .sign_o(sign_c),
-      .exp_o (exp_c),
-      .sig_o (sig_c),
-      .zero_o(zero_c),
-      .inf_o (inf_c),
-      .nan_o (nan_c),
-      .snan_o(snan_c)
+      .sign_o(sign_c_raw),
+      .exp_o (exp_c_raw),
+      .lead_o(lead_c),
+      .sig_o (sig_c_raw),
+      .zero_o(zero_c_raw),
+      .inf_o (inf_c_raw),
+      .nan_o (nan_c_raw),
+      .snan_o(snan_c_raw)
   );
+
+  // Substitute the missing operand
+  // A sum takes b = 1.0. A product takes c = -0, or +0 when rounding down,
+  // so that an exact zero product keeps its own sign. The substitution
+  // follows the unpack to keep the mode off the normalizing path.
+  assign sign_b = ~add_i & sign_b_raw;
+  assign exp_b  = add_i ? {EXP_W{1'b0}} : exp_b_raw;
+  assign lead_b = add_i ? 6'd0 : lead_b_raw;
+  assign sig_b  = add_i ? {1'b1, {(SIG_W - 1) {1'b0}}} : sig_b_raw;
+  assign zero_b = ~add_i & zero_b_raw;
+  assign inf_b  = ~add_i & inf_b_raw;
+  assign nan_b  = ~add_i & nan_b_raw;
+  assign snan_b = ~add_i & snan_b_raw;
+
+  assign sign_c = mul_i ? (rm_i != RM_RDN) : sign_c_raw;
+  assign exp_c  = exp_c_raw;
+  assign sig_c  = mul_i ? {SIG_W{1'b0}} : sig_c_raw;
+  assign zero_c = mul_i | zero_c_raw;
+  assign inf_c  = ~mul_i & inf_c_raw;
+  assign nan_c  = ~mul_i & nan_c_raw;
+  assign snan_c = ~mul_i & snan_c_raw;
 
   // Classify the special results
   wire sign_p = sign_a ^ sign_b;
@@ -133,6 +184,8 @@ module kdy_fpu_fma_lane (
   reg signed [EXP_W-1:0] up_exp_a_q;
   reg signed [EXP_W-1:0] up_exp_b_q;
   reg signed [EXP_W-1:0] up_exp_c_q;
+  reg [5:0] up_lead_a_q;
+  reg [5:0] up_lead_b_q;
   reg up_sign_p_q;
   reg up_sign_c_q;
   reg up_sub_q;
@@ -153,6 +206,8 @@ module kdy_fpu_fma_lane (
       up_exp_a_q    <= exp_a;
       up_exp_b_q    <= exp_b;
       up_exp_c_q    <= exp_c;
+      up_lead_a_q   <= lead_a;
+      up_lead_b_q   <= lead_b;
       up_sign_p_q   <= sign_p;
       up_sign_c_q   <= sign_c;
       up_sub_q      <= subtract;
@@ -170,15 +225,15 @@ module kdy_fpu_fma_lane (
   assign sig_a_o = up_sig_a_q;
   assign sig_b_o = up_sig_b_q;
 
-  // ---------------------------------------------------------------------
-  // Multiply and align stage
-
   // Place the addend against the product
-  // The accumulator holds the product in bits PROD_W-1:0 and the addend
-  // at most two bits above it, so an addend that dwarfs the product stops
-  // at the top and leaves the product as sticky weight.
-  wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q + (SIG_W + 3);
-  wire signed [EXP_W-1:0] shift_raw = top_p - up_exp_c_q;
+  // The accumulator holds the product in bits PROD_W-1:0 and the addend from
+  // the top down. An addend that dwarfs the product stops at the top, two bits
+  // clear of the product, which then counts only as sticky weight.
+  wire signed [EXP_W-1:0] lead_a_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_a_q});
+  wire signed [EXP_W-1:0] lead_b_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_b_q});
+  wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q - lead_a_wide - lead_b_wide + (SIG_W + 3);
+  wire signed [EXP_W-1:0] shift_raw = up_exp_a_q + up_exp_b_q - up_exp_c_q - lead_a_wide - lead_b_wide +
+                                      (SIG_W + 3);
   wire c_at_top = ~up_zero_c_q & (up_zero_p_q | (shift_raw <= 0));
   wire c_gone = up_zero_c_q | (~up_zero_p_q & (shift_raw >= ACC_W));
   wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
@@ -196,9 +251,14 @@ module kdy_fpu_fma_lane (
   wire signed [EXP_W-1:0] bias = up_dbl_q ? 13'sd1023 : 13'sd127;
   wire signed [EXP_W-1:0] top_exp = (c_at_top ? up_exp_c_q : top_p) + bias;
 
-  reg [PROD_W-1:0] ml_sum_q;
-  reg [PROD_W-1:0] ml_carry_q;
-  reg [ACC_W-1:0] ml_c_q;
+  // Merge the product rows with the addend
+  wire [ACC_W-1:0] c_row = up_sub_q ? ~c_placed : c_placed;
+  wire [PROD_W-1:0] c_low = c_row[PROD_W-1:0];
+  wire [ACC_W-1:0] csa_sum = {c_row[ACC_W-1:PROD_W], prod_sum_i ^ prod_carry_i ^ c_low};
+  wire [PROD_W-1:0] csa_major = (prod_sum_i & prod_carry_i) | (prod_sum_i & c_low) | (prod_carry_i & c_low);
+
+  reg [ACC_W-1:0] ml_sum_q;
+  reg [PROD_W:0] ml_carry_q;
   reg ml_sticky_q;
   reg signed [EXP_W-1:0] ml_exp_q;
   reg ml_sign_p_q;
@@ -213,9 +273,8 @@ module kdy_fpu_fma_lane (
 
   always @(posedge clk_i) begin
     if (stage_en_i[1]) begin
-      ml_sum_q      <= prod_sum_i;
-      ml_carry_q    <= prod_carry_i;
-      ml_c_q        <= up_sub_q ? ~c_placed : c_placed;
+      ml_sum_q      <= csa_sum;
+      ml_carry_q    <= {csa_major, 1'b0};
       ml_sticky_q   <= c_sticky;
       ml_exp_q      <= top_exp;
       ml_sign_p_q   <= up_sign_p_q;
@@ -230,33 +289,29 @@ module kdy_fpu_fma_lane (
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Add stage
-
-  // Merge the product rows with the addend
-  reg [ACC_W-1:0] row_sum;
-  reg [ACC_W-1:0] row_carry;
-
-  always @* begin
-    row_sum = {ACC_W{1'b0}};
-    row_carry = {ACC_W{1'b0}};
-    row_sum[PROD_W-1:0] = ml_sum_q;
-    row_carry[PROD_W-1:0] = ml_carry_q;
-  end
-
-  wire [ACC_W-1:0] csa_sum = row_sum ^ row_carry ^ ml_c_q;
-  wire [ACC_W-1:0] csa_carry = ((row_sum & row_carry) | (row_sum & ml_c_q) | (row_carry & ml_c_q)) << 1;
-
   // Add both ways and keep the magnitude
   // With a subtracted addend, sum_plus carries out when the product is at
   // least the addend. Otherwise the inverted sum_base is the addend minus the
   // product. Lost addend bits make the true difference a fraction below
-  // sum_plus, so sum_base is kept and the fraction goes to sticky.
-  wire [ACC_W-1:0] sum_base = csa_sum + csa_carry;
-  wire [ACC_W:0] sum_plus = {1'b0, csa_sum} + {1'b0, csa_carry} + {{ACC_W{1'b0}}, 1'b1};
+  // sum_plus, so sum_base is kept and the fraction goes to sticky. The carry
+  // row has a free bit 0, which takes the increment of sum_plus.
+  wire [PROD_W+1:0] low_base = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q};
+  wire [PROD_W+1:0] low_plus = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q[PROD_W:1], 1'b1};
+
+  // Increment the addend-only top beside the low adders
+  // The carry row is zero above the product, so the top bits only take the
+  // carry out of the low part.
+  wire [ACC_W-PROD_W-2:0] high = ml_sum_q[ACC_W-1:PROD_W+1];
+  wire [ACC_W-PROD_W-1:0] high_inc = {1'b0, high} + 1'b1;
+  wire [ACC_W-1:0] sum_base = {
+    low_base[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_base[PROD_W:0]
+  };
+  wire [ACC_W-1:0] sum_plus = {
+    low_plus[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_plus[PROD_W:0]
+  };
+  wire p_ge_c = low_plus[PROD_W+1] & high_inc[ACC_W-PROD_W-1];
   wire keep_base = ~ml_sub_q | ml_sticky_q;
-  wire p_ge_c = sum_plus[ACC_W];
-  wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus[ACC_W-1:0] : ~sum_base;
+  wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus : ~sum_base;
   wire sum_sign = (keep_base | p_ge_c) ? ml_sign_p_q : ml_sign_c_q;
   wire zero_sign = ml_sub_q ? (ml_rm_q == RM_RDN) : ml_sign_p_q;
 
@@ -306,9 +361,6 @@ module kdy_fpu_fma_lane (
       ad_rm_q           <= ml_rm_q;
     end
   end
-
-  // ---------------------------------------------------------------------
-  // Normalize stage
 
   // Count leading zeros down to the boundary bit
   wire [ACC_W-1:0] bound_bit = ad_bound_on_q ? ({{(ACC_W - 1) {1'b0}}, 1'b1} << ad_bound_pos_q) : {ACC_W{1'b0}};
@@ -377,9 +429,7 @@ module kdy_fpu_fma_lane (
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Round stage
-
+  // Split the rounding field
   wire [SIG_W-1:0] sig = nm_field_q[FIELD_W-1:2];
   wire guard = nm_field_q[1];
   wire round = nm_field_q[0];
@@ -434,7 +484,7 @@ module kdy_fpu_fma_lane (
   wire tiny = ~hidden & ~(frac_ones & guard & round_up_wider);
   wire underflow = tiny & inexact;
 
-  // Overflow gives infinity or the largest finite number
+  // Saturate an overflow to infinity or the largest finite number
   wire to_inf = (nm_rm_q == RM_RNE) | (nm_rm_q == RM_RMM) | (nm_rm_q > RM_RMM) |
                 ((nm_rm_q == RM_RUP) & ~sign) | ((nm_rm_q == RM_RDN) & sign);
   wire [62:0] inf_mag = nm_dbl_q ? {11'h7ff, 52'd0} : {32'd0, 8'hff, 23'd0};
@@ -443,7 +493,7 @@ module kdy_fpu_fma_lane (
 
   // Select the result and its flags
   reg res_sign;
-  // The binary32-only lane never reads the upper half
+  // Waive the upper half, which the binary32-only lane never reads
   /* verilator lint_off UNUSEDSIGNAL */
   reg [62:0] res_mag;
   /* verilator lint_on UNUSEDSIGNAL */

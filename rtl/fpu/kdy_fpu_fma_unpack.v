@@ -5,6 +5,7 @@ module kdy_fpu_fma_unpack (
     raw_i,
     sign_o,
     exp_o,
+    lead_o,
     sig_o,
     zero_o,
     inf_o,
@@ -12,55 +13,109 @@ module kdy_fpu_fma_unpack (
     snan_o
 );
 
-  // SIG_W 53 takes both formats, with binary32 at the top of the field;
+  // SIG_W 53 takes both formats, with binary32 at the top of the field, and
   // SIG_W 24 takes binary32 only
   parameter SIG_W = 53;
   parameter EXP_W = 13;
 
-  localparam LZ_W = (SIG_W > 32) ? 6 : 5;
+  // NORM 0 leaves subnormal significands as they are
+  parameter NORM = 1;
 
   input wire dbl_i;
   input wire [63:0] raw_i;
   output wire sign_o;
   output wire [EXP_W-1:0] exp_o;
+  output wire [5:0] lead_o;
   output wire [SIG_W-1:0] sig_o;
   output wire zero_o;
   output wire inf_o;
   output wire nan_o;
   output wire snan_o;
 
-  // Select the format fields
-  wire [10:0] exp_field = dbl_i ? raw_i[62:52] : {3'b000, raw_i[30:23]};
-  wire [51:0] frac = dbl_i ? raw_i[51:0] : {raw_i[22:0], 29'd0};
-  wire exp_zero = (exp_field == 11'd0);
-  wire exp_ones = dbl_i ? (&raw_i[62:52]) : (&raw_i[30:23]);
-  wire frac_zero = (frac == 52'd0);
-  wire [10:0] bias = dbl_i ? 11'd1023 : 11'd127;
+  // Unpack as binary32
+  wire single_exp_zero = (raw_i[30:23] == 8'd0);
+  wire single_exp_ones = &raw_i[30:23];
+  wire single_frac_zero = (raw_i[22:0] == 23'd0);
+  wire [23:0] single_sig_raw = {~single_exp_zero, raw_i[22:0]};
+  wire [4:0] single_lead;
 
-  assign sign_o = dbl_i ? raw_i[63] : raw_i[31];
-  assign zero_o = exp_zero & frac_zero;
-  assign inf_o  = exp_ones & frac_zero;
-  assign nan_o  = exp_ones & ~frac_zero;
-  assign snan_o = nan_o & ~frac[51];
+  generate
+    if (NORM) begin : g_single_lead
+      kdy_fpu_fma_lzc #(
+          .WIDTH  (24),
+          .COUNT_W(5)
+      ) u_single_lzc (
+          .data_i (single_sig_raw),
+          .count_o(single_lead)
+      );
+    end else begin : g_single_keep
+      assign single_lead = 5'd0;
+    end
+  endgenerate
 
-  // Normalize subnormals so the multiplier sees a leading one
-  wire [SIG_W-1:0] sig_raw = {~exp_zero, frac[51-:SIG_W-1]};
-  wire [ LZ_W-1:0] lead_zeros;
+  // Give subnormals the smallest normal exponent
+  // The shift count leaves separately, so that no exponent waits for it.
+  wire [EXP_W-1:0] single_exp = {{(EXP_W - 8) {1'b0}}, raw_i[30:23] | {7'd0, single_exp_zero}} - 127;
+  wire [23:0] single_sig = single_sig_raw << single_lead;
 
-  kdy_fpu_fma_lzc #(
-      .WIDTH  (SIG_W),
-      .COUNT_W(LZ_W)
-  ) u_lzc (
-      .data_i (sig_raw),
-      .count_o(lead_zeros)
-  );
+  wire single_zero = single_exp_zero & single_frac_zero;
+  wire single_inf = single_exp_ones & single_frac_zero;
+  wire single_nan = single_exp_ones & ~single_frac_zero;
+  wire single_snan = single_nan & ~raw_i[22];
 
-  // Subnormals take the exponent of the smallest normal, less the shift
-  wire [10:0] exp_low = exp_field | {10'd0, exp_zero};
-  wire [EXP_W-1:0] exp_raw = {{(EXP_W - 11) {1'b0}}, exp_low} - {{(EXP_W - 11) {1'b0}}, bias};
-  wire [EXP_W-1:0] exp_norm = exp_raw - {{(EXP_W - LZ_W) {1'b0}}, lead_zeros};
+  generate
+    if (SIG_W > 24) begin : g_double
 
-  assign sig_o = sig_raw << lead_zeros;
-  assign exp_o = exp_norm;
+      // Unpack as binary64, in parallel so the format picks a finished result
+      wire double_exp_zero = (raw_i[62:52] == 11'd0);
+      wire double_exp_ones = &raw_i[62:52];
+      wire double_frac_zero = (raw_i[51:0] == 52'd0);
+      wire [52:0] double_sig_raw = {~double_exp_zero, raw_i[51:0]};
+      wire [5:0] double_lead;
+
+      if (NORM) begin : g_double_lead
+        kdy_fpu_fma_lzc #(
+            .WIDTH  (53),
+            .COUNT_W(6)
+        ) u_double_lzc (
+            .data_i (double_sig_raw),
+            .count_o(double_lead)
+        );
+      end else begin : g_double_keep
+        assign double_lead = 6'd0;
+      end
+
+      wire [EXP_W-1:0] double_exp = {{(EXP_W - 11) {1'b0}}, raw_i[62:52] | {10'd0, double_exp_zero}} - 1023;
+      wire [52:0] double_sig = double_sig_raw << double_lead;
+
+      wire double_zero = double_exp_zero & double_frac_zero;
+      wire double_inf = double_exp_ones & double_frac_zero;
+      wire double_nan = double_exp_ones & ~double_frac_zero;
+      wire double_snan = double_nan & ~raw_i[51];
+
+      assign sign_o = dbl_i ? raw_i[63] : raw_i[31];
+      assign exp_o  = dbl_i ? double_exp : single_exp;
+      assign lead_o = dbl_i ? double_lead : {1'b0, single_lead};
+      assign sig_o  = dbl_i ? double_sig : {single_sig, {(SIG_W - 24) {1'b0}}};
+      assign zero_o = dbl_i ? double_zero : single_zero;
+      assign inf_o  = dbl_i ? double_inf : single_inf;
+      assign nan_o  = dbl_i ? double_nan : single_nan;
+      assign snan_o = dbl_i ? double_snan : single_snan;
+    end else begin : g_single
+      // Waive the format select and the upper word, which binary32 lacks
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_inputs = dbl_i | (|raw_i[63:32]);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sign_o = raw_i[31];
+      assign exp_o  = single_exp;
+      assign lead_o = {1'b0, single_lead};
+      assign sig_o  = single_sig;
+      assign zero_o = single_zero;
+      assign inf_o  = single_inf;
+      assign nan_o  = single_nan;
+      assign snan_o = single_snan;
+    end
+  endgenerate
 
 endmodule
