@@ -65,13 +65,38 @@ unit-tests:
 	@mkdir -p $(BUILD)/unit
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-test-,$(UNIT_TESTS))
 
+# A unit testbench that reads vectors finds them at +vectors=
+UNIT_VECTORS = $(abspath $(BUILD))/unit/$(1).vectors
+
 unit-test-%:
 	@echo "unit test: $*"
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*.build.log; exit 1; }
-	@$(BUILD)/unit/$*/Vtb_$* > $(BUILD)/unit_$*.log 2>&1 || { tail -20 $(BUILD)/unit_$*.log; exit 1; }
+	@$(BUILD)/unit/$*/Vtb_$* +vectors=$(call UNIT_VECTORS,$*) > $(BUILD)/unit_$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/unit_$*.log; exit 1; }
 	@grep PASS $(BUILD)/unit_$*.log | tail -1
+
+# Python packages of the checks, in a venv of the build folder
+PYTHON_VENV := $(BUILD)/venv
+PYTHON      := $(PYTHON_VENV)/bin/python
+
+$(PYTHON_VENV)/.installed: dv/requirements.txt
+	@echo "venv: installing dv/requirements.txt"
+	@python3 -m venv $(PYTHON_VENV)
+	@$(PYTHON_VENV)/bin/pip install --quiet -r dv/requirements.txt \
+	  || { echo "venv: FAIL cannot install dv/requirements.txt"; exit 1; }
+	@touch $@
+
+# FMA vectors with softfloatpy results
+FMA_SEED    ?= 1
+FMA_VECTORS ?= 100000
+
+$(call UNIT_VECTORS,fma): dv/unit/fma/gen_vectors.py $(PYTHON_VENV)/.installed
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/unit/fma/gen_vectors.py --seed $(FMA_SEED) --count $(FMA_VECTORS) $@
+
+unit-test-fma: $(call UNIT_VECTORS,fma)
 
 model-test:
 	@mkdir -p $(BUILD)/model
@@ -81,10 +106,10 @@ model-test:
 top-tests:
 	JOBS=$(JOBS) dv/tb/run_tests.sh $(BUILD)/tb
 
-unit-tests-sim:
+unit-tests-sim: $(call UNIT_VECTORS,fma)
 	@set -e; for t in $(UNIT_TESTS); do \
 	  echo "unit test on the simulator: $$t"; \
-	  $(call SIM_UNIT_TEST,$$t,1) > $(BUILD)/unit_sim_$$t.log 2>&1 || { tail -20 $(BUILD)/unit_sim_$$t.log; exit 1; }; \
+	  $(call SIM_UNIT_TEST,$$t,1) +vectors=$(call UNIT_VECTORS,$$t) > $(BUILD)/unit_sim_$$t.log 2>&1 || { tail -20 $(BUILD)/unit_sim_$$t.log; exit 1; }; \
 	  grep -q PASS $(BUILD)/unit_sim_$$t.log; \
 	  tail -1 $(BUILD)/unit_sim_$$t.log; \
 	done
