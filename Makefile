@@ -98,10 +98,13 @@ $(call UNIT_VECTORS,fma): dv/unit/fma/gen_vectors.py $(PYTHON_VENV)/.installed
 
 unit-test-fma: $(call UNIT_VECTORS,fma)
 
-model-test:
+model-test: $(PYTHON_VENV)/.installed
 	@mkdir -p $(BUILD)/model
 	g++ -std=c++17 -O2 -Wall -Idv/model dv/model/*.cpp -o $(BUILD)/model/test_model
 	$(BUILD)/model/test_model
+	g++ -std=c++17 -O2 -Wall -Idv/model dv/model/fpcheck/fp_driver.cpp dv/model/kdy_softfp.cpp \
+	  -o $(BUILD)/model/fp_driver
+	$(PYTHON) dv/model/fpcheck/check_fp.py $(BUILD)/model/fp_driver
 
 top-tests:
 	JOBS=$(JOBS) dv/tb/run_tests.sh $(BUILD)/tb

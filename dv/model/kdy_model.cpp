@@ -110,6 +110,7 @@ Outcome Model::execute(const Dispatch& d) {
           rs1_field(insn) <= 7)
         return execute_extend(d);
       if ((kOpi >> funct3(insn)) & 1) return execute_integer(d);
+      if (funct3(insn) == 1 || funct3(insn) == 5) return execute_fp(d);
       break;
     case kOpLoadFp:
     case kOpStoreFp:

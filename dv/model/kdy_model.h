@@ -130,6 +130,7 @@ class Model {
   Outcome execute_system(const Dispatch& d);
   Outcome execute_integer(const Dispatch& d);
   Outcome execute_extend(const Dispatch& d);
+  Outcome execute_fp(const Dispatch& d);
   Outcome execute_load(const Dispatch& d);
   Outcome execute_store(const Dispatch& d);
   Outcome illegal(uint32_t insn, const char* reason);

@@ -394,8 +394,8 @@ void test_illegal() {
   expect_illegal(vmem(true, 1, 0, 0, 1, 0x08, 10, 5, 8), "reserved", "vs2r with EEW 16");
 
   // Name the classes that are not built yet
-  expect_illegal(opv(0x00, 1, 2, 4, 1, 8), "floating point", "vfadd.vv");
-  expect_illegal(opv(0x00, 1, 2, 4, 5, 8), "floating point", "vfadd.vf");
+  expect_illegal(opv(0x00, 1, 2, 4, 1, 8), "FP operand EEW", "vfadd.vv at e8");
+  expect_illegal(opv(0x0e, 1, 2, 4, 5, 8), "floating point", "vfslide1up.vf");
   expect_illegal(opv(0x25, 1, 2, 4, kOpm, 8),
                  "multiply, divide, mask, reduction and permute", "vmul.vv");
   expect_illegal(opv(0x12, 1, 2, 1, kOpm, 8),

@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+# Model FP check against softfloatpy
+
+import argparse
+import random
+import subprocess
+import sys
+
+import softfloatpy as sf
+
+ROUNDING = [
+    sf.RoundingMode.NEAR_EVEN,
+    sf.RoundingMode.MIN_MAG,
+    sf.RoundingMode.MIN,
+    sf.RoundingMode.MAX,
+    sf.RoundingMode.NEAR_MAX_MAG,
+]
+
+NV, NX = 0x10, 0x01
+
+
+class Format:
+    def __init__(self, width, exponent_bits, cls, prefix):
+        self.width = width
+        self.exponent_bits = exponent_bits
+        self.fraction_bits = width - 1 - exponent_bits
+        self.bias = (1 << (exponent_bits - 1)) - 1
+        self.cls = cls
+        self.prefix = prefix
+        self.canonical = ((1 << (exponent_bits + 1)) - 1) << (self.fraction_bits - 1)
+
+    def op(self, name):
+        return getattr(sf, f"{self.prefix}_{name}")
+
+    def value(self, bits):
+        return self.cls.from_bytes(bits.to_bytes(self.width // 8, "big"))
+
+    def pack(self, sign, exponent, fraction):
+        return (sign << (self.width - 1)) | (exponent << self.fraction_bits) | fraction
+
+    def is_nan(self, bits):
+        top = (1 << self.exponent_bits) - 1
+        return (bits >> self.fraction_bits) & top == top and bits & ((1 << self.fraction_bits) - 1)
+
+
+F32 = Format(32, 8, sf.Float32, "f32")
+F64 = Format(64, 11, sf.Float64, "f64")
+
+
+def bits_of(value):
+    return int.from_bytes(value.to_bytes(), "big")
+
+
+def operand(rng, fmt, spread):
+    top = (1 << fmt.exponent_bits) - 1
+    sign = rng.getrandbits(1)
+    pick = rng.randrange(16)
+    if pick == 0:
+        return fmt.pack(sign, 0, 0)
+    if pick == 1:
+        return fmt.pack(sign, 0, rng.getrandbits(fmt.fraction_bits))
+    if pick == 2:
+        return fmt.pack(sign, top, 0)
+    if pick == 3:
+        return fmt.pack(sign, top, rng.randrange(1, 1 << fmt.fraction_bits))
+    if pick == 4:
+        return fmt.pack(sign, rng.choice([1, 2, top - 2, top - 1]), rng.getrandbits(fmt.fraction_bits))
+    if pick == 5:
+        return fmt.pack(sign, fmt.bias + rng.randrange(0, 70), rng.getrandbits(fmt.fraction_bits))
+    exponent = min(max(fmt.bias + rng.randint(-spread, spread), 1), top - 1)
+    return fmt.pack(sign, exponent, rng.getrandbits(fmt.fraction_bits))
+
+
+def saturate(value_bits, fmt, int_bits, signed):
+    if fmt.is_nan(value_bits) or not (value_bits >> (fmt.width - 1)):
+        return (1 << (int_bits - 1)) - 1 if signed else (1 << int_bits) - 1
+    return (1 << (int_bits - 1)) if signed else 0
+
+
+def to_int(fmt, a, int_bits, signed, rm):
+    base = 64 if int_bits == 64 else 32
+    name = ("to_i" if signed else "to_ui") + str(base)
+    value = fmt.op(name)(fmt.value(a), ROUNDING[rm], True)
+    flags = int(sf.get_exception_flags())
+    if flags & NV:
+        return saturate(a, fmt, int_bits, signed), NV
+    number = value.to_int()
+    low = -(1 << (int_bits - 1)) if signed else 0
+    high = (1 << (int_bits - 1)) - 1 if signed else (1 << int_bits) - 1
+    if number < low or number > high:
+        return saturate(a, fmt, int_bits, signed), NV
+    return number & ((1 << int_bits) - 1), flags
+
+
+def from_int(fmt, value, int_bits, signed, rm):
+    sf.set_rounding_mode(ROUNDING[rm])
+    value &= (1 << int_bits) - 1
+    if signed and value >> (int_bits - 1):
+        value -= 1 << int_bits
+    if int_bits == 64:
+        source = sf.Int64.from_int(value) if signed else sf.UInt64.from_int(value)
+        function = f"{'i' if signed else 'ui'}64_to_{fmt.prefix}"
+    else:
+        source = sf.Int32.from_int(value) if signed else sf.UInt32.from_int(value)
+        function = f"{'i' if signed else 'ui'}32_to_{fmt.prefix}"
+    return bits_of(getattr(sf, function)(source)), int(sf.get_exception_flags())
+
+
+def expected(name, fmt, rm, a, b, c):
+    sf.set_rounding_mode(ROUNDING[rm])
+    sf.set_exception_flags(0)
+    if name.startswith("to"):
+        return to_int(fmt, a, b, name.startswith("toi"), rm)
+    if name.startswith("from"):
+        return from_int(fmt, a, b, name.startswith("fromi"), rm)
+    x, y, z = fmt.value(a), fmt.value(b), fmt.value(c)
+    if name in ("add", "sub", "mul", "div"):
+        result = bits_of(fmt.op(name)(x, y))
+    elif name == "fma":
+        result = bits_of(fmt.op("mul_add")(x, y, z))
+    elif name == "sqrt":
+        result = bits_of(fmt.op("sqrt")(x))
+    elif name == "eq":
+        return int(fmt.op("eq")(x, y)), int(sf.get_exception_flags())
+    elif name == "lt":
+        return int(fmt.op("lt")(x, y)), int(sf.get_exception_flags())
+    elif name == "le":
+        return int(fmt.op("le")(x, y)), int(sf.get_exception_flags())
+    elif name == "narrow":
+        result = bits_of(sf.f64_to_f32(F64.value(a)))
+        flags = int(sf.get_exception_flags())
+        return (F32.canonical if F32.is_nan(result) else result), flags
+    elif name == "widen":
+        result = bits_of(sf.f32_to_f64(F32.value(a)))
+        flags = int(sf.get_exception_flags())
+        return (F64.canonical if F64.is_nan(result) else result), flags
+    else:
+        raise ValueError(name)
+    if fmt.is_nan(result):
+        result = fmt.canonical
+    return result, int(sf.get_exception_flags())
+
+
+def cases(rng, count):
+    for fmt in (F32, F64):
+        for name in ("add", "sub", "mul", "fma", "div", "sqrt", "eq", "lt", "le"):
+            for rm in range(5):
+                for _ in range(count):
+                    spread = rng.choice([4, 30, fmt.bias])
+                    a, b, c = (operand(rng, fmt, spread) for _ in range(3))
+                    if name in ("add", "sub", "fma") and rng.random() < 0.3:
+                        b = a ^ (1 << (fmt.width - 1)) ^ rng.getrandbits(2)
+                    yield name, fmt, rm, a, b, c
+        for int_bits in (16, 32, 64):
+            for name in ("toi", "tou"):
+                for rm in range(5):
+                    for _ in range(count):
+                        spread = rng.choice([8, int_bits + 4, fmt.bias])
+                        yield name, fmt, rm, operand(rng, fmt, spread), int_bits, 0
+            for name in ("fromi", "fromu"):
+                for rm in range(5):
+                    for _ in range(count):
+                        value = rng.getrandbits(rng.choice([4, int_bits // 2, int_bits]))
+                        if rng.getrandbits(1):
+                            value = -value
+                        yield name, fmt, rm, value & ((1 << 64) - 1), int_bits, 0
+    for rm in range(5):
+        for _ in range(count):
+            yield "narrow", F64, rm, operand(rng, F64, rng.choice([30, 140, F64.bias])), 0, 0
+            yield "widen", F32, rm, operand(rng, F32, F32.bias), 0, 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the model's FP operations against softfloatpy")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=2000, help="operand sets per operation and mode")
+    parser.add_argument("driver")
+    args = parser.parse_args()
+
+    sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
+    rng = random.Random(args.seed)
+    work = list(cases(rng, args.count))
+    print(f"check_fp: {len(work)} cases", flush=True)
+
+    # Run the model driver on every case at once
+    lines = "".join(f"{name} {fmt.width} {rm} {a:x} {b:x} {c:x}\n" for name, fmt, rm, a, b, c in work)
+    run = subprocess.run([args.driver], input=lines, capture_output=True, text=True)
+    if run.returncode != 0:
+        print(f"check_fp: FAIL driver exited with {run.returncode}: {run.stderr.strip()}")
+        return 1
+    answers = run.stdout.split("\n")
+    if len(answers) < len(work):
+        print(f"check_fp: FAIL driver answered {len(answers)} of {len(work)} cases")
+        return 1
+
+    # Compare results and flags
+    errors = {}
+    for (name, fmt, rm, a, b, c), answer in zip(work, answers):
+        fields = answer.split()
+        if len(fields) != 2:
+            print(f"check_fp: FAIL unparsed driver line: {answer!r}")
+            return 1
+        seen = (int(fields[0], 16), int(fields[1], 16))
+        want = expected(name, fmt, rm, a, b, c)
+        if seen != want:
+            key = f"{name}{fmt.width}"
+            errors[key] = errors.get(key, 0) + 1
+            if errors[key] <= 3:
+                print(f"check_fp: {name} f{fmt.width} rm {rm} a {a:x} b {b:x} c {c:x}: "
+                      f"want {want[0]:x} flags {want[1]:02x}, model {seen[0]:x} flags {seen[1]:02x}")
+    for key in sorted(errors):
+        print(f"check_fp: {key}: {errors[key]} mismatches")
+    if errors:
+        print("check_fp: FAIL")
+        return 1
+    print("check_fp: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
