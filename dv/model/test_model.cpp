@@ -1325,6 +1325,85 @@ void test_random_sweep() {
 
 }  // namespace
 
+// Floating point, with values worked out by hand
+void fp_case(const char* name, unsigned sew, uint32_t insn, std::initializer_list<uint64_t> a,
+             std::initializer_list<uint64_t> b, uint64_t scalar, unsigned dest_sew,
+             std::initializer_list<uint64_t> want, uint8_t flags) {
+  Bench bench;
+  bench.set_vtype(sew, 0, 4);
+  bench.set_elems(2, sew, a);
+  bench.set_elems(4, sew, b);
+  bench.fill_reg(8, 0x5a);
+  bench.fill_reg(9, 0x5a);
+  Outcome out = bench.run(insn, scalar);
+  check(out.rsp.kind == RSP_DONE, std::string(name) + " answers done");
+  check_eq(out.rsp.fflags, flags, std::string(name) + " flags");
+  unsigned i = 0;
+  for (uint64_t w : want) {
+    check_eq(bench.elem(8, dest_sew, i), w, std::string(name) + " element " + std::to_string(i));
+    ++i;
+  }
+}
+
+void test_fp() {
+  section("floating point");
+  const uint64_t box = 0xffffffff00000000ull;
+
+  // Arithmetic, NaN results and flags
+  fp_case("vfadd.vv", 32, opv(0x00, 1, 2, 4, 1, 8), {0x3f800000, 0x40000000, 0x7f800001, 0x7f800000},
+          {0x3f800000, 0x3f000000, 0x3f800000, 0xff800000}, 0, 32,
+          {0x40000000, 0x40200000, 0x7fc00000, 0x7fc00000}, 0x10);
+  fp_case("vfadd.vf unboxed", 32, opv(0x00, 1, 2, 10, 5, 8), {0x3f800000, 0, 0, 0}, {}, 0x3f800000, 32,
+          {0x7fc00000, 0x7fc00000}, 0);
+  fp_case("vfadd.vf boxed", 32, opv(0x00, 1, 2, 10, 5, 8), {0x3f800000, 0x80000000}, {}, box | 0x3f800000,
+          32, {0x40000000, 0x3f800000}, 0);
+  fp_case("vfdiv.vv", 64, opv(0x20, 1, 2, 4, 1, 8), {0x3ff0000000000000ull, 0x3ff0000000000000ull, 0, 0},
+          {0x4008000000000000ull, 0, 0x3ff0000000000000ull, 0x3ff0000000000000ull}, 0, 64, {0x3fd5555555555555ull, 0x7ff0000000000000ull}, 0x09);
+  fp_case("vfwadd.vv", 32, opv(0x30, 1, 2, 4, 1, 8), {0x3f800000, 0x00000001}, {0x3f800000, 0}, 0, 64,
+          {0x4000000000000000ull, 0x36a0000000000000ull}, 0);
+  fp_case("vfcvt.x.f.v", 32, opv(0x12, 1, 2, 0x01, 1, 8), {0x3fc00000, 0xbfc00000, 0x40200000, 0x4f32d05e},
+          {}, 0, 32, {2, 0xfffffffe, 2, 0x7fffffff}, 0x11);
+  fp_case("vfclass.v", 32, opv(0x13, 1, 2, 0x10, 1, 8), {0xff800000, 0x80000000, 0x7fc00000, 0x00000001},
+          {}, 0, 32, {0x001, 0x008, 0x200, 0x020}, 0);
+  fp_case("vfrec7.v", 32, opv(0x13, 1, 2, 0x05, 1, 8), {0x3f800000, 0x00000001, 0x3f800000, 0x3f800000}, {}, 0,
+          32, {0x3f7f0000, 0x7f800000}, 0x05);
+  fp_case("vfrsqrt7.v", 32, opv(0x13, 1, 2, 0x04, 1, 8), {0x40800000, 0xbf800000, 0x40800000, 0x40800000}, {}, 0, 32,
+          {0x3eff0000, 0x7fc00000}, 0x10);
+  fp_case("vmflt.vv", 32, opv(0x1b, 1, 2, 4, 1, 8), {0x3f800000, 0x7fc00000, 0xbf800000, 0x80000000},
+          {0x40000000, 0x3f800000, 0x80000000, 0x00000000}, 0, 8, {0x55}, 0x10);
+
+  // Reductions add in element order from vs1[0]
+  Bench bench;
+  bench.set_vtype(32, 0, 4);
+  bench.set_elems(2, 32, {0x3f800000, 0x40000000, 0x3f000000, 0x3e800000});
+  bench.set_elems(4, 32, {0x3f800000});
+  bench.fill_reg(8, 0x5a);
+  Outcome out = bench.run(opv(0x03, 1, 2, 4, 1, 8));
+  check_eq(bench.elem(8, 32, 0), 0x40980000, "vfredosum.vs sum");
+  check_eq(bench.elem(8, 32, 1), 0x5a5a5a5a, "vfredosum.vs keeps element 1");
+  check_eq(out.writes.size(), 1, "vfredosum.vs writes one EG");
+
+  // Legality: FP operand EEW, reserved frm, reduction vstart
+  bench.set_vtype(16, 0, 4);
+  out = bench.run(opv(0x12, 1, 2, 0x0a, 1, 8));
+  check(out.rsp.kind == RSP_DONE, "vfwcvt.f.xu.v at e16 is legal");
+  out = bench.run(opv(0x12, 1, 8, 0x11, 1, 2));
+  check(out.rsp.kind == RSP_DONE, "vfncvt.x.f.w at e16 is legal");
+  out = bench.run(opv(0x12, 1, 2, 0x03, 1, 8));
+  check(out.rsp.kind == RSP_TRAP, "vfcvt.f.x.v at e16 is illegal");
+  bench.model.kill();
+  bench.set_vtype(32, 0, 4);
+  bench.ctx.frm = 5;
+  out = bench.run(opv(0x08, 1, 2, 4, 1, 8));
+  check(out.rsp.kind == RSP_TRAP && bench.model.illegal_reason() == "reserved rounding mode",
+        "vfsgnj.vv with frm 5 is illegal");
+  bench.model.kill();
+  bench.ctx.frm = 0;
+  bench.set_vstart(1);
+  out = bench.run(opv(0x01, 1, 2, 4, 1, 8));
+  check(out.rsp.kind == RSP_TRAP, "vfredusum.vs with vstart 1 is illegal");
+}
+
 int main() {
   test_vset();
   test_csr();
@@ -1338,6 +1417,7 @@ int main() {
   test_unit_stride();
   test_faults();
   test_whole_and_mask();
+  test_fp();
   test_random_sweep();
   section(nullptr);
 

@@ -542,7 +542,7 @@ void test_illegal(Builder& b) {
   // Reserved and unimplemented encodings
   b.emit(enc::op(0x01, false, 4, 6, enc::OPIVV, 2));
   b.emit(enc::op(0x25, false, 4, 6, enc::OPMVV, 2));
-  b.emit(enc::op(0x00, false, 4, 6, enc::OPFVV, 2));
+  b.emit(enc::op(0x0B, false, 4, 6, enc::OPFVV, 2));
   b.emit(enc::load(0, false, 0, false, 12, 1, 2), PLAIN_BASE);
 
   // Misaligned groups and EMUL out of range
@@ -1497,6 +1497,16 @@ const std::map<std::string, TestBuilder>& tests() {
       {"ordering_wrap_xlate", test_ordering_wrap_xlate},
       {"load_load", test_load_load},
       {"stalled_write", test_stalled_write},
+      {"fp_arith", test_fp_arith},
+      {"fp_reduction", test_fp_reduction},
+      {"fp_eew", test_fp_eew},
+      {"fp_frm", test_fp_frm},
+      {"fp_nanbox", test_fp_nanbox},
+      {"fp_fflags", test_fp_fflags},
+      {"fp_chain", test_fp_chain},
+      {"fp_age", test_fp_age},
+      {"random_fp", [](Builder& b) { random_fp(b, 800, false); }},
+      {"random_fp_red", [](Builder& b) { random_fp(b, 600, true); }},
   };
   return table;
 }

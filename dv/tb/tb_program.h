@@ -189,6 +189,17 @@ using TestBuilder = std::function<void(Builder&)>;
 const std::map<std::string, TestBuilder>& tests();
 void random_program(Builder& builder, unsigned length, bool translate);
 
+// Floating-point programs
+void random_fp(Builder& builder, unsigned length, bool reductions);
+void test_fp_arith(Builder& builder);
+void test_fp_reduction(Builder& builder);
+void test_fp_eew(Builder& builder);
+void test_fp_frm(Builder& builder);
+void test_fp_nanbox(Builder& builder);
+void test_fp_fflags(Builder& builder);
+void test_fp_chain(Builder& builder);
+void test_fp_age(Builder& builder);
+
 bool is_vector_memory(uint32_t insn);
 
 }  // namespace tb
