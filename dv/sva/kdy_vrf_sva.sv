@@ -4,7 +4,8 @@ module kdy_vrf_sva #(
     parameter int RD_PORTS = 4,
     parameter int WR_PORTS = 2,
     parameter int BANKS    = 4,
-    parameter int WR_AGE   = 3
+    parameter int WR_AGE   = 3,
+    parameter int LDU_PORT = 1
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -87,14 +88,27 @@ module kdy_vrf_sva #(
     a_rd_starve :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_wait[p] < RD_PORTS);
   end
-  a_alu_starve :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait[0] <= 1);
-  a_ldu_starve :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait[1] <= WR_AGE);
+  // Execution pipes take turns, so one waits for each other pipe and at most
+  // once for an aged load write
+  for (genvar p = 0; p < WR_PORTS; p++) begin : g_wr_wait
+    if (p == LDU_PORT) begin : g_ldu
+      a_ldu_starve :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait[p] <= WR_AGE);
+    end else begin : g_exe
+      a_exe_starve :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait[p] <= WR_PORTS - 1);
+    end
+  end
 
 endmodule
 
-bind kdy_vrf kdy_vrf_sva u_vrf_sva (
+bind kdy_vrf kdy_vrf_sva #(
+    .RD_PORTS(KDY_VRF_RD_PORTS),
+    .WR_PORTS(KDY_VRF_WR_PORTS),
+    .BANKS   (KDY_BANKS),
+    .WR_AGE  (KDY_VRF_WR_AGE),
+    .LDU_PORT(KDY_VRF_WR_LDU)
+) u_vrf_sva (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .rd_req     (vrf_rd_req_i),
