@@ -720,7 +720,7 @@ module kdy_fpu (
   end
 
   always @(posedge clk_i) begin
-    if (!hold && xr_load) begin
+    if (xr_load) begin
       if (prm_fire) begin
         xr_unit_q <= prm_add ? KDY_FPU_UNIT_FMA : KDY_FPU_UNIT_MISC;
         xr_op_q <= prm_widen ? KDY_FPU_CVT : (prm_fpu_req_op_i == 2'd1) ? KDY_FPU_MIN : KDY_FPU_MAX;
