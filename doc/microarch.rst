@@ -455,10 +455,11 @@ Measured figures
 
 ``make synth-unit UNIT=kdy_fpu UNIT_FILES=rtl/fpu/fpu_unit.f
 UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=12000`` synthesizes the pipe alone at
-the slow corner. It reports a cell area of about
-10,400 um2 against the architecture's FP budget of 12,000 um2. Paths in the
-FMA lanes and the divider still miss 400 MHz (see the README's known
-issues).
+the slow corner. It reports a cell area of about 10,300 um2 against the
+architecture's FP budget of 12,000 um2. In ``make synth`` every path of the
+pipe's own logic meets 400 MHz with at least 78 ps of slack. The FMA lanes,
+the divider and the register-file read that the operand fetch requests
+still miss (see the README's known issues).
 
 FP fused multiply-add
 ---------------------
