@@ -208,9 +208,15 @@ void pick_rounding(Builder& b) {
 void random_fp_insn(Builder& b, FpState& state, bool reductions) {
   const FpInsn* insn;
   bool want_reduction = reductions && b.chance(0.4);
-  do {
+  for (unsigned attempt = 0;; ++attempt) {
     insn = &kFpInsns[b.pick(sizeof(kFpInsns) / sizeof(kFpInsns[0]))];
-  } while ((insn->kind == REDUCE || insn->kind == WIDE_REDUCE) != want_reduction);
+    if ((insn->kind == REDUCE || insn->kind == WIDE_REDUCE) != want_reduction) continue;
+
+    // Keep widening forms at e64 rare, since they are illegal there
+    bool widens = (insn->kind >= WIDEN && insn->kind <= WIDEN_FUSED) || insn->kind == WIDE_REDUCE;
+    if (widens && state.sew == 64 && attempt < 4 && b.chance(0.8)) continue;
+    break;
+  }
 
   // Prefer the forms and widths that are legal under this type
   unsigned form = insn->forms == VF ? (b.chance(0.5) ? V : F) : insn->forms;
