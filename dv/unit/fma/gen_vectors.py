@@ -163,6 +163,18 @@ def directed(rng):
                     for b in values:
                         c = rng.choice(values)
                         vectors.append((fmt, rm, mode, [a, b, c]))
+
+    # Results just below the smallest normal, where tininess after rounding
+    # differs from tininess before it
+    for fmt in (F64, F32):
+        precision = fmt.fraction_bits + 1
+        for rm in range(5):
+            for sign in (0, 1):
+                for fraction in (0, 1, 1 << (fmt.fraction_bits - 1), (1 << fmt.fraction_bits) - 1):
+                    a = fmt.pack(0, 1, 0)
+                    b = fmt.pack(sign ^ 1, fmt.bias - precision - 1, fraction)
+                    c = fmt.pack(sign, 1, rng.choice([0, 0, 1]))
+                    vectors.append((fmt, rm, MODE_FMA, [a, b, c]))
     return vectors
 
 
