@@ -127,17 +127,20 @@ synth:
 	@echo "synth: PASS"
 
 # One unit on its own at the slow corner (outside CI), against its own
-# constraints syn/$(UNIT).sdc, for example
+# constraints, for example
 #   make synth-unit UNIT=kdy_fpu_fma UNIT_FILES=rtl/fpu/fpu.f UNIT_AREA=12000
+#   make synth-unit UNIT=kdy_div UNIT_FILES="rtl/arith/arith.f rtl/div/div.f" \
+#     UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=6000
 UNIT       ?= kdy_fpu_fma
 UNIT_FILES ?= rtl/fpu/fpu.f
 UNIT_AREA  ?= 12000
+UNIT_SDC   ?= syn/$(UNIT).sdc
 UNIT_DIR    = $(BUILD)/synth-$(UNIT)
 
 synth-unit:
 	@mkdir -p $(UNIT_DIR)
 	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_FILES) > $(UNIT_DIR)/files.f
-	$(call SYNTH_UNIT_CMD,$(UNIT),$(UNIT_DIR)/files.f,syn/$(UNIT).sdc,$(UNIT_DIR),$(UNIT_AREA))
+	$(call SYNTH_UNIT_CMD,$(UNIT),$(UNIT_DIR)/files.f,$(UNIT_SDC),$(UNIT_DIR),$(UNIT_AREA))
 	@echo "synth-unit: PASS"
 
 # Deliberate one-line faults, each on a copy of the tree

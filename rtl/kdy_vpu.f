@@ -4,6 +4,10 @@
 -f rtl/vrf/vrf.f
 -f rtl/alu/alu.f
 -f rtl/fpu/fpu.f
+-f rtl/arith/arith.f
+-f rtl/mul/mul.f
+-f rtl/div/div.f
+-f rtl/fpu/fpu_div.f
 -f rtl/adr/adr.f
 -f rtl/lsu/lsu.f
 -f rtl/ldu/ldu.f
