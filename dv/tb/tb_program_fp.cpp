@@ -366,6 +366,10 @@ void test_fp_eew(Builder& b) {
       }
       for (unsigned funct6 : {0x00u, 0x30u, 0x34u, 0x3cu, 0x18u, 0x13u, 0x03u, 0x33u}) {
         const FpInsn& insn = insn_of(funct6);
+
+        // Legal reductions belong to fp_reduction
+        bool reduction = insn.kind == REDUCE || insn.kind == WIDE_REDUCE;
+        if (reduction && sew >= 32 && (sew << (insn.kind == WIDE_REDUCE)) <= 64) continue;
         Shape s = shape_of(insn, V, 0x10, lmul_log);
         Registers r = pick_registers(b, insn, s, lmul_log, false, -1);
         emit_fp(b, insn, V, 0x10, r, false, sew);
