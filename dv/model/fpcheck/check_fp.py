@@ -130,6 +130,16 @@ def expected(name, fmt, rm, a, b, c):
         result = bits_of(sf.f64_to_f32(F64.value(a)))
         flags = int(sf.get_exception_flags())
         return (F32.canonical if F32.is_nan(result) else result), flags
+    elif name == "narrow_odd":
+        # Round to odd is truncation with the lowest bit set when inexact
+        sf.set_rounding_mode(sf.RoundingMode.MIN_MAG)
+        result = bits_of(sf.f64_to_f32(F64.value(a)))
+        flags = int(sf.get_exception_flags())
+        if F32.is_nan(result):
+            return F32.canonical, flags
+        if flags & NX:
+            result |= 1
+        return result, flags
     elif name == "widen":
         result = bits_of(sf.f32_to_f64(F32.value(a)))
         flags = int(sf.get_exception_flags())
@@ -167,6 +177,7 @@ def cases(rng, count):
     for rm in range(5):
         for _ in range(count):
             yield "narrow", F64, rm, operand(rng, F64, rng.choice([30, 140, F64.bias])), 0, 0
+            yield "narrow_odd", F64, rm, operand(rng, F64, rng.choice([30, 140, F64.bias])), 0, 0
             yield "widen", F32, rm, operand(rng, F32, F32.bias), 0, 0
 
 

@@ -32,6 +32,7 @@ int main() {
     else if (!std::strncmp(name, "fromi", 5)) result = fp::from_int(f, a, unsigned(b), true, rm, flags);
     else if (!std::strncmp(name, "fromu", 5)) result = fp::from_int(f, a, unsigned(b), false, rm, flags);
     else if (!std::strcmp(name, "narrow")) result = fp::convert(fp::kF64, fp::kF32, a, rm, flags);
+    else if (!std::strcmp(name, "narrow_odd")) result = fp::convert(fp::kF64, fp::kF32, a, fp::ROD, flags);
     else if (!std::strcmp(name, "widen")) result = fp::convert(fp::kF32, fp::kF64, a, rm, flags);
     else {
       std::fprintf(stderr, "fp_driver: unknown operation %s\n", name);
