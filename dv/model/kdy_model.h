@@ -137,6 +137,7 @@ class Model {
   Outcome execute_memory(const Dispatch& d, bool store);
   bool decode_access(uint32_t insn, bool store, AccessShape& shape,
                      Outcome& trap);
+  Outcome execute_fp(const Dispatch& d);
   Outcome illegal(uint32_t insn, const char* reason);
   Outcome finish_empty();
   bool translate(const Dispatch& d, uint64_t va, unsigned size, bool store,

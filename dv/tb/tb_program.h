@@ -200,6 +200,17 @@ void random_program(Builder& builder, unsigned length, bool translate, bool ever
 void random_access(Builder& builder, unsigned sew, unsigned lmul_code, bool translate);
 void add_access_tests(std::map<std::string, TestBuilder>& table);
 
+// Floating-point programs
+void random_fp(Builder& builder, unsigned length, bool reductions);
+void test_fp_arith(Builder& builder);
+void test_fp_reduction(Builder& builder);
+void test_fp_eew(Builder& builder);
+void test_fp_frm(Builder& builder);
+void test_fp_nanbox(Builder& builder);
+void test_fp_fflags(Builder& builder);
+void test_fp_chain(Builder& builder);
+void test_fp_age(Builder& builder);
+
 bool is_vector_memory(uint32_t insn);
 bool is_indexed(uint32_t insn);
 bool is_element_access(uint32_t insn);
