@@ -38,8 +38,17 @@ module kdy_alu_sva (
     input logic [  7:0] x_elem,
     input logic [ 15:0] x_v0_row,
     input logic [  3:0] x_slot_first,
-    input logic [101:0] x_ctl,
-    input logic [101:0] x_slot_ctl,
+    input logic [111:0] x_ctl,
+    input logic [111:0] x_slot_ctl,
+    input logic         x_push,
+    input logic         r_load,
+    input logic         r_valid,
+    input logic         r_move,
+    input logic         y_push,
+    input logic         y_write,
+    input logic         y_narrow,
+    input logic         y_half,
+    input logic [  7:0] hold_be,
     input logic [  2:0] fetch_slot,
     input logic [ 35:0] fetch_slot_base,
     input logic [ 11:0] fetch_idx,
@@ -108,6 +117,22 @@ module kdy_alu_sva (
       wr_be
   ));
 
+  // The rounding stage and the direct path never meet at the write register
+  a_one_path :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(x_push && r_move));
+  a_direct_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !r_valid);
+  a_round_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_load |-> !r_valid || r_move);
+
+  // A narrowing EG is assembled from its low half, then its high half
+  a_narrow_low_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   y_push && y_narrow && !y_write |-> !y_half);
+  a_narrow_hold_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   y_push && y_narrow && !y_half |-> hold_be == 8'd0);
+
   // Require one unbroken run of body bytes on every mask write
   wire [16:0] mask_be_fill = {1'b0, wr_be | (wr_be - 16'd1)};
 
@@ -169,8 +194,10 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .wr_gnt(alu_wr_gnt_i),
     .w_last(w_last_q),
     .w_prog(w_prog_q),
-    .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} : pq_first_q[pq_head_q]),
-    .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} : pq_last_q[pq_head_q]),
+    .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} :
+                pq_first_q[pq_head_q] >> pq_mode_q[pq_head_q][M_NARROW]),
+    .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} :
+               pq_last_q[pq_head_q] >> pq_mode_q[pq_head_q][M_NARROW]),
     .head_id(pq_id_q[pq_head_q]),
     .head_mask_dst(pq_need_c_q[pq_head_q]),
     .dst_upd_valid(alu_dst_upd_valid_o),
@@ -192,11 +219,13 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .x_v0_row(x_v0_row_q),
     .x_slot_first(pq_first_q[x_slot_q]),
     .x_ctl({
-      x_op_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_scalar_q, x_dst_base_q, x_id_q,
+      x_op_q, x_mode_q, x_vxrm_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_scalar_q, x_dst_base_q, x_id_q,
       x_end_q, x_first_low_q, x_last_low_q, x_need_a_q, x_need_b_q, x_need_c_q, x_need_v0_q
     }),
     .x_slot_ctl({
       pq_op_q[x_slot_q],
+      pq_mode_q[x_slot_q],
+      pq_vxrm_q[x_slot_q],
       pq_vv_q[x_slot_q],
       pq_vm_q[x_slot_q],
       pq_sew_q[x_slot_q],
@@ -212,6 +241,15 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
       pq_need_c_q[x_slot_q],
       pq_need_v0_q[x_slot_q]
     }),
+    .x_push(x_push),
+    .r_load(r_load),
+    .r_valid(r_valid_q),
+    .r_move(r_move),
+    .y_push(y_push),
+    .y_write(y_write),
+    .y_narrow(y_narrow),
+    .y_half(y_half),
+    .hold_be(u_narrow.hold_be_q),
     .fetch_slot({u_fetch_c.slot_q, u_fetch_b.slot_q, u_fetch_a.slot_q}),
     .fetch_slot_base({c_base, b_base, a_base}),
     .fetch_idx({u_fetch_c.idx, u_fetch_b.idx, u_fetch_a.idx}),

@@ -80,12 +80,13 @@ module kdy_alu (
   localparam OPQ_DEPTH = 3;
 
   // Decode the issued instruction
-  wire [5:0] iss_op = dsp_iss_bus_i[KDY_ISS_OP+:KDY_ISS_OP_W];
+  wire [6:0] iss_op = dsp_iss_bus_i[KDY_ISS_OP+:KDY_ISS_OP_W];
   wire [1:0] iss_opsrc = dsp_iss_bus_i[KDY_ISS_OPSRC+:KDY_ISS_OPSRC_W];
   wire iss_vm = dsp_iss_bus_i[KDY_ISS_VM];
   wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
   wire [7:0] iss_vl = dsp_iss_bus_i[KDY_ISS_VL+:8];
   wire [KDY_VSTART_W-1:0] iss_vstart = dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
+  wire [1:0] iss_vxrm = dsp_iss_bus_i[KDY_ISS_VXRM+:2];
   wire [63:0] iss_scalar = dsp_iss_bus_i[KDY_ISS_SCALAR+:64];
   wire [EG_W-1:0] iss_dst_base = dsp_iss_bus_i[KDY_ISS_DST_BASE+:EG_W];
   wire [EG_W-1:0] iss_s1_base = dsp_iss_bus_i[KDY_ISS_S1_BASE+:EG_W];
@@ -94,13 +95,58 @@ module kdy_alu (
   wire iss_ext2 = (iss_op == KDY_ALU_ZEXT2) | (iss_op == KDY_ALU_SEXT2);
   wire iss_ext4 = (iss_op == KDY_ALU_ZEXT4) | (iss_op == KDY_ALU_SEXT4);
   wire iss_ext8 = (iss_op == KDY_ALU_ZEXT8) | (iss_op == KDY_ALU_SEXT8);
-  wire [1:0] iss_ext_log = iss_ext8 ? 2'd3 : iss_ext4 ? 2'd2 : iss_ext2 ? 2'd1 : 2'd0;
+  wire iss_xext = iss_ext2 | iss_ext4 | iss_ext8;
+  wire iss_wide_vv = (iss_op >= KDY_ALU_WADDU) & (iss_op <= KDY_ALU_WSUB);
+  wire iss_wide_wv = (iss_op >= KDY_ALU_WADDUW) & (iss_op <= KDY_ALU_WSUBW);
+  wire iss_narrow = (iss_op >= KDY_ALU_NCLIPU) & (iss_op <= KDY_ALU_NSRA);
+  wire iss_b_half = iss_wide_vv | iss_wide_wv | iss_narrow;
+  wire [1:0] iss_ext_log = iss_ext8 ? 2'd3 : iss_ext4 ? 2'd2 : (iss_ext2 | iss_wide_vv) ? 2'd1 : 2'd0;
+  wire iss_b_signed = (iss_op == KDY_ALU_WADD) | (iss_op == KDY_ALU_WSUB) |
+                      (iss_op == KDY_ALU_WADDW) | (iss_op == KDY_ALU_WSUBW);
+  wire iss_a_signed = (iss_op == KDY_ALU_SEXT2) | (iss_op == KDY_ALU_SEXT4) |
+                      (iss_op == KDY_ALU_SEXT8) | (iss_op == KDY_ALU_WADD) | (iss_op == KDY_ALU_WSUB);
+  wire iss_fixp = (iss_op >= KDY_ALU_SADDU) & (iss_op <= KDY_ALU_NCLIP);
+  wire iss_clip = (iss_op == KDY_ALU_NCLIPU) | (iss_op == KDY_ALU_NCLIP);
+  wire iss_round_signed = (iss_op == KDY_ALU_SADD) | (iss_op == KDY_ALU_SSUB) |
+                          (iss_op == KDY_ALU_NCLIP);
+
+  // Lane SEW is the wide SEW of widening and narrowing instructions
+  wire [1:0] iss_lsew = iss_sew + {1'b0, iss_b_half};
+
+  // Map widening and narrowing forms to the lane operation
+  reg [6:0] iss_lop;
+
+  always @* begin
+    case (iss_op)
+      KDY_ALU_WADDU, KDY_ALU_WADD, KDY_ALU_WADDUW, KDY_ALU_WADDW: iss_lop = KDY_ALU_ADD;
+      KDY_ALU_WSUBU, KDY_ALU_WSUB, KDY_ALU_WSUBUW, KDY_ALU_WSUBW: iss_lop = KDY_ALU_SUB;
+      KDY_ALU_NSRL: iss_lop = KDY_ALU_SRL;
+      KDY_ALU_NSRA: iss_lop = KDY_ALU_SRA;
+      KDY_ALU_NCLIPU: iss_lop = KDY_ALU_SSRL;
+      KDY_ALU_NCLIP: iss_lop = KDY_ALU_SSRA;
+      default: iss_lop = iss_op;
+    endcase
+  end
+
+  // Mode bits carried with each instruction
+  localparam MODE_W = 7;
+  localparam M_A_SIGNED = 0;
+  localparam M_B_HALF = 1;
+  localparam M_B_SIGNED = 2;
+  localparam M_NARROW = 3;
+  localparam M_FIXP = 4;
+  localparam M_CLIP = 5;
+  localparam M_RSIGNED = 6;
+
+  wire [MODE_W-1:0] iss_mode = {
+    iss_round_signed, iss_clip, iss_fixp, iss_narrow, iss_b_signed, iss_b_half, iss_a_signed
+  };
   wire iss_mask_dst = (iss_op == KDY_ALU_MADC) | (iss_op == KDY_ALU_MSBC) |
                       ((iss_op >= KDY_ALU_MSEQ) & (iss_op <= KDY_ALU_MSGT));
   wire iss_move = (iss_op == KDY_ALU_MV) | ((iss_op == KDY_ALU_MERGE) & iss_vm);
   wire iss_vv = (iss_opsrc == KDY_OPSRC_VV);
   wire iss_need_a = ~iss_move;
-  wire iss_need_b = iss_vv & (iss_ext_log == 2'd0);
+  wire iss_need_b = iss_vv & ~iss_xext;
 
   // Body in micro-op numbers, one micro-op per SEW element group
   reg [IDX_W-1:0] iss_first;
@@ -110,7 +156,7 @@ module kdy_alu (
   wire [7:0] iss_vl_m1 = iss_vl - 1'b1;
 
   always @* begin
-    case (iss_sew)
+    case (iss_lsew)
       2'd0: begin
         iss_first = iss_vstart[7:4];
         iss_last  = iss_vl_m1[7:4];
@@ -130,34 +176,36 @@ module kdy_alu (
     endcase
   end
 
-  wire [      3:0] iss_low_mask = 4'hf >> iss_sew;
+  wire [       3:0] iss_low_mask = 4'hf >> iss_lsew;
 
   // Pipe queue
-  reg  [      1:0] pq_valid_q;
-  reg              pq_head_q;
-  reg              pq_tail_q;
-  reg  [ ID_W-1:0] pq_id_q                        [0:1];
-  reg  [      5:0] pq_op_q                        [0:1];
-  reg              pq_vv_q                        [0:1];
-  reg              pq_vm_q                        [0:1];
-  reg  [      1:0] pq_sew_q                       [0:1];
-  reg  [      1:0] pq_ext_log_q                   [0:1];
-  reg  [     63:0] pq_scalar_q                    [0:1];
-  reg  [ EG_W-1:0] pq_dst_base_q                  [0:1];
-  reg  [ EG_W-1:0] pq_s1_base_q                   [0:1];
-  reg  [ EG_W-1:0] pq_s2_base_q                   [0:1];
-  reg  [IDX_W-1:0] pq_first_q                     [0:1];
-  reg  [IDX_W-1:0] pq_last_q                      [0:1];
-  reg  [      3:0] pq_first_low_q                 [0:1];
-  reg  [      3:0] pq_last_low_q                  [0:1];
-  reg              pq_mfirst_q                    [0:1];
-  reg              pq_mlast_q                     [0:1];
-  reg  [      1:0] pq_need_a_q;
-  reg  [      1:0] pq_need_b_q;
-  reg  [      1:0] pq_need_c_q;
-  reg  [      1:0] pq_need_v0_q;
+  reg  [       1:0] pq_valid_q;
+  reg               pq_head_q;
+  reg               pq_tail_q;
+  reg  [  ID_W-1:0] pq_id_q                         [0:1];
+  reg  [       6:0] pq_op_q                         [0:1];
+  reg  [MODE_W-1:0] pq_mode_q                       [0:1];
+  reg  [       1:0] pq_vxrm_q                       [0:1];
+  reg               pq_vv_q                         [0:1];
+  reg               pq_vm_q                         [0:1];
+  reg  [       1:0] pq_sew_q                        [0:1];
+  reg  [       1:0] pq_ext_log_q                    [0:1];
+  reg  [      63:0] pq_scalar_q                     [0:1];
+  reg  [  EG_W-1:0] pq_dst_base_q                   [0:1];
+  reg  [  EG_W-1:0] pq_s1_base_q                    [0:1];
+  reg  [  EG_W-1:0] pq_s2_base_q                    [0:1];
+  reg  [ IDX_W-1:0] pq_first_q                      [0:1];
+  reg  [ IDX_W-1:0] pq_last_q                       [0:1];
+  reg  [       3:0] pq_first_low_q                  [0:1];
+  reg  [       3:0] pq_last_low_q                   [0:1];
+  reg               pq_mfirst_q                     [0:1];
+  reg               pq_mlast_q                      [0:1];
+  reg  [       1:0] pq_need_a_q;
+  reg  [       1:0] pq_need_b_q;
+  reg  [       1:0] pq_need_c_q;
+  reg  [       1:0] pq_need_v0_q;
 
-  wire             done_fire;
+  wire              done_fire;
 
   assign alu_room_o = ~(pq_valid_q[0] & pq_valid_q[1]);
   assign alu_idle_o = ~(pq_valid_q[0] | pq_valid_q[1]);
@@ -192,10 +240,12 @@ module kdy_alu (
   always @(posedge clk_i) begin
     if (seq_alu_valid_i) begin
       pq_id_q[pq_tail_q]        <= seq_iss_id_i;
-      pq_op_q[pq_tail_q]        <= iss_op;
+      pq_op_q[pq_tail_q]        <= iss_lop;
+      pq_mode_q[pq_tail_q]      <= iss_mode;
+      pq_vxrm_q[pq_tail_q]      <= iss_vxrm;
       pq_vv_q[pq_tail_q]        <= iss_vv;
       pq_vm_q[pq_tail_q]        <= iss_vm;
-      pq_sew_q[pq_tail_q]       <= iss_sew;
+      pq_sew_q[pq_tail_q]       <= iss_lsew;
       pq_ext_log_q[pq_tail_q]   <= iss_ext_log;
       pq_scalar_q[pq_tail_q]    <= iss_scalar;
       pq_dst_base_q[pq_tail_q]  <= iss_dst_base;
@@ -216,8 +266,12 @@ module kdy_alu (
   wire [2*EG_W-1:0] c_base = {pq_dst_base_q[1], pq_dst_base_q[0]};
   wire [2*IDX_W-1:0] a_first = {pq_first_q[1] >> pq_ext_log_q[1], pq_first_q[0] >> pq_ext_log_q[0]};
   wire [2*IDX_W-1:0] a_last = {pq_last_q[1] >> pq_ext_log_q[1], pq_last_q[0] >> pq_ext_log_q[0]};
-  wire [2*IDX_W-1:0] b_first = {pq_first_q[1], pq_first_q[0]};
-  wire [2*IDX_W-1:0] b_last = {pq_last_q[1], pq_last_q[0]};
+  wire [2*IDX_W-1:0] b_first = {
+    pq_first_q[1] >> pq_mode_q[1][M_B_HALF], pq_first_q[0] >> pq_mode_q[0][M_B_HALF]
+  };
+  wire [2*IDX_W-1:0] b_last = {
+    pq_last_q[1] >> pq_mode_q[1][M_B_HALF], pq_last_q[0] >> pq_mode_q[0][M_B_HALF]
+  };
   wire [2*IDX_W-1:0] c_first = {3'd0, pq_mfirst_q[1], 3'd0, pq_mfirst_q[0]};
   wire [2*IDX_W-1:0] c_last = {3'd0, pq_mlast_q[1], 3'd0, pq_mlast_q[0]};
   wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
@@ -286,7 +340,7 @@ module kdy_alu (
       .enq_valid_i (seq_alu_valid_i),
       .enq_slot_i  (pq_tail_q),
       .enq_base_i  (iss_s1_base),
-      .enq_first_i (iss_first),
+      .enq_first_i (iss_first >> iss_b_half),
       .slot_valid_i(pq_valid_q),
       .slot_need_i (pq_need_b_q),
       .slot_base_i (b_base),
@@ -363,7 +417,9 @@ module kdy_alu (
   reg x_need_b_q;
   reg x_need_c_q;
   reg x_need_v0_q;
-  reg [5:0] x_op_q;
+  reg [6:0] x_op_q;
+  reg [MODE_W-1:0] x_mode_q;
+  reg [1:0] x_vxrm_q;
   reg x_vv_q;
   reg x_vm_q;
   reg [1:0] x_sew_q;
@@ -378,7 +434,10 @@ module kdy_alu (
   // A slot is stepped again only after its last write retired it, because
   // every micro-op waits for the write register to free
   wire x_live = pq_valid_q[x_slot_q];
-  wire [5:0] x_op = x_op_q;
+  wire [6:0] x_op = x_op_q;
+  wire x_b_half = x_mode_q[M_B_HALF];
+  wire x_narrow = x_mode_q[M_NARROW];
+  wire x_fixp = x_mode_q[M_FIXP];
   wire [1:0] x_sew = x_sew_q;
   wire x_vm = x_vm_q;
   wire [1:0] x_ext_log = x_ext_log_q;
@@ -397,16 +456,22 @@ module kdy_alu (
                                 (x_op == KDY_ALU_MADC) | (x_op == KDY_ALU_MSBC) |
                                 (x_op == KDY_ALU_MERGE);
 
+  // Fixed-point micro-ops pass the rounding stage. Others go straight to the
+  // write register, once the rounding stage has drained, to keep writes in order.
   wire w_free;
+  wire r_valid;
+  wire r_free = ~r_valid | w_free;
+  wire x_out_free = x_fixp ? r_free : (~r_valid & w_free);
+
   wire             x_go = x_live &
                           (~x_need_a | a_head_valid) &
                           (~x_need_b | b_head_valid) &
                           (~x_need_v0 | alu_chk_ok_i[KDY_SB_ALU_V0]) &
                           (~x_mask_end | c_head_valid) &
-                          w_free;
+                          x_out_free;
 
   assign a_pop = x_go & x_need_a & (x_last | (x_part == x_ext_mask));
-  assign b_pop = x_go & x_need_b;
+  assign b_pop = x_go & x_need_b & (~x_b_half | x_last | x_idx[0]);
   assign c_pop = x_go & x_mask_end;
 
   // Check v0 before reading its mask bits
@@ -421,7 +486,7 @@ module kdy_alu (
   wire x_fill_other = seq_alu_valid_i & (pq_tail_q == x_other);
 
   // Compute the element numbers of a new slot and of the next micro-op
-  wire [2:0] iss_epe_log = 3'd4 - {1'b0, iss_sew};
+  wire [2:0] iss_epe_log = 3'd4 - {1'b0, iss_lsew};
   wire [2:0] other_epe_log = 3'd4 - {1'b0, pq_sew_q[x_other]};
   wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew};
   wire [7:0] iss_elem = {4'd0, iss_first} << iss_epe_log;
@@ -461,8 +526,8 @@ module kdy_alu (
         x_need_c_q  <= iss_mask_dst;
         x_need_v0_q <= ~iss_vm;
       end else if (x_go) begin
-        x_idx_q   <= x_idx_q + 1'b1;
-        x_elem_q  <= x_elem_step;
+        x_idx_q <= x_idx_q + 1'b1;
+        x_elem_q <= x_elem_step;
         x_v0_row_q <= 16'd1 << x_elem_step[7:4];
         x_first_q <= 1'b0;
       end
@@ -476,10 +541,12 @@ module kdy_alu (
   always @(posedge clk_i) begin
     if (x_load) begin
       if (x_from_iss) begin
-        x_op_q        <= iss_op;
+        x_op_q        <= iss_lop;
+        x_mode_q      <= iss_mode;
+        x_vxrm_q      <= iss_vxrm;
         x_vv_q        <= iss_vv;
         x_vm_q        <= iss_vm;
-        x_sew_q       <= iss_sew;
+        x_sew_q       <= iss_lsew;
         x_ext_log_q   <= iss_ext_log;
         x_scalar_q    <= iss_scalar;
         x_dst_base_q  <= iss_dst_base;
@@ -489,6 +556,8 @@ module kdy_alu (
         x_last_low_q  <= iss_vl_m1[3:0] & iss_low_mask;
       end else begin
         x_op_q        <= pq_op_q[x_other];
+        x_mode_q      <= pq_mode_q[x_other];
+        x_vxrm_q      <= pq_vxrm_q[x_other];
         x_vv_q        <= pq_vv_q[x_other];
         x_vm_q        <= pq_vm_q[x_other];
         x_sew_q       <= pq_sew_q[x_other];
@@ -503,89 +572,25 @@ module kdy_alu (
     end
   end
 
-  // Widen the source part for vzext and vsext
-  reg [63:0] ext_bits;
-  reg [127:0] ext_a;
-  wire ext_signed = (x_op == KDY_ALU_SEXT2) | (x_op == KDY_ALU_SEXT4) | (x_op == KDY_ALU_SEXT8);
-  integer lane;
-  integer elem;
-
-  always @* begin
-    case (x_ext_log)
-      2'd1: ext_bits = x_part[0] ? a_head[127:64] : a_head[63:0];
-      2'd2: ext_bits = {32'd0, a_head[32*x_part[1:0]+:32]};
-      default: ext_bits = {48'd0, a_head[16*x_part[2:0]+:16]};
-    endcase
-    ext_a = 128'd0;
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      case ({
-        x_ext_log, x_sew
-      })
-        {
-          2'd1, 2'd1
-        } : begin
-          for (elem = 0; elem < 4; elem = elem + 1) begin
-            ext_a[64*lane+16*elem+:16] = {
-              {8{ext_signed & ext_bits[32*lane+8*elem+7]}}, ext_bits[32*lane+8*elem+:8]
-            };
-          end
-        end
-        {
-          2'd1, 2'd2
-        } : begin
-          for (elem = 0; elem < 2; elem = elem + 1) begin
-            ext_a[64*lane+32*elem+:32] = {
-              {16{ext_signed & ext_bits[32*lane+16*elem+15]}}, ext_bits[32*lane+16*elem+:16]
-            };
-          end
-        end
-        {
-          2'd1, 2'd3
-        } : begin
-          ext_a[64*lane+:64] = {{32{ext_signed & ext_bits[32*lane+31]}}, ext_bits[32*lane+:32]};
-        end
-        {
-          2'd2, 2'd2
-        } : begin
-          for (elem = 0; elem < 2; elem = elem + 1) begin
-            ext_a[64*lane+32*elem+:32] = {
-              {24{ext_signed & ext_bits[16*lane+8*elem+7]}}, ext_bits[16*lane+8*elem+:8]
-            };
-          end
-        end
-        {
-          2'd2, 2'd3
-        } : begin
-          ext_a[64*lane+:64] = {{48{ext_signed & ext_bits[16*lane+15]}}, ext_bits[16*lane+:16]};
-        end
-        {
-          2'd3, 2'd3
-        } : begin
-          ext_a[64*lane+:64] = {{56{ext_signed & ext_bits[8*lane+7]}}, ext_bits[8*lane+:8]};
-        end
-        default: ext_a[64*lane+:64] = 64'd0;
-      endcase
-    end
-  end
-
   // Pick the operands
-  reg  [127:0] x_a;
-  reg  [127:0] x_b;
-  wire [ 63:0] x_scalar = x_scalar_q;
+  wire [127:0] x_a;
+  wire [127:0] x_b;
 
-  always @* begin
-    x_a = (x_ext_log != 2'd0) ? ext_a : a_head;
-    if (x_vv_q) begin
-      x_b = b_head;
-    end else begin
-      case (x_sew)
-        2'd0: x_b = {16{x_scalar[7:0]}};
-        2'd1: x_b = {8{x_scalar[15:0]}};
-        2'd2: x_b = {4{x_scalar[31:0]}};
-        default: x_b = {2{x_scalar}};
-      endcase
-    end
-  end
+  kdy_alu_widen u_widen (
+      .a_i       (a_head),
+      .b_i       (b_head),
+      .scalar_i  (x_scalar_q),
+      .vv_i      (x_vv_q),
+      .sew_i     (x_sew),
+      .a_log_i   (x_ext_log),
+      .a_signed_i(x_mode_q[M_A_SIGNED]),
+      .a_part_i  (x_part[2:0]),
+      .b_half_i  (x_b_half),
+      .b_signed_i(x_mode_q[M_B_SIGNED]),
+      .b_part_i  (x_idx[0]),
+      .a_o       (x_a),
+      .b_o       (x_b)
+  );
 
   // Take the mask bits of this micro-op
   reg [15:0] v0_chunk;
@@ -599,6 +604,7 @@ module kdy_alu (
   end
 
   wire [15:0] v0_bits = v0_chunk >> x_elem[3:0];
+  integer elem;
   reg [15:0] x_active;
   reg [15:0] x_body;
   reg [15:0] x_span;
@@ -627,6 +633,9 @@ module kdy_alu (
   // Lanes
   wire [127:0] lane_res;
   wire [ 15:0] lane_flag;
+  wire [ 15:0] lane_inc;
+  wire [ 15:0] lane_sat_hi;
+  wire [ 15:0] lane_sat_lo;
 
   genvar lane_gen;
   generate
@@ -635,11 +644,15 @@ module kdy_alu (
           .op_i     (x_op),
           .sew_i    (x_sew),
           .vm_i     (x_vm),
+          .vxrm_i   (x_vxrm_q),
           .a_i      (x_a[64*lane_gen+:64]),
           .b_i      (x_b[64*lane_gen+:64]),
           .v0_byte_i(byte_v0[8*lane_gen+:8]),
           .res_o    (lane_res[64*lane_gen+:64]),
-          .flag_o   (lane_flag[8*lane_gen+:8])
+          .flag_o   (lane_flag[8*lane_gen+:8]),
+          .inc_o    (lane_inc[8*lane_gen+:8]),
+          .sat_hi_o (lane_sat_hi[8*lane_gen+:8]),
+          .sat_lo_o (lane_sat_lo[8*lane_gen+:8])
       );
     end
   endgenerate
@@ -674,14 +687,115 @@ module kdy_alu (
       .be_o    (mask_be)
   );
 
-  // Byte enables of element results
-  reg [15:0] elem_be;
+  // Byte enables of element results, in lane and in narrow layout
+  reg  [15:0] elem_be;
+  reg  [ 7:0] narrow_be;
+  wire [ 1:0] x_narrow_sew = x_sew - 2'd1;
 
   always @* begin
     for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
       elem_be[byte_idx] = x_active[byte_idx[3:0]>>x_sew];
     end
+    for (byte_idx = 0; byte_idx < 8; byte_idx = byte_idx + 1) begin
+      narrow_be[byte_idx] = x_active[byte_idx[3:0]>>x_narrow_sew];
+    end
   end
+
+  // Describe the micro-op leaving execute
+  wire [IDX_W-1:0] x_dst_idx = x_need_c ? {3'd0, x_elem[7]} : x_narrow ? (x_idx >> 1) : x_idx;
+  wire x_write = ~x_narrow | x_idx[0] | x_last;
+  wire [15:0] x_be = x_need_c ? mask_be : x_narrow ? {8'd0, narrow_be} : elem_be;
+  wire [DATA_W-1:0] x_data = x_need_c ? mask_data : lane_res;
+
+  localparam TAG_W = 3 + 2 + 16 + EG_W + ID_W + PROG_W;
+  wire [TAG_W-1:0] x_tag = {
+    x_narrow,
+    x_idx[0],
+    x_write,
+    x_sew,
+    x_be,
+    x_dst_base_q + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx},
+    x_id_q,
+    {1'b0, x_dst_idx} + 1'b1
+  };
+  wire x_tag_last = x_last;
+
+  // Rounding stage
+  reg r_valid_q;
+  reg [TAG_W-1:0] r_tag_q;
+  reg r_last_q;
+  wire [DATA_W-1:0] r_res;
+  wire r_sat;
+  wire r_load = x_go & x_fixp;
+  wire r_move = r_valid_q & w_free;
+
+  assign r_valid = r_valid_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else if (r_load) begin
+      r_valid_q <= 1'b1;
+    end else if (r_move) begin
+      r_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (r_load) begin
+      r_tag_q  <= x_tag;
+      r_last_q <= x_tag_last;
+    end
+  end
+
+  kdy_alu_round u_round (
+      .clk_i   (clk_i),
+      .load_i  (r_load),
+      .val_i   (lane_res),
+      .inc_i   (lane_inc),
+      .sat_hi_i(lane_sat_hi),
+      .sat_lo_i(lane_sat_lo),
+      .act_i   (elem_be),
+      .sew_i   (x_sew),
+      .signed_i(x_mode_q[M_RSIGNED]),
+      .clip_i  (x_mode_q[M_CLIP]),
+      .res_o   (r_res),
+      .sat_o   (r_sat)
+  );
+
+  // Merge the two paths into the write register
+  wire x_push = x_go & ~x_fixp & (~x_need_c | x_mask_end);
+  wire y_push = x_push | r_move;
+  wire [TAG_W-1:0] y_tag = r_move ? r_tag_q : x_tag;
+  wire y_last = r_move ? r_last_q : x_tag_last;
+  wire [DATA_W-1:0] y_data = r_move ? r_res : x_data;
+  wire y_sat = r_move & r_sat;
+
+  wire y_narrow = y_tag[TAG_W-1];
+  wire y_half = y_tag[TAG_W-2];
+  wire y_write = y_tag[TAG_W-3];
+  wire [1:0] y_sew = y_tag[TAG_W-4-:2];
+  wire [15:0] y_be = y_tag[TAG_W-6-:16];
+  wire [EG_W-1:0] y_eg = y_tag[ID_W+PROG_W+:EG_W];
+  wire [ID_W-1:0] y_id = y_tag[PROG_W+:ID_W];
+  wire [PROG_W-1:0] y_prog = y_tag[0+:PROG_W];
+
+  wire [DATA_W-1:0] y_wr_data;
+  wire [15:0] y_wr_be;
+
+  kdy_alu_narrow u_narrow (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .push_i  (y_push),
+      .narrow_i(y_narrow),
+      .half_i  (y_half),
+      .write_i (y_write),
+      .sew_i   (y_sew),
+      .data_i  (y_data),
+      .be_i    (y_be),
+      .data_o  (y_wr_data),
+      .be_o    (y_wr_be)
+  );
 
   // Write stage
   reg               w_valid_q;
@@ -691,10 +805,11 @@ module kdy_alu (
   reg  [  ID_W-1:0] w_id_q;
   reg               w_last_q;
   reg  [PROG_W-1:0] w_prog_q;
+  reg               w_vxsat_q;
+  reg               sat_acc_q;
 
   wire              w_fire = alu_wr_req_o & alu_wr_gnt_i;
-  wire              x_push = x_go & (~x_need_c | x_mask_end);
-  wire [ IDX_W-1:0] x_dst_idx = x_need_c ? {3'd0, x_elem[7]} : x_idx;
+  wire              w_load = y_push & y_write;
 
   assign w_free = ~w_valid_q | w_fire;
   assign done_fire = w_fire & w_last_q;
@@ -702,21 +817,28 @@ module kdy_alu (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
-    end else if (x_push) begin
-      w_valid_q <= 1'b1;
-    end else if (w_fire) begin
-      w_valid_q <= 1'b0;
+      sat_acc_q <= 1'b0;
+    end else begin
+      if (w_load) begin
+        w_valid_q <= 1'b1;
+      end else if (w_fire) begin
+        w_valid_q <= 1'b0;
+      end
+      if (y_push) begin
+        sat_acc_q <= ~y_last & (sat_acc_q | y_sat);
+      end
     end
   end
 
   always @(posedge clk_i) begin
-    if (x_push) begin
-      w_eg_q   <= x_dst_base_q + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx};
-      w_data_q <= x_need_c ? mask_data : lane_res;
-      w_be_q   <= x_need_c ? mask_be : elem_be;
-      w_id_q   <= x_id_q;
-      w_last_q <= x_last;
-      w_prog_q <= {1'b0, x_dst_idx} + 1'b1;
+    if (w_load) begin
+      w_eg_q    <= y_eg;
+      w_data_q  <= y_wr_data;
+      w_be_q    <= y_wr_be;
+      w_id_q    <= y_id;
+      w_last_q  <= y_last;
+      w_prog_q  <= y_prog;
+      w_vxsat_q <= sat_acc_q | y_sat;
     end
   end
 
@@ -736,74 +858,29 @@ module kdy_alu (
   assign alu_dst_upd_prog_o                    = w_prog_q;
   assign alu_done_valid_o                      = done_fire;
   assign alu_done_id_o                         = w_id_q;
-  assign alu_done_vxsat_o                      = 1'b0;
+  assign alu_done_vxsat_o                      = w_vxsat_q;
 
-  // Source progress, held per slot until the update port takes it
-  reg [PROG_W-1:0] src_prog_q[0:1][0:KDY_SRCS-1];
-  reg [KDY_SRCS-1:0] src_dirty_q[0:1];
-
-  // Only e8 finishes with v0 EG 0 before its last micro-op
+  // Source progress. Only e8 finishes with v0 EG 0 before its last micro-op.
   wire [PROG_W-1:0] v0_prog = {{(PROG_W - 1) {1'b0}}, (x_sew == 2'd0) & (x_idx >= 4'd7)};
   wire v0_prog_set = x_go & x_need_v0 & ~x_last & (v0_prog != {PROG_W{1'b0}});
 
-  wire src_sel = (|src_dirty_q[pq_head_q]) ? pq_head_q : ~pq_head_q;
-  wire src_blocked = done_fire & (src_sel == pq_head_q);
-  wire [KDY_SRCS-1:0] src_send = src_blocked ? {KDY_SRCS{1'b0}} : src_dirty_q[src_sel];
-
-  integer src;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_dirty_q[0] <= {KDY_SRCS{1'b0}};
-      src_dirty_q[1] <= {KDY_SRCS{1'b0}};
-    end else begin
-      src_dirty_q[src_sel] <= src_dirty_q[src_sel] & ~src_send;
-      if (fetch_prog_valid[0]) begin
-        src_dirty_q[fetch_prog_slot[0]][KDY_SRC_S2] <= 1'b1;
-      end
-      if (fetch_prog_valid[1]) begin
-        src_dirty_q[fetch_prog_slot[1]][KDY_SRC_S1] <= 1'b1;
-      end
-      if (fetch_prog_valid[2]) begin
-        src_dirty_q[fetch_prog_slot[2]][KDY_SRC_S3] <= 1'b1;
-      end
-      if (v0_prog_set) begin
-        src_dirty_q[x_slot_q][KDY_SRC_V0] <= 1'b1;
-      end
-      if (done_fire) begin
-        src_dirty_q[pq_head_q] <= {KDY_SRCS{1'b0}};
-      end
-      if (seq_alu_valid_i) begin
-        src_dirty_q[pq_tail_q] <= {KDY_SRCS{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (fetch_prog_valid[0]) begin
-      src_prog_q[fetch_prog_slot[0]][KDY_SRC_S2] <= fetch_prog[0*PROG_W+:PROG_W];
-    end
-    if (fetch_prog_valid[1]) begin
-      src_prog_q[fetch_prog_slot[1]][KDY_SRC_S1] <= fetch_prog[1*PROG_W+:PROG_W];
-    end
-    if (fetch_prog_valid[2]) begin
-      src_prog_q[fetch_prog_slot[2]][KDY_SRC_S3] <= fetch_prog[2*PROG_W+:PROG_W];
-    end
-    if (v0_prog_set) begin
-      src_prog_q[x_slot_q][KDY_SRC_V0] <= v0_prog;
-    end
-  end
-
-  reg [KDY_SRCS*PROG_W-1:0] src_prog_out;
-
-  always @* begin
-    for (src = 0; src < KDY_SRCS; src = src + 1) begin
-      src_prog_out[src*PROG_W+:PROG_W] = src_prog_q[src_sel][src];
-    end
-  end
-
-  assign alu_src_upd_valid_o = src_send;
-  assign alu_src_upd_id_o    = pq_id_q[src_sel];
-  assign alu_src_upd_prog_o  = src_prog_out;
+  kdy_alu_srcprog u_srcprog (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fetch_valid_i(fetch_prog_valid),
+      .fetch_slot_i (fetch_prog_slot),
+      .fetch_prog_i (fetch_prog),
+      .v0_set_i     (v0_prog_set),
+      .v0_slot_i    (x_slot_q),
+      .v0_prog_i    (v0_prog),
+      .head_i       (pq_head_q),
+      .tail_i       (pq_tail_q),
+      .enq_i        (seq_alu_valid_i),
+      .done_i       (done_fire),
+      .slot_id_i    (slot_id),
+      .upd_valid_o  (alu_src_upd_valid_o),
+      .upd_id_o     (alu_src_upd_id_o),
+      .upd_prog_o   (alu_src_upd_prog_o)
+  );
 
 endmodule

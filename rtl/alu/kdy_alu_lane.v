@@ -4,11 +4,15 @@ module kdy_alu_lane (
     op_i,
     sew_i,
     vm_i,
+    vxrm_i,
     a_i,
     b_i,
     v0_byte_i,
     res_o,
-    flag_o
+    flag_o,
+    inc_o,
+    sat_hi_o,
+    sat_lo_o
 );
 
   // Shared tables define more constants than one unit uses
@@ -20,11 +24,15 @@ module kdy_alu_lane (
   input wire [KDY_ISS_OP_W-1:0] op_i;
   input wire [1:0] sew_i;
   input wire vm_i;
+  input wire [1:0] vxrm_i;
   input wire [KDY_ELEN-1:0] a_i;
   input wire [KDY_ELEN-1:0] b_i;
   input wire [7:0] v0_byte_i;
   output reg [KDY_ELEN-1:0] res_o;
   output reg [7:0] flag_o;
+  output reg [7:0] inc_o;
+  output reg [7:0] sat_hi_o;
+  output reg [7:0] sat_lo_o;
 
   localparam BYTES = 8;
 
@@ -47,7 +55,9 @@ module kdy_alu_lane (
   end
 
   // Decode
-  wire op_add = (op_i == KDY_ALU_ADD) | (op_i == KDY_ALU_ADC) | (op_i == KDY_ALU_MADC);
+  wire op_add = (op_i == KDY_ALU_ADD) | (op_i == KDY_ALU_ADC) | (op_i == KDY_ALU_MADC) |
+                (op_i == KDY_ALU_SADDU) | (op_i == KDY_ALU_SADD) |
+                (op_i == KDY_ALU_AADDU) | (op_i == KDY_ALU_AADD);
   wire op_rsub = (op_i == KDY_ALU_RSUB);
   wire op_sbc = (op_i == KDY_ALU_SBC) | (op_i == KDY_ALU_MSBC);
   wire op_cin  = (op_i == KDY_ALU_ADC) | (op_i == KDY_ALU_SBC) |
@@ -55,6 +65,11 @@ module kdy_alu_lane (
   wire op_signed = (op_i == KDY_ALU_MIN) | (op_i == KDY_ALU_MAX) |
                    (op_i == KDY_ALU_MSLT) | (op_i == KDY_ALU_MSLE) |
                    (op_i == KDY_ALU_MSGT);
+  wire op_avg = (op_i == KDY_ALU_AADDU) | (op_i == KDY_ALU_AADD) |
+                (op_i == KDY_ALU_ASUBU) | (op_i == KDY_ALU_ASUB);
+  wire op_fx_signed = (op_i == KDY_ALU_SADD) | (op_i == KDY_ALU_SSUB) |
+                      (op_i == KDY_ALU_AADD) | (op_i == KDY_ALU_ASUB);
+  wire op_scale = (op_i == KDY_ALU_SSRL) | (op_i == KDY_ALU_SSRA);
 
   // Build the spaced adder operands
   reg [71:0] add_x;
@@ -122,7 +137,7 @@ module kdy_alu_lane (
     for (j = 0; j < BYTES; j = j + 1) begin
       base_byte    = j[2:0] & ~elem_mask;
       amount[j]    = b_i[{base_byte, 3'b000}+:6] & amount_mask;
-      sign_fill[j] = (op_i == KDY_ALU_SRA) & a_i[8*top_of[j]+7];
+      sign_fill[j] = ((op_i == KDY_ALU_SRA) | (op_i == KDY_ALU_SSRA)) & a_i[8*top_of[j]+7];
     end
   end
 
@@ -166,6 +181,26 @@ module kdy_alu_lane (
     end
   end
 
+  // Sum with one extra top bit per element, halved
+  reg [BYTES-1:0] top_bit;
+  reg [     63:0] avg;
+  reg [      5:0] avg_pos;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      top_bit[j] = (op_fx_signed & x_src[8*j+7]) ^
+                   (op_fx_signed ? y_src[8*j+7] : ~op_add) ^ carry_out[j];
+    end
+    for (bit_idx = 0; bit_idx < 64; bit_idx = bit_idx + 1) begin
+      avg_pos = bit_idx[5:0] & elem_bits_m1;
+      if (avg_pos == elem_bits_m1) begin
+        avg[bit_idx] = top_bit[bit_idx>>3];
+      end else begin
+        avg[bit_idx] = sum[(bit_idx+1)&63];
+      end
+    end
+  end
+
   // Select the element result
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
@@ -174,7 +209,8 @@ module kdy_alu_lane (
         KDY_ALU_OR: res_o[8*j+:8] = a_i[8*j+:8] | b_i[8*j+:8];
         KDY_ALU_XOR: res_o[8*j+:8] = a_i[8*j+:8] ^ b_i[8*j+:8];
         KDY_ALU_SLL: res_o[8*j+:8] = shl[8*j+:8];
-        KDY_ALU_SRL, KDY_ALU_SRA: res_o[8*j+:8] = shr[8*j+:8];
+        KDY_ALU_SRL, KDY_ALU_SRA, KDY_ALU_SSRL, KDY_ALU_SSRA: res_o[8*j+:8] = shr[8*j+:8];
+        KDY_ALU_AADDU, KDY_ALU_AADD, KDY_ALU_ASUBU, KDY_ALU_ASUB: res_o[8*j+:8] = avg[8*j+:8];
         KDY_ALU_MINU, KDY_ALU_MIN: res_o[8*j+:8] = less_byte[j] ? a_i[8*j+:8] : b_i[8*j+:8];
         KDY_ALU_MAXU, KDY_ALU_MAX: res_o[8*j+:8] = less_byte[j] ? b_i[8*j+:8] : a_i[8*j+:8];
         KDY_ALU_MERGE: res_o[8*j+:8] = (vm_i | v0_byte_i[j]) ? b_i[8*j+:8] : a_i[8*j+:8];
@@ -218,6 +254,83 @@ module kdy_alu_lane (
         2'd1: if (k < 4) flag_o[k] = flag_byte[2*k+1];
         2'd2: if (k < 2) flag_o[k] = flag_byte[4*k+3];
         default: if (k < 1) flag_o[k] = flag_byte[7];
+      endcase
+    end
+  end
+
+  // Bits shifted out by the scaling shifts
+  reg [BYTES-1:0] half_byte;
+  reg [BYTES-1:0] rest_byte;
+  reg [     63:0] half_bits;
+  reg [     63:0] rest_bits;
+  reg [      5:0] out_pos;
+
+  always @* begin
+    for (bit_idx = 0; bit_idx < 64; bit_idx = bit_idx + 1) begin
+      out_pos = bit_idx[5:0] & elem_bits_m1;
+      half_bits[bit_idx] = a_i[bit_idx] & ({1'b0, out_pos} + 7'd1 == {1'b0, amount[bit_idx>>3]});
+      rest_bits[bit_idx] = a_i[bit_idx] & ({1'b0, out_pos} + 7'd1 < {1'b0, amount[bit_idx>>3]});
+    end
+    for (j = 0; j < BYTES; j = j + 1) begin
+      half_byte[j] = |half_bits[8*j+:8];
+      rest_byte[j] = |rest_bits[8*j+:8];
+    end
+  end
+
+  // Round by vxrm from the kept LSB, the half bit and the bits below it
+  reg [2:0] low_byte;
+  reg       keep_lsb;
+  reg       half;
+  reg       rest;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      low_byte = j[2:0] & ~elem_mask;
+      half = 1'b0;
+      rest = 1'b0;
+      for (k = 0; k < BYTES; k = k + 1) begin
+        if ((k[2:0] & ~elem_mask) == low_byte) begin
+          half = half | half_byte[k];
+          rest = rest | rest_byte[k];
+        end
+      end
+      if (op_avg) begin
+        keep_lsb = sum[8*low_byte+1];
+        half = sum[8*low_byte];
+        rest = 1'b0;
+      end else begin
+        keep_lsb = shr[8*low_byte];
+      end
+      case (vxrm_i)
+        2'd0: inc_o[j] = half;
+        2'd1: inc_o[j] = half & (rest | keep_lsb);
+        2'd2: inc_o[j] = 1'b0;
+        default: inc_o[j] = ~keep_lsb & (half | rest);
+      endcase
+      if (!(op_avg | op_scale)) inc_o[j] = 1'b0;
+    end
+  end
+
+  // Saturating add and subtract overflow
+  reg sign_a;
+  reg sign_y;
+  reg sign_sum;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      sign_a = x_src[8*top_of[j]+7];
+      sign_y = y_src[8*top_of[j]+7];
+      sign_sum = sum[8*top_of[j]+7];
+      sat_hi_o[j] = 1'b0;
+      sat_lo_o[j] = 1'b0;
+      case (op_i)
+        KDY_ALU_SADDU: sat_hi_o[j] = carry_out[top_of[j]];
+        KDY_ALU_SSUBU: sat_lo_o[j] = ~carry_out[top_of[j]];
+        KDY_ALU_SADD, KDY_ALU_SSUB: begin
+          sat_hi_o[j] = (sign_a == sign_y) & sign_sum & ~sign_a;
+          sat_lo_o[j] = (sign_a == sign_y) & ~sign_sum & sign_a;
+        end
+        default: ;
       endcase
     end
   end

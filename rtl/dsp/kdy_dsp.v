@@ -197,7 +197,9 @@ module kdy_dsp (
   wire        dec_csr;
   wire        dec_sfence;
   wire        dec_segment;
-  wire [ 5:0] dec_op;
+  wire [ 6:0] dec_op;
+  wire        dec_late;
+  wire        dec_vd_src;
   wire [ 1:0] dec_opsrc;
   wire        dec_uimm;
   wire        dec_v0_v;
@@ -232,6 +234,8 @@ module kdy_dsp (
       .dec_sfence_o    (dec_sfence),
       .dec_segment_o   (dec_segment),
       .dec_op_o        (dec_op),
+      .dec_late_o      (dec_late),
+      .dec_vd_src_o    (dec_vd_src),
       .dec_opsrc_o     (dec_opsrc),
       .dec_uimm_o      (dec_uimm),
       .dec_v0_v_o      (dec_v0_v),
@@ -293,6 +297,7 @@ module kdy_dsp (
       .chk_vd_kind_i    (dec_vd_kind),
       .chk_vd_aux_i     (dec_vd_aux),
       .chk_vd_dst_i     (dec_vd_dst),
+      .chk_vd_src_i     (dec_vd_src),
       .chk_vs1_kind_i   (dec_vs1_kind),
       .chk_vs1_aux_i    (dec_vs1_aux),
       .chk_vs2_kind_i   (dec_vs2_kind),
@@ -328,6 +333,7 @@ module kdy_dsp (
     dec_bus = {KDY_ISS_W{1'b0}};
     dec_bus[KDY_ISS_OP+:KDY_ISS_OP_W] = dec_op;
     dec_bus[KDY_ISS_OPSRC+:KDY_ISS_OPSRC_W] = dec_opsrc;
+    dec_bus[KDY_ISS_RSP_LATE] = dec_late;
     dec_bus[KDY_ISS_VD+:5] = head_insn[11:7];
     dec_bus[KDY_ISS_VS1+:5] = head_insn[19:15];
     dec_bus[KDY_ISS_VS2+:5] = head_insn[24:20];
@@ -451,7 +457,6 @@ module kdy_dsp (
     dsp_iss_bus_o[KDY_ISS_VSTART+:KDY_VSTART_W] = arch_vstart;
     dsp_iss_bus_o[KDY_ISS_VXRM+:2] = arch_vxrm;
     dsp_iss_bus_o[KDY_ISS_MEM_EVL+:KDY_VL_W] = iss_evl;
-    dsp_iss_bus_o[KDY_ISS_RSP_LATE] = 1'b0;
   end
 
   // Build the issue-time response

@@ -18,6 +18,7 @@ module kdy_dsp_chk (
     input  wire [  2:0] chk_vd_kind_i,
     input  wire [  1:0] chk_vd_aux_i,
     input  wire         chk_vd_dst_i,
+    input  wire         chk_vd_src_i,
     input  wire [  2:0] chk_vs1_kind_i,
     input  wire [  1:0] chk_vs1_aux_i,
     input  wire [  2:0] chk_vs2_kind_i,
@@ -275,7 +276,7 @@ module kdy_dsp_chk (
   assign chk_s1_cnt_o = (chk_vs1_kind_i == K_MASK) ? mask_egs : group_egs(vs1_emul);
   assign chk_s2_v_o = vs2_used;
   assign chk_s2_cnt_o = (chk_vs2_kind_i == K_MASK) ? mask_egs : group_egs(vs2_emul);
-  assign chk_s3_v_o = vd_used && (!chk_vd_dst_i || chk_vd_kind_i == K_MASK);
+  assign chk_s3_v_o = vd_used && (!chk_vd_dst_i || chk_vd_kind_i == K_MASK || chk_vd_src_i);
   assign chk_s3_cnt_o = chk_dst_cnt_o;
 
   // Drive the vset and CSR results

@@ -10,7 +10,9 @@ module kdy_dsp_dec (
     output wire        dec_csr_o,
     output wire        dec_sfence_o,
     output wire        dec_segment_o,
-    output wire [ 5:0] dec_op_o,
+    output wire [ 6:0] dec_op_o,
+    output wire        dec_late_o,
+    output wire        dec_vd_src_o,
     output wire [ 1:0] dec_opsrc_o,
     output wire        dec_uimm_o,
     output wire        dec_v0_v_o,
@@ -118,7 +120,7 @@ module kdy_dsp_dec (
   // Decode the encoding into class and operand shapes
   reg       known;
   reg [4:0] cls;
-  reg [5:0] alu_op;
+  reg [6:0] alu_op;
   reg [2:0] vd_kind;
   reg [1:0] vd_aux;
   reg       vd_is_dst;
@@ -285,12 +287,14 @@ module kdy_dsp_dec (
           alu_op  = (funct6 == KDY_F6_VMSGTU) ? KDY_ALU_MSGTU : KDY_ALU_MSGT;
         end
         KDY_F6_VSADDU, KDY_F6_VSADD: begin
-          known = 1'b1;
-          cls   = CLS_FIXP;
+          known  = 1'b1;
+          cls    = CLS_FIXP;
+          alu_op = funct6[0] ? KDY_ALU_SADD : KDY_ALU_SADDU;
         end
         KDY_F6_VSSUBU, KDY_F6_VSSUB: begin
-          known = form_v | form_x;
-          cls   = CLS_FIXP;
+          known  = form_v | form_x;
+          cls    = CLS_FIXP;
+          alu_op = funct6[0] ? KDY_ALU_SSUB : KDY_ALU_SSUBU;
         end
         KDY_F6_VSLL: begin
           known  = 1'b1;
@@ -309,8 +313,9 @@ module kdy_dsp_dec (
         end
         KDY_F6_VSMUL: begin
           // The vi form is vmv<nr>r.v, with nr-1 in the immediate
-          known = 1'b1;
-          cls   = form_i ? CLS_PERM : CLS_FIXP;
+          known  = 1'b1;
+          cls    = form_i ? CLS_PERM : CLS_MULDIV;
+          alu_op = KDY_ALU_SMUL;
           if (form_i) begin
             vd_kind = K_WHOLE;
             vs2_kind = K_WHOLE;
@@ -321,9 +326,10 @@ module kdy_dsp_dec (
           end
         end
         KDY_F6_VSSRL, KDY_F6_VSSRA: begin
-          known = 1'b1;
-          cls   = CLS_FIXP;
-          uimm  = 1'b1;
+          known  = 1'b1;
+          cls    = CLS_FIXP;
+          uimm   = 1'b1;
+          alu_op = funct6[0] ? KDY_ALU_SSRA : KDY_ALU_SSRL;
         end
         KDY_F6_VNSRL, KDY_F6_VNSRA, KDY_F6_VNCLIPU, KDY_F6_VNCLIP: begin
           known = 1'b1;
@@ -331,6 +337,12 @@ module kdy_dsp_dec (
           vs2_kind = K_WIDE;
           needs_wide = 1'b1;
           uimm = 1'b1;
+          case (funct6[1:0])
+            2'b00:   alu_op = KDY_ALU_NSRL;
+            2'b01:   alu_op = KDY_ALU_NSRA;
+            2'b10:   alu_op = KDY_ALU_NCLIPU;
+            default: alu_op = KDY_ALU_NCLIP;
+          endcase
         end
         6'b110000, 6'b110001: begin
           known = form_v;
@@ -355,6 +367,12 @@ module kdy_dsp_dec (
         6'b0010??: begin
           known = 1'b1;
           cls   = CLS_FIXP;
+          case (funct6[1:0])
+            2'b00:   alu_op = KDY_ALU_AADDU;
+            2'b01:   alu_op = KDY_ALU_AADD;
+            2'b10:   alu_op = KDY_ALU_ASUBU;
+            default: alu_op = KDY_ALU_ASUB;
+          endcase
         end
         6'b00111?: begin
           known = form_x;
@@ -421,12 +439,32 @@ module kdy_dsp_dec (
         6'b100???, 6'b101001, 6'b101011, 6'b101101, 6'b101111: begin
           known = 1'b1;
           cls   = CLS_MULDIV;
+          case (funct6)
+            6'b100000: alu_op = KDY_ALU_DIVU;
+            6'b100001: alu_op = KDY_ALU_DIV;
+            6'b100010: alu_op = KDY_ALU_REMU;
+            6'b100011: alu_op = KDY_ALU_REM;
+            6'b100100: alu_op = KDY_ALU_MULHU;
+            6'b100101: alu_op = KDY_ALU_MUL;
+            6'b100110: alu_op = KDY_ALU_MULHSU;
+            6'b100111: alu_op = KDY_ALU_MULH;
+            6'b101001: alu_op = KDY_ALU_MADD;
+            6'b101011: alu_op = KDY_ALU_NMSUB;
+            6'b101101: alu_op = KDY_ALU_MACC;
+            default:   alu_op = KDY_ALU_NMSAC;
+          endcase
         end
         6'b1100??: begin
           known = 1'b1;
           cls = CLS_WIDEN;
           vd_kind = K_WIDE;
           needs_wide = 1'b1;
+          case (funct6[1:0])
+            2'b00:   alu_op = KDY_ALU_WADDU;
+            2'b01:   alu_op = KDY_ALU_WADD;
+            2'b10:   alu_op = KDY_ALU_WSUBU;
+            default: alu_op = KDY_ALU_WSUB;
+          endcase
         end
         6'b1101??: begin
           known = 1'b1;
@@ -434,18 +472,33 @@ module kdy_dsp_dec (
           vd_kind = K_WIDE;
           vs2_kind = K_WIDE;
           needs_wide = 1'b1;
+          case (funct6[1:0])
+            2'b00:   alu_op = KDY_ALU_WADDUW;
+            2'b01:   alu_op = KDY_ALU_WADDW;
+            2'b10:   alu_op = KDY_ALU_WSUBUW;
+            default: alu_op = KDY_ALU_WSUBW;
+          endcase
         end
         6'b111000, 6'b111010, 6'b111011, 6'b111100, 6'b111101, 6'b111111: begin
           known = 1'b1;
           cls = CLS_MULDIV;
           vd_kind = K_WIDE;
           needs_wide = 1'b1;
+          case (funct6[2:0])
+            3'b000:  alu_op = KDY_ALU_WMULU;
+            3'b010:  alu_op = KDY_ALU_WMULSU;
+            3'b011:  alu_op = KDY_ALU_WMUL;
+            3'b100:  alu_op = KDY_ALU_WMACCU;
+            3'b101:  alu_op = KDY_ALU_WMACC;
+            default: alu_op = KDY_ALU_WMACCSU;
+          endcase
         end
         6'b111110: begin
           known = form_x;
           cls = CLS_MULDIV;
           vd_kind = K_WIDE;
           needs_wide = 1'b1;
+          alu_op = KDY_ALU_WMACCUS;
         end
         default: known = 1'b0;
       endcase
@@ -662,6 +715,8 @@ module kdy_dsp_dec (
 
   // Drive operand shapes and fields
   assign dec_op_o = alu_op;
+  assign dec_late_o = (cls == CLS_FIXP) || ((cls == CLS_MULDIV) && (alu_op == KDY_ALU_SMUL));
+  assign dec_vd_src_o = (cls == CLS_MULDIV) && (funct6[5:3] == 3'b101 || funct6[5:2] == 4'b1111);
   assign dec_opsrc_o = !is_opv ? KDY_OPSRC_VX : form_i ? KDY_OPSRC_VI :
                        form_x ? KDY_OPSRC_VX : KDY_OPSRC_VV;
   assign dec_uimm_o = uimm;
