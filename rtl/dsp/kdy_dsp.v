@@ -27,6 +27,8 @@ module kdy_dsp (
     alu_room_i,
     ldu_room_i,
     stu_room_i,
+    fpu_room_i,
+    prm_room_i,
     stu_stt_empty_i,
     adr_xlt_done_i,
     adr_xlt_trap_i,
@@ -69,6 +71,8 @@ module kdy_dsp (
   input wire alu_room_i;
   input wire ldu_room_i;
   input wire stu_room_i;
+  input wire fpu_room_i;
+  input wire prm_room_i;
   input wire stu_stt_empty_i;
   input wire adr_xlt_done_i;
   input wire adr_xlt_trap_i;
@@ -198,7 +202,6 @@ module kdy_dsp (
   wire        dec_sfence;
   wire        dec_segment;
   wire [ 6:0] dec_op;
-  wire        dec_late;
   wire        dec_vd_src;
   wire [ 1:0] dec_opsrc;
   wire        dec_uimm;
@@ -234,7 +237,6 @@ module kdy_dsp (
       .dec_sfence_o    (dec_sfence),
       .dec_segment_o   (dec_segment),
       .dec_op_o        (dec_op),
-      .dec_late_o      (dec_late),
       .dec_vd_src_o    (dec_vd_src),
       .dec_opsrc_o     (dec_opsrc),
       .dec_uimm_o      (dec_uimm),
@@ -333,7 +335,6 @@ module kdy_dsp (
     dec_bus = {KDY_ISS_W{1'b0}};
     dec_bus[KDY_ISS_OP+:KDY_ISS_OP_W] = dec_op;
     dec_bus[KDY_ISS_OPSRC+:KDY_ISS_OPSRC_W] = dec_opsrc;
-    dec_bus[KDY_ISS_RSP_LATE] = dec_late;
     dec_bus[KDY_ISS_VD+:5] = head_insn[11:7];
     dec_bus[KDY_ISS_VS1+:5] = head_insn[19:15];
     dec_bus[KDY_ISS_VS2+:5] = head_insn[24:20];
@@ -423,7 +424,27 @@ module kdy_dsp (
   end
 
   wire iss_body_empty = ({1'b0, arch_vstart} >= iss_evl);
-  wire [2:0] iss_pipe = (iss_illegal_q || iss_body_empty) ? KDY_PIPE_NONE : iss_pipe_q;
+
+  // Classify late responses from the instruction word
+  wire [5:0] iss_funct6 = iss_bus_q[KDY_ISS_INSN+26+:6];
+  wire [2:0] iss_funct3 = iss_bus_q[KDY_ISS_INSN+12+:3];
+  wire iss_opi = (iss_funct3 == KDY_F3_OPIVV) || (iss_funct3 == KDY_F3_OPIVX) ||
+                 (iss_funct3 == KDY_F3_OPIVI);
+  wire iss_opf = (iss_funct3 == KDY_F3_OPFVV) || (iss_funct3 == KDY_F3_OPFVF);
+  wire iss_sat = (iss_pipe_q == KDY_PIPE_ALU) && iss_opi &&
+                 ((iss_funct6[5:2] == 4'b1000) || (iss_funct6 == KDY_F6_VSMUL) ||
+                  (iss_funct6 == KDY_F6_VNCLIPU) || (iss_funct6 == KDY_F6_VNCLIP));
+  wire iss_scalar_res = (iss_pipe_q == KDY_PIPE_PRM) && (iss_funct6 == 6'b010000) &&
+                        ((iss_funct3 == KDY_F3_OPMVV) || (iss_funct3 == KDY_F3_OPFVV));
+  wire iss_fp_red = (iss_pipe_q == KDY_PIPE_PRM) && (iss_funct3 == KDY_F3_OPFVV) &&
+                    ((iss_funct6[5:3] == 3'b000) || (iss_funct6[5:2] == 4'b1100)) &&
+                    iss_funct6[0];
+  wire iss_late = iss_sat || iss_scalar_res || iss_fp_red || (iss_pipe_q == KDY_PIPE_FPU) ||
+                  ((iss_pipe_q == KDY_PIPE_PRM) && iss_opf);
+
+  // A scalar result is read even from an empty body
+  wire [2:0] iss_pipe = (iss_illegal_q || (iss_body_empty && !iss_scalar_res)) ? KDY_PIPE_NONE :
+                        iss_pipe_q;
   wire iss_csr = !iss_illegal_q && iss_csr_q;
   wire iss_sfence = !iss_illegal_q && iss_sfence_q;
 
@@ -434,6 +455,8 @@ module kdy_dsp (
       KDY_PIPE_ALU: pipe_room = seq_ift_room_i && alu_room_i;
       KDY_PIPE_LDU: pipe_room = seq_ift_room_i && ldu_room_i;
       KDY_PIPE_STU: pipe_room = seq_ift_room_i && stu_room_i;
+      KDY_PIPE_FPU: pipe_room = seq_ift_room_i && fpu_room_i;
+      KDY_PIPE_PRM: pipe_room = seq_ift_room_i && prm_room_i;
       KDY_PIPE_NONE: pipe_room = 1'b1;
       default: pipe_room = 1'b0;
     endcase
@@ -457,6 +480,8 @@ module kdy_dsp (
     dsp_iss_bus_o[KDY_ISS_VSTART+:KDY_VSTART_W] = arch_vstart;
     dsp_iss_bus_o[KDY_ISS_VXRM+:2] = arch_vxrm;
     dsp_iss_bus_o[KDY_ISS_MEM_EVL+:KDY_VL_W] = iss_evl;
+    dsp_iss_bus_o[KDY_ISS_RSP_LATE] = iss_late;
+    dsp_iss_bus_o[KDY_ISS_FP_RED] = iss_fp_red;
   end
 
   // Build the issue-time response
@@ -472,6 +497,8 @@ module kdy_dsp (
     end else if (iss_csr_q) begin
       dsp_iss_rsp_kind_o = KDY_RSP_SCALAR;
       dsp_iss_rsp_data_o = csr_rdata;
+    end else if (iss_scalar_res) begin
+      dsp_iss_rsp_kind_o = KDY_RSP_SCALAR;
     end
   end
 
