@@ -30,7 +30,7 @@ module kdy_alu_sva (
     input logic [  2:0] opq_head_valid,
     input logic [  1:0] opq_count_a,
     input logic [  1:0] opq_count_b,
-    input logic         opq_count_c,
+    input logic [  1:0] opq_count_c,
     input logic         x_live,
     input logic         x_first,
     input logic [  3:0] x_idx,
@@ -49,6 +49,8 @@ module kdy_alu_sva (
     input logic         y_narrow,
     input logic         y_half,
     input logic [  7:0] hold_be,
+    input logic         mul_valid,
+    input logic         mul_tag_valid,
     input logic [  2:0] fetch_slot,
     input logic [ 35:0] fetch_slot_base,
     input logic [ 11:0] fetch_idx,
@@ -63,7 +65,7 @@ module kdy_alu_sva (
   a_opq_b_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req[1] |-> opq_count_b < 2'd3);
   a_opq_c_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req[2] |-> !opq_count_c);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req[2] |-> opq_count_c < 2'd3);
   a_opq_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (opq_pop & ~opq_head_valid) == 3'b000);
 
@@ -124,6 +126,10 @@ module kdy_alu_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !r_valid);
   a_round_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_load |-> !r_valid || r_move);
+
+  // Every product leaves the multiplier with its tag
+  a_mul_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid == mul_tag_valid);
 
   // A narrowing EG is assembled from its low half, then its high half
   a_narrow_low_first :
@@ -192,8 +198,8 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .wr_data(alu_wr_data_o),
     .wr_be(alu_wr_be_o),
     .wr_gnt(alu_wr_gnt_i),
-    .w_last(w_last_q),
-    .w_prog(w_prog_q),
+    .w_last(w_last),
+    .w_prog(w_prog),
     .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} :
                 pq_first_q[pq_head_q] >> pq_mode_q[pq_head_q][M_NARROW]),
     .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} :
@@ -242,14 +248,16 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
       pq_need_v0_q[x_slot_q]
     }),
     .x_push(x_push),
-    .r_load(r_load),
-    .r_valid(r_valid_q),
-    .r_move(r_move),
-    .y_push(y_push),
-    .y_write(y_write),
-    .y_narrow(y_narrow),
-    .y_half(y_half),
-    .hold_be(u_narrow.hold_be_q),
+    .r_load(x_go & x_fixp),
+    .r_valid(u_wb.r_valid_q),
+    .r_move(u_wb.r_move),
+    .y_push(u_wb.y_push),
+    .y_write(u_wb.y_write),
+    .y_narrow(u_wb.y_narrow),
+    .y_half(u_wb.y_half),
+    .hold_be(u_wb.u_narrow.hold_be_q),
+    .mul_valid(u_wb.mul_valid),
+    .mul_tag_valid(u_wb.mul_tag_valid_q[KDY_MUL_LAT-1]),
     .fetch_slot({u_fetch_c.slot_q, u_fetch_b.slot_q, u_fetch_a.slot_q}),
     .fetch_slot_base({c_base, b_base, a_base}),
     .fetch_idx({u_fetch_c.idx, u_fetch_b.idx, u_fetch_a.idx}),

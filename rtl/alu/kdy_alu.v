@@ -99,8 +99,17 @@ module kdy_alu (
   wire iss_wide_vv = (iss_op >= KDY_ALU_WADDU) & (iss_op <= KDY_ALU_WSUB);
   wire iss_wide_wv = (iss_op >= KDY_ALU_WADDUW) & (iss_op <= KDY_ALU_WSUBW);
   wire iss_narrow = (iss_op >= KDY_ALU_NCLIPU) & (iss_op <= KDY_ALU_NSRA);
-  wire iss_b_half = iss_wide_vv | iss_wide_wv | iss_narrow;
-  wire [1:0] iss_ext_log = iss_ext8 ? 2'd3 : iss_ext4 ? 2'd2 : (iss_ext2 | iss_wide_vv) ? 2'd1 : 2'd0;
+  wire iss_mul = (iss_op >= KDY_ALU_MUL) & (iss_op <= KDY_ALU_SMUL);
+  wire iss_div = (iss_op >= KDY_ALU_DIVU) & (iss_op <= KDY_ALU_REM);
+  wire iss_wmul = ((iss_op >= KDY_ALU_WMUL) & (iss_op <= KDY_ALU_WMULSU)) |
+                  ((iss_op >= KDY_ALU_WMACC) & (iss_op <= KDY_ALU_WMACCUS));
+  wire iss_csrc = ((iss_op >= KDY_ALU_MACC) & (iss_op <= KDY_ALU_NMSUB)) |
+                  ((iss_op >= KDY_ALU_WMACC) & (iss_op <= KDY_ALU_WMACCUS));
+  wire iss_div_signed = (iss_op == KDY_ALU_DIV) | (iss_op == KDY_ALU_REM);
+  wire iss_rem = (iss_op == KDY_ALU_REMU) | (iss_op == KDY_ALU_REM);
+  wire iss_b_half = iss_wide_vv | iss_wide_wv | iss_narrow | iss_wmul;
+  wire [1:0] iss_ext_log = iss_ext8 ? 2'd3 : iss_ext4 ? 2'd2 :
+                           (iss_ext2 | iss_wide_vv | iss_wmul) ? 2'd1 : 2'd0;
   wire iss_b_signed = (iss_op == KDY_ALU_WADD) | (iss_op == KDY_ALU_WSUB) |
                       (iss_op == KDY_ALU_WADDW) | (iss_op == KDY_ALU_WSUBW);
   wire iss_a_signed = (iss_op == KDY_ALU_SEXT2) | (iss_op == KDY_ALU_SEXT4) |
@@ -129,7 +138,7 @@ module kdy_alu (
   end
 
   // Mode bits carried with each instruction
-  localparam MODE_W = 7;
+  localparam MODE_W = 13;
   localparam M_A_SIGNED = 0;
   localparam M_B_HALF = 1;
   localparam M_B_SIGNED = 2;
@@ -137,9 +146,27 @@ module kdy_alu (
   localparam M_FIXP = 4;
   localparam M_CLIP = 5;
   localparam M_RSIGNED = 6;
+  localparam M_MUL = 7;
+  localparam M_DIV = 8;
+  localparam M_WMUL = 9;
+  localparam M_CSRC = 10;
+  localparam M_DSIGNED = 11;
+  localparam M_REM = 12;
 
   wire [MODE_W-1:0] iss_mode = {
-    iss_round_signed, iss_clip, iss_fixp, iss_narrow, iss_b_signed, iss_b_half, iss_a_signed
+    iss_rem,
+    iss_div_signed,
+    iss_csrc,
+    iss_wmul,
+    iss_div,
+    iss_mul,
+    iss_round_signed,
+    iss_clip,
+    iss_fixp,
+    iss_narrow,
+    iss_b_signed,
+    iss_b_half,
+    iss_a_signed
   };
   wire iss_mask_dst = (iss_op == KDY_ALU_MADC) | (iss_op == KDY_ALU_MSBC) |
                       ((iss_op >= KDY_ALU_MSEQ) & (iss_op <= KDY_ALU_MSGT));
@@ -272,8 +299,14 @@ module kdy_alu (
   wire [2*IDX_W-1:0] b_last = {
     pq_last_q[1] >> pq_mode_q[1][M_B_HALF], pq_last_q[0] >> pq_mode_q[0][M_B_HALF]
   };
-  wire [2*IDX_W-1:0] c_first = {3'd0, pq_mfirst_q[1], 3'd0, pq_mfirst_q[0]};
-  wire [2*IDX_W-1:0] c_last = {3'd0, pq_mlast_q[1], 3'd0, pq_mlast_q[0]};
+  wire [2*IDX_W-1:0] c_first = {
+    pq_need_c_q[1] ? {3'd0, pq_mfirst_q[1]} : pq_first_q[1],
+    pq_need_c_q[0] ? {3'd0, pq_mfirst_q[0]} : pq_first_q[0]
+  };
+  wire [2*IDX_W-1:0] c_last = {
+    pq_need_c_q[1] ? {3'd0, pq_mlast_q[1]} : pq_last_q[1],
+    pq_need_c_q[0] ? {3'd0, pq_mlast_q[0]} : pq_last_q[0]
+  };
   wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
 
   wire a_head_valid;
@@ -363,11 +396,11 @@ module kdy_alu (
       .prog_o      (fetch_prog[1*PROG_W+:PROG_W])
   );
 
-  // Old mask destination, one EG at a time
+  // Old destination of mask results and multiply-adds
   kdy_alu_fetch #(
-      .DEPTH (1),
-      .PTR_W (1),
-      .CNT_W (1),
+      .DEPTH (OPQ_DEPTH),
+      .PTR_W (2),
+      .CNT_W (2),
       .IDX_W (IDX_W),
       .EG_W  (EG_W),
       .ID_W  (ID_W),
@@ -378,9 +411,9 @@ module kdy_alu (
       .enq_valid_i (seq_alu_valid_i),
       .enq_slot_i  (pq_tail_q),
       .enq_base_i  (iss_dst_base),
-      .enq_first_i ({3'd0, iss_vstart[7]}),
+      .enq_first_i (iss_mask_dst ? {3'd0, iss_vstart[7]} : iss_first),
       .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_c_q),
+      .slot_need_i (pq_need_c_q | {pq_mode_q[1][M_CSRC], pq_mode_q[0][M_CSRC]}),
       .slot_base_i (c_base),
       .slot_first_i(c_first),
       .slot_last_i (c_last),
@@ -438,6 +471,10 @@ module kdy_alu (
   wire x_b_half = x_mode_q[M_B_HALF];
   wire x_narrow = x_mode_q[M_NARROW];
   wire x_fixp = x_mode_q[M_FIXP];
+  wire x_mul = x_mode_q[M_MUL];
+  wire x_div = x_mode_q[M_DIV];
+  wire x_csrc = x_mode_q[M_CSRC];
+  wire [1:0] x_src_sew = x_sew - {1'b0, x_mode_q[M_WMUL]};
   wire [1:0] x_sew = x_sew_q;
   wire x_vm = x_vm_q;
   wire [1:0] x_ext_log = x_ext_log_q;
@@ -456,23 +493,40 @@ module kdy_alu (
                                 (x_op == KDY_ALU_MADC) | (x_op == KDY_ALU_MSBC) |
                                 (x_op == KDY_ALU_MERGE);
 
-  // Fixed-point micro-ops pass the rounding stage. Others go straight to the
-  // write register, once the rounding stage has drained, to keep writes in order.
+  // Fixed-point micro-ops pass the rounding stage, and products and quotients
+  // their own units. A micro-op enters its path only when no other path holds
+  // a result, so writes leave in micro-op order.
   wire w_free;
-  wire r_valid;
-  wire r_free = ~r_valid | w_free;
-  wire x_out_free = x_fixp ? r_free : (~r_valid & w_free);
+  wire r_busy;
+  wire mul_busy;
+  wire mul_ready;
+  wire div_busy;
+  wire div_ready;
+  reg x_out_free;
+
+  always @* begin
+    if (x_fixp) begin
+      x_out_free = (~r_busy | w_free) & ~mul_busy & ~div_busy;
+    end else if (x_mul) begin
+      x_out_free = mul_ready & ~r_busy & ~div_busy;
+    end else if (x_div) begin
+      x_out_free = div_ready & ~div_busy & ~r_busy & ~mul_busy;
+    end else begin
+      x_out_free = w_free & ~r_busy & ~mul_busy & ~div_busy;
+    end
+  end
 
   wire             x_go = x_live &
                           (~x_need_a | a_head_valid) &
                           (~x_need_b | b_head_valid) &
                           (~x_need_v0 | alu_chk_ok_i[KDY_SB_ALU_V0]) &
                           (~x_mask_end | c_head_valid) &
+                          (~x_csrc | c_head_valid) &
                           x_out_free;
 
   assign a_pop = x_go & x_need_a & (x_last | (x_part == x_ext_mask));
   assign b_pop = x_go & x_need_b & (~x_b_half | x_last | x_idx[0]);
-  assign c_pop = x_go & x_mask_end;
+  assign c_pop = x_go & (x_mask_end | x_csrc);
 
   // Check v0 before reading its mask bits
   assign alu_chk_valid_o[KDY_SB_ALU_V0] = x_live & x_need_v0;
@@ -581,11 +635,11 @@ module kdy_alu (
       .b_i       (b_head),
       .scalar_i  (x_scalar_q),
       .vv_i      (x_vv_q),
-      .sew_i     (x_sew),
+      .sew_i     (x_src_sew),
       .a_log_i   (x_ext_log),
       .a_signed_i(x_mode_q[M_A_SIGNED]),
       .a_part_i  (x_part[2:0]),
-      .b_half_i  (x_b_half),
+      .b_half_i  (x_b_half & ~x_mul),
       .b_signed_i(x_mode_q[M_B_SIGNED]),
       .b_part_i  (x_idx[0]),
       .a_o       (x_a),
@@ -718,147 +772,84 @@ module kdy_alu (
     x_id_q,
     {1'b0, x_dst_idx} + 1'b1
   };
-  wire x_tag_last = x_last;
 
-  // Rounding stage
-  reg r_valid_q;
-  reg [TAG_W-1:0] r_tag_q;
-  reg r_last_q;
-  wire [DATA_W-1:0] r_res;
-  wire r_sat;
-  wire r_load = x_go & x_fixp;
-  wire r_move = r_valid_q & w_free;
+  // Result paths and write stage
+  wire x_direct = ~x_fixp & ~x_mul & ~x_div;
+  wire x_push = x_go & x_direct & (~x_need_c | x_mask_end);
+  wire w_valid;
+  wire [ID_W-1:0] w_id;
+  wire w_last;
+  wire [PROG_W-1:0] w_prog;
+  wire w_vxsat;
+  wire w_fire;
 
-  assign r_valid = r_valid_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else if (r_load) begin
-      r_valid_q <= 1'b1;
-    end else if (r_move) begin
-      r_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (r_load) begin
-      r_tag_q  <= x_tag;
-      r_last_q <= x_tag_last;
-    end
-  end
-
-  kdy_alu_round u_round (
-      .clk_i   (clk_i),
-      .load_i  (r_load),
-      .val_i   (lane_res),
-      .inc_i   (lane_inc),
-      .sat_hi_i(lane_sat_hi),
-      .sat_lo_i(lane_sat_lo),
-      .act_i   (elem_be),
-      .sew_i   (x_sew),
-      .signed_i(x_mode_q[M_RSIGNED]),
-      .clip_i  (x_mode_q[M_CLIP]),
-      .res_o   (r_res),
-      .sat_o   (r_sat)
+  kdy_alu_wb #(
+      .TAG_W(TAG_W)
+  ) u_wb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .x_tag_i     (x_tag),
+      .x_last_i    (x_last),
+      .x_push_i    (x_push),
+      .x_data_i    (x_data),
+      .r_load_i    (x_go & x_fixp),
+      .r_val_i     (lane_res),
+      .r_inc_i     (lane_inc),
+      .r_sat_hi_i  (lane_sat_hi),
+      .r_sat_lo_i  (lane_sat_lo),
+      .r_act_i     (elem_be),
+      .r_sew_i     (x_sew),
+      .r_signed_i  (x_mode_q[M_RSIGNED]),
+      .r_clip_i    (x_mode_q[M_CLIP]),
+      .mul_load_i  (x_go & x_mul),
+      .mul_op_i    (x_op[KDY_MUL_OP_W-1:0]),
+      .mul_sew_i   (x_src_sew),
+      .mul_vxrm_i  (x_vxrm_q),
+      .mul_half_i  (x_idx[0]),
+      .mul_a_i     (a_head),
+      .mul_b_i     (x_b),
+      .mul_c_i     (c_head),
+      .div_load_i  (x_go & x_div),
+      .div_sew_i   (x_sew),
+      .div_signed_i(x_mode_q[M_DSIGNED]),
+      .div_rem_i   (x_mode_q[M_REM]),
+      .div_active_i(elem_be),
+      .div_a_i     (a_head),
+      .div_b_i     (x_b),
+      .w_free_o    (w_free),
+      .r_busy_o    (r_busy),
+      .mul_busy_o  (mul_busy),
+      .mul_ready_o (mul_ready),
+      .div_busy_o  (div_busy),
+      .div_ready_o (div_ready),
+      .chk_ok_i    (alu_chk_ok_i[KDY_SB_ALU_W]),
+      .wr_req_o    (alu_wr_req_o),
+      .wr_eg_o     (alu_wr_eg_o),
+      .wr_data_o   (alu_wr_data_o),
+      .wr_be_o     (alu_wr_be_o),
+      .wr_gnt_i    (alu_wr_gnt_i),
+      .w_valid_o   (w_valid),
+      .w_id_o      (w_id),
+      .w_last_o    (w_last),
+      .w_prog_o    (w_prog),
+      .w_vxsat_o   (w_vxsat),
+      .w_fire_o    (w_fire)
   );
 
-  // Merge the two paths into the write register
-  wire x_push = x_go & ~x_fixp & (~x_need_c | x_mask_end);
-  wire y_push = x_push | r_move;
-  wire [TAG_W-1:0] y_tag = r_move ? r_tag_q : x_tag;
-  wire y_last = r_move ? r_last_q : x_tag_last;
-  wire [DATA_W-1:0] y_data = r_move ? r_res : x_data;
-  wire y_sat = r_move & r_sat;
+  assign done_fire                             = w_fire & w_last;
 
-  wire y_narrow = y_tag[TAG_W-1];
-  wire y_half = y_tag[TAG_W-2];
-  wire y_write = y_tag[TAG_W-3];
-  wire [1:0] y_sew = y_tag[TAG_W-4-:2];
-  wire [15:0] y_be = y_tag[TAG_W-6-:16];
-  wire [EG_W-1:0] y_eg = y_tag[ID_W+PROG_W+:EG_W];
-  wire [ID_W-1:0] y_id = y_tag[PROG_W+:ID_W];
-  wire [PROG_W-1:0] y_prog = y_tag[0+:PROG_W];
-
-  wire [DATA_W-1:0] y_wr_data;
-  wire [15:0] y_wr_be;
-
-  kdy_alu_narrow u_narrow (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .push_i  (y_push),
-      .narrow_i(y_narrow),
-      .half_i  (y_half),
-      .write_i (y_write),
-      .sew_i   (y_sew),
-      .data_i  (y_data),
-      .be_i    (y_be),
-      .data_o  (y_wr_data),
-      .be_o    (y_wr_be)
-  );
-
-  // Write stage
-  reg               w_valid_q;
-  reg  [  EG_W-1:0] w_eg_q;
-  reg  [DATA_W-1:0] w_data_q;
-  reg  [      15:0] w_be_q;
-  reg  [  ID_W-1:0] w_id_q;
-  reg               w_last_q;
-  reg  [PROG_W-1:0] w_prog_q;
-  reg               w_vxsat_q;
-  reg               sat_acc_q;
-
-  wire              w_fire = alu_wr_req_o & alu_wr_gnt_i;
-  wire              w_load = y_push & y_write;
-
-  assign w_free = ~w_valid_q | w_fire;
-  assign done_fire = w_fire & w_last_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      sat_acc_q <= 1'b0;
-    end else begin
-      if (w_load) begin
-        w_valid_q <= 1'b1;
-      end else if (w_fire) begin
-        w_valid_q <= 1'b0;
-      end
-      if (y_push) begin
-        sat_acc_q <= ~y_last & (sat_acc_q | y_sat);
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (w_load) begin
-      w_eg_q    <= y_eg;
-      w_data_q  <= y_wr_data;
-      w_be_q    <= y_wr_be;
-      w_id_q    <= y_id;
-      w_last_q  <= y_last;
-      w_prog_q  <= y_prog;
-      w_vxsat_q <= sat_acc_q | y_sat;
-    end
-  end
-
-  assign alu_chk_valid_o[KDY_SB_ALU_W]         = w_valid_q;
-  assign alu_chk_id_o[KDY_SB_ALU_W*ID_W+:ID_W] = w_id_q;
-  assign alu_chk_eg_o[KDY_SB_ALU_W*EG_W+:EG_W] = w_eg_q;
+  assign alu_chk_valid_o[KDY_SB_ALU_W]         = w_valid;
+  assign alu_chk_id_o[KDY_SB_ALU_W*ID_W+:ID_W] = w_id;
+  assign alu_chk_eg_o[KDY_SB_ALU_W*EG_W+:EG_W] = alu_wr_eg_o;
   assign alu_chk_write_o                       = 5'b10000;
 
-  assign alu_wr_req_o                          = w_valid_q & alu_chk_ok_i[KDY_SB_ALU_W];
-  assign alu_wr_eg_o                           = w_eg_q;
-  assign alu_wr_data_o                         = w_data_q;
-  assign alu_wr_be_o                           = w_be_q;
-
   // Done replaces the progress update of the final write
-  assign alu_dst_upd_valid_o                   = w_fire & ~w_last_q;
-  assign alu_dst_upd_id_o                      = w_id_q;
-  assign alu_dst_upd_prog_o                    = w_prog_q;
+  assign alu_dst_upd_valid_o                   = w_fire & ~w_last;
+  assign alu_dst_upd_id_o                      = w_id;
+  assign alu_dst_upd_prog_o                    = w_prog;
   assign alu_done_valid_o                      = done_fire;
-  assign alu_done_id_o                         = w_id_q;
-  assign alu_done_vxsat_o                      = w_vxsat_q;
+  assign alu_done_id_o                         = w_id;
+  assign alu_done_vxsat_o                      = w_vxsat;
 
   // Source progress. Only e8 finishes with v0 EG 0 before its last micro-op.
   wire [PROG_W-1:0] v0_prog = {{(PROG_W - 1) {1'b0}}, (x_sew == 2'd0) & (x_idx >= 4'd7)};

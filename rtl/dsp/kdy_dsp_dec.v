@@ -64,7 +64,7 @@ module kdy_dsp_dec (
   localparam [4:0] CLS_ST_SEG = 5'd20;
 
   // Set a class bit here once its pipe is built
-  localparam [31:0] CLASS_BUILT = 32'b0000_0000_0000_0000_0110_0000_0001_1110;
+  localparam [31:0] CLASS_BUILT = 32'b0000_0000_0000_0000_0110_0000_1111_1110;
 
   // Operand shapes, also decoded in kdy_dsp_chk
   localparam [2:0] K_NONE = 3'd0;
