@@ -133,6 +133,21 @@ class Model {
   Outcome execute_load(const Dispatch& d);
   Outcome execute_store(const Dispatch& d);
   Outcome illegal(uint32_t insn, const char* reason);
+
+  // Arithmetic, reduction and permute classes
+  Outcome execute_arith(const Dispatch& d);
+  Outcome execute_elementwise(const Dispatch& d);
+  Outcome execute_reduction(const Dispatch& d);
+  Outcome execute_gather(const Dispatch& d);
+  Outcome execute_slide(const Dispatch& d);
+  Outcome execute_compress(const Dispatch& d);
+  Outcome execute_whole_move(const Dispatch& d);
+  Outcome execute_mask_logical(const Dispatch& d);
+  Outcome execute_mask_unary(const Dispatch& d);
+  Outcome execute_scalar_move(const Dispatch& d);
+  void write_element(unsigned vd, uint64_t index, unsigned bytes, uint64_t value,
+                     uint64_t known, bool masked, const uint8_t* v0_data,
+                     const uint8_t* v0_known, bool* enabled);
   Outcome finish_empty();
   bool translate(const Dispatch& d, uint64_t va, unsigned size, bool store,
                  uint64_t* pa, uint8_t* cause) const;

@@ -20,6 +20,9 @@ constexpr uint32_t kOpSystem = 0x73;
 // Names the unbuilt class of an encoding, or "reserved"
 const char* pending_class(uint32_t insn);
 
+// Encodings of the arithmetic, reduction and permute classes
+bool arith_class(uint32_t insn);
+
 // Instruction fields
 inline uint32_t field(uint32_t insn, unsigned low, unsigned width) {
   return (insn >> low) & ((1u << width) - 1);

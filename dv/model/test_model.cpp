@@ -396,17 +396,7 @@ void test_illegal() {
   // Name the classes that are not built yet
   expect_illegal(opv(0x00, 1, 2, 4, 1, 8), "floating point", "vfadd.vv");
   expect_illegal(opv(0x00, 1, 2, 4, 5, 8), "floating point", "vfadd.vf");
-  expect_illegal(opv(0x25, 1, 2, 4, kOpm, 8),
-                 "multiply, divide, mask, reduction and permute", "vmul.vv");
-  expect_illegal(opv(0x12, 1, 2, 1, kOpm, 8),
-                 "multiply, divide, mask, reduction and permute", "vxunary0 vs1 1");
-  expect_illegal(opv(0x0c, 1, 2, 4, kOpi, 8), "gather and slide", "vrgather.vv");
-  expect_illegal(opv(0x0e, 1, 2, 4, kOpiX, 8), "gather and slide", "vslideup.vx");
-  expect_illegal(opv(0x20, 1, 2, 4, kOpi, 8),
-                 "fixed point, narrowing and whole-register move", "vsaddu.vv");
-  expect_illegal(opv(0x27, 1, 2, 0, kOpiImm, 8),
-                 "fixed point, narrowing and whole-register move", "vmv1r.v");
-  expect_illegal(opv(0x30, 1, 2, 4, kOpi, 8), "widening integer reduction", "vwredsumu");
+  expect_illegal(opv(0x12, 1, 2, 1, kOpm, 8), "reserved", "vxunary0 vs1 1");
   expect_illegal(vmem(false, 0, 0, 2, 1, 5, 10, 0, 8),
                  "strided and indexed memory access", "vlse8");
   expect_illegal(vmem(true, 0, 0, 1, 1, 4, 10, 0, 8),
@@ -1323,6 +1313,559 @@ void test_random_sweep() {
   check_eq(bad_order, 0, "unit-stride bytes come in address order");
 }
 
+
+// Fixed point, multiply, divide, widening and narrowing
+
+constexpr unsigned kOpmX = 6, kOpfV = 1, kOpfF = 5;
+
+// Runs one operation on four elements of vs2 (v2), vs1 (v4) and vd (v8)
+void element_case(const char* name, unsigned sew, unsigned funct6, unsigned funct3,
+                  std::initializer_list<uint64_t> a, std::initializer_list<uint64_t> b,
+                  std::initializer_list<uint64_t> c, uint64_t scalar,
+                  std::initializer_list<uint64_t> want, unsigned vxrm = 0,
+                  int want_saturated = -1, unsigned dest_sew = 0, unsigned source_sew = 0) {
+  Bench bench;
+  bench.run(csr_insn(kCsrrwi, kVxrm, vxrm, 0));
+  bench.set_vtype(sew, 0, want.size());
+  bench.set_elems(2, source_sew ? source_sew : sew, a);
+  bench.set_elems(4, sew, b);
+  bench.set_elems(8, dest_sew ? dest_sew : sew, c, 0x5a);
+  bool vector_form = funct3 == kOpi || funct3 == kOpm;
+  uint32_t insn = opv(funct6, 1, 2, vector_form ? 4 : unsigned(scalar), funct3, 8);
+  Outcome out = bench.run(insn, scalar);
+  check(out.rsp.kind == RSP_DONE, std::string(name) + " answers done");
+  unsigned i = 0;
+  for (uint64_t w : want) {
+    check_eq(bench.elem(8, dest_sew ? dest_sew : sew, i), w,
+             std::string(name) + " element " + std::to_string(i));
+    ++i;
+  }
+  if (want_saturated >= 0) {
+    check_eq(out.rsp.vxsat, unsigned(want_saturated), std::string(name) + " response vxsat");
+    check_eq(bench.model.vxsat(), unsigned(want_saturated), std::string(name) + " vxsat CSR");
+  }
+}
+
+void test_fixed_point() {
+  section("fixed point");
+
+  // Tell the four rounding modes apart with 2.5 and 3.5
+  const unsigned rounded[4][2] = {{3, 4}, {2, 4}, {2, 3}, {3, 3}};
+  const char* modes[4] = {"rnu", "rne", "rdn", "rod"};
+  for (unsigned mode = 0; mode < 4; ++mode) {
+    std::string name = std::string("vaaddu.vv ") + modes[mode];
+    element_case(name.c_str(), 8, 0x08, kOpm, {4, 5, 0xff, 0}, {1, 2, 0xff, 1}, {}, 0,
+                 {rounded[mode][0], rounded[mode][1], 0xff, mode == 0 || mode == 3 ? 1u : 0u},
+                 mode, 0);
+  }
+  element_case("vaadd.vv rnu", 8, 0x09, kOpm, {0x80, 0x7f, 0xfd, 3}, {0x80, 0x7f, 0, 0}, {}, 0,
+               {0x80, 0x7f, 0xff, 2}, 0);
+  element_case("vaadd.vv rdn", 8, 0x09, kOpm, {0x80, 0x7f, 0xfd, 3}, {0x80, 0x7f, 0, 0}, {}, 0,
+               {0x80, 0x7f, 0xfe, 1}, 2);
+  element_case("vasubu.vv rnu", 8, 0x0a, kOpm, {0, 5, 0xff, 0x10}, {1, 2, 0, 0x10}, {}, 0,
+               {0x00, 2, 0x80, 0}, 0);
+  element_case("vasubu.vv rdn", 8, 0x0a, kOpm, {0, 5, 0xff, 0x10}, {1, 2, 0, 0x10}, {}, 0,
+               {0xff, 1, 0x7f, 0}, 2);
+  element_case("vasub.vx rne", 16, 0x0b, kOpmX, {0x8000, 5, 0x7fff, 0}, {}, {}, 0x7fff,
+               {0x8000, 0xc003, 0, 0xc000}, 1);
+  element_case("vssrl.vi rnu", 8, 0x2a, kOpiImm, {0x0b, 0x0a, 0x09, 0x0e}, {}, {}, 2,
+               {3, 3, 2, 4}, 0);
+  element_case("vssrl.vi rne", 8, 0x2a, kOpiImm, {0x0b, 0x0a, 0x09, 0x0e}, {}, {}, 2,
+               {3, 2, 2, 4}, 1);
+  element_case("vssrl.vi rdn", 8, 0x2a, kOpiImm, {0x0b, 0x0a, 0x09, 0x0e}, {}, {}, 2,
+               {2, 2, 2, 3}, 2);
+  element_case("vssrl.vi rod", 8, 0x2a, kOpiImm, {0x0b, 0x0a, 0x09, 0x0c}, {}, {}, 2,
+               {3, 3, 3, 3}, 3);
+  element_case("vssra.vv rnu e64", 64, 0x2b, kOpi, {0x8000000000000000ull, 0xffffffffffffffffull,
+               6, 0x7fffffffffffffffull}, {63, 1, 2, 0x40}, {}, 0,
+               {0xffffffffffffffffull, 0, 2, 0x7fffffffffffffffull}, 0, 0);
+
+  // Saturate at both ends and report vxsat
+  element_case("vsadd.vv", 8, 0x21, kOpi, {100, 0x9c, 50, 0x7f}, {100, 0x9c, 20, 0}, {}, 0,
+               {0x7f, 0x80, 70, 0x7f}, 0, 1);
+  element_case("vsadd.vv no saturation", 8, 0x21, kOpi, {1, 2, 3, 4}, {1, 2, 3, 4}, {}, 0,
+               {2, 4, 6, 8}, 0, 0);
+  element_case("vsaddu.vi", 8, 0x20, kOpiImm, {200, 0, 0xfe, 1}, {}, {}, 0x1f,
+               {0xff, 0xff, 0xff, 0xff}, 0, 1);
+  element_case("vsaddu.vx e64", 64, 0x20, kOpiX, {0xfffffffffffffff0ull, 1, 0, 2}, {}, {}, 0x10,
+               {0xffffffffffffffffull, 0x11, 0x10, 0x12}, 0, 1);
+  element_case("vssubu.vv", 16, 0x22, kOpi, {5, 10, 0xffff, 0}, {10, 5, 1, 0}, {}, 0,
+               {0, 5, 0xfffe, 0}, 0, 1);
+  element_case("vssub.vx e32", 32, 0x23, kOpiX, {0x80000000, 0x7fffffff, 0, 5}, {}, {}, 1,
+               {0x80000000, 0x7ffffffe, 0xffffffff, 4}, 0, 1);
+  element_case("vssub.vv e16", 16, 0x23, kOpi, {0x7fff, 0x8000, 0, 5}, {0xffff, 1, 0x8000, 5},
+               {}, 0, {0x7fff, 0x8000, 0x7fff, 0}, 0, 1);
+
+  // Take vsmul of the most negative values to the largest value
+  element_case("vsmul.vv e8", 8, 0x27, kOpi, {0x80, 0x40, 0x80, 0xc0}, {0x80, 0x40, 0x7f, 0x40},
+               {}, 0, {0x7f, 0x20, 0x81, 0xe0}, 0, 1);
+  element_case("vsmul.vv e64", 64, 0x27, kOpi, {0x8000000000000000ull, 0x4000000000000000ull, 3, 0},
+               {0x8000000000000000ull, 0x8000000000000000ull, 0x4000000000000000ull, 0}, {}, 0,
+               {0x7fffffffffffffffull, 0xc000000000000000ull, 2, 0}, 0, 1);
+  element_case("vsmul.vv rdn", 16, 0x27, kOpi, {3, 0xfffd, 0x4000, 1}, {0x4000, 0x4000, 0x4000, 1},
+               {}, 0, {1, 0xfffe, 0x2000, 0}, 2, 0);
+  element_case("vsmul.vv rnu", 16, 0x27, kOpi, {3, 0xfffd, 0x4000, 1}, {0x4000, 0x4000, 0x4000, 1},
+               {}, 0, {2, 0xffff, 0x2000, 0}, 0, 0);
+
+  // Narrow with rounding and clipping
+  element_case("vnclipu.wi", 8, 0x2e, kOpiImm, {0x1234, 0x00ff, 0x0008, 0x0017}, {}, {}, 4,
+               {0xff, 0x10, 0x01, 0x01}, 0, 1, 8, 16);
+  element_case("vnclipu.wv rdn", 8, 0x2e, kOpi, {0x00ff, 0x01ff, 0xffff, 0x0100}, {4, 0x11, 8, 0},
+               {}, 0, {0x0f, 0xff, 0xff, 0xff}, 2, 1, 8, 16);
+  element_case("vnclip.wx", 8, 0x2f, kOpiX, {0xff00, 0x0100, 0xfff8, 0x07f0}, {}, {}, 0,
+               {0x80, 0x7f, 0xf8, 0x7f}, 0, 1, 8, 16);
+  element_case("vnclip.wi rne", 16, 0x2f, kOpiImm, {0xfffffff8, 0x00000018, 0x7fffffff,
+               0x00030000}, {}, {}, 4, {0x0000, 0x0002, 0x7fff, 0x3000}, 1, 1, 16, 32);
+  element_case("vnsrl.wx", 8, 0x2c, kOpiX, {0x1234, 0xff80, 0x8001, 0x00ff}, {}, {}, 0x13,
+               {0x46, 0xf0, 0x00, 0x1f}, 0, 0, 8, 16);
+  element_case("vnsra.wi e32", 32, 0x2d, kOpiImm, {0x8000000000000000ull, 0x123456789ull, 1, 2},
+               {}, {}, 31, {0x00000000, 0x2, 0, 0}, 0, 0, 32, 64);
+
+  // Keep vxsat set until it is written
+  Bench b;
+  b.set_vtype(8, 0, 2);
+  b.set_elems(2, 8, {0x7f, 0});
+  b.set_elems(4, 8, {1, 0});
+  Outcome out = b.run(opv(0x21, 1, 2, 4, kOpi, 8));
+  check(out.rsp.vxsat && b.model.vxsat() == 1, "vsadd sets vxsat");
+  out = b.run(opv(0x21, 1, 4, 4, kOpi, 9));
+  check(!out.rsp.vxsat && b.model.vxsat() == 1, "a later vsadd keeps vxsat and reports none");
+  out = b.run(csr_insn(kCsrrs, kVcsr, 0, 1));
+  check_eq(out.rsp.scalar, 1, "vcsr shows the sticky vxsat");
+  b.run(csr_insn(kCsrrwi, kVxsat, 0, 0));
+  check_eq(b.model.vxsat(), 0, "vxsat cleared by a CSR write");
+
+  // Saturate only active elements
+  b.set_elems(0, 8, {0x02});
+  out = b.run(opv(0x21, 0, 2, 4, kOpi, 8));
+  check(!out.rsp.vxsat, "masked-off saturation is not reported");
+}
+
+void test_multiply_divide() {
+  section("multiply and divide");
+  element_case("vmul.vv e8", 8, 0x25, kOpm, {0x10, 0xff, 7, 0x80}, {0x11, 0xff, 6, 2}, {}, 0,
+               {0x10, 0x01, 42, 0x00});
+  element_case("vmulh.vv e8", 8, 0x27, kOpm, {0x80, 0xff, 0x7f, 0x80}, {0x80, 0xff, 0x7f, 0x7f},
+               {}, 0, {0x40, 0x00, 0x3f, 0xc0});
+  element_case("vmulhu.vx e8", 8, 0x24, kOpmX, {0xff, 0x80, 2, 0}, {}, {}, 0xff,
+               {0xfe, 0x7f, 0x01, 0x00});
+  element_case("vmulhsu.vv e8", 8, 0x26, kOpm, {0xff, 0x80, 0x7f, 2}, {0xff, 0xff, 0xff, 0x80},
+               {}, 0, {0xff, 0x80, 0x7e, 0x01});
+  element_case("vmulh.vv e64", 64, 0x27, kOpm, {0x8000000000000000ull, 0xffffffffffffffffull,
+               0x100000000ull, 3}, {0x8000000000000000ull, 0xffffffffffffffffull,
+               0x100000000ull, 0xffffffffffffffffull}, {}, 0,
+               {0x4000000000000000ull, 0, 1, 0xffffffffffffffffull});
+  element_case("vmulhu.vv e64", 64, 0x24, kOpm, {0xffffffffffffffffull, 0, 0, 0},
+               {0xffffffffffffffffull, 0, 0, 0}, {}, 0, {0xfffffffffffffffeull, 0, 0, 0});
+  element_case("vmulhsu.vv e64", 64, 0x26, kOpm, {0xffffffffffffffffull, 0, 0, 0},
+               {0xffffffffffffffffull, 0, 0, 0}, {}, 0, {0xffffffffffffffffull, 0, 0, 0});
+
+  // Multiply-add forms read vd
+  element_case("vmacc.vv e16", 16, 0x2d, kOpm, {4, 0xffff, 0, 0}, {3, 2, 0, 0}, {10, 10, 7, 0}, 0,
+               {22, 8, 7, 0});
+  element_case("vnmsac.vv e16", 16, 0x2f, kOpm, {4, 0xffff, 0, 0}, {3, 2, 0, 0}, {10, 10, 7, 0}, 0,
+               {0xfffe, 12, 7, 0});
+  element_case("vmadd.vv e16", 16, 0x29, kOpm, {4, 0, 1, 0}, {3, 2, 0, 0}, {10, 10, 7, 0}, 0,
+               {34, 20, 1, 0});
+  element_case("vnmsub.vx e32", 32, 0x2b, kOpmX, {4, 0, 1, 0}, {}, {10, 10, 7, 0}, 3,
+               {0xffffffe6, 0xffffffe2, 0xffffffec, 0});
+
+  // Give the RISC-V results for division by zero and overflow at every SEW
+  for (unsigned sew : {8u, 16u, 32u, 64u}) {
+    uint64_t ones = sew == 64 ? ~0ull : (1ull << sew) - 1;
+    uint64_t most_negative = 1ull << (sew - 1);
+    uint64_t minus7 = (0 - 7ull) & ones, minus3 = (0 - 3ull) & ones, minus1 = ones;
+    std::string tag = " e" + std::to_string(sew);
+    element_case(("vdivu.vv" + tag).c_str(), sew, 0x20, kOpm, {7, 0, ones, 9}, {0, 0, 1, 2}, {}, 0,
+                 {ones, ones, ones, 4});
+    element_case(("vremu.vv" + tag).c_str(), sew, 0x22, kOpm, {7, 0, ones, 9}, {0, 0, 1, 2}, {}, 0,
+                 {7, 0, 0, 1});
+    element_case(("vdiv.vv" + tag).c_str(), sew, 0x21, kOpm, {most_negative, minus7, minus7, 7},
+                 {minus1, 0, 2, minus3}, {}, 0, {most_negative, ones, minus3, (0 - 2ull) & ones});
+    element_case(("vrem.vv" + tag).c_str(), sew, 0x23, kOpm, {most_negative, minus7, minus7, 7},
+                 {minus1, 0, 2, minus3}, {}, 0, {0, minus7, minus1, 1});
+  }
+  element_case("vdiv.vx e8", 8, 0x21, kOpmX, {0x80, 100, 0x9c, 0}, {}, {}, 0x1ff,
+               {0x80, 0x9c, 100, 0});
+}
+
+void test_widening() {
+  section("widening and narrowing");
+  element_case("vwaddu.vv", 8, 0x30, kOpm, {200, 0xff, 0, 1}, {100, 0xff, 0, 2}, {}, 0,
+               {300, 0x1fe, 0, 3}, 0, -1, 16);
+  element_case("vwadd.vx", 8, 0x31, kOpmX, {200, 0x7f, 0x80, 1}, {}, {}, 0xff64,
+               {44, 0xe3, 0xffe4, 0x65}, 0, -1, 16);
+  element_case("vwsubu.vv", 16, 0x32, kOpm, {1, 0xffff, 5, 0}, {2, 0, 5, 0}, {}, 0,
+               {0xffffffff, 0xffff, 0, 0}, 0, -1, 32);
+  element_case("vwsub.wv", 8, 0x37, kOpm, {0x1000, 0x8000, 0, 5}, {0xff, 1, 0x80, 5}, {}, 0,
+               {0x1001, 0x7fff, 0x80, 0}, 0, -1, 16, 16);
+  element_case("vwaddu.wx e32", 32, 0x34, kOpmX, {0xffffffffffffffffull, 1, 2, 3}, {}, {}, 0xffffffff,
+               {0xfffffffeull, 0x100000000ull, 0x100000001ull, 0x100000002ull}, 0, -1, 64, 64);
+  element_case("vwmul.vv", 8, 0x3b, kOpm, {0xfe, 0x80, 0x7f, 0}, {3, 0x80, 0x80, 0}, {}, 0,
+               {0xfffa, 0x4000, 0xc080, 0}, 0, -1, 16);
+  element_case("vwmulu.vv", 8, 0x38, kOpm, {0xff, 2, 0, 0}, {0xff, 3, 0, 0}, {}, 0,
+               {0xfe01, 6, 0, 0}, 0, -1, 16);
+  element_case("vwmulsu.vv", 8, 0x3a, kOpm, {0xff, 0x80, 1, 0}, {0xff, 0xff, 0xff, 0}, {}, 0,
+               {0xff01, 0x8080, 0xff, 0}, 0, -1, 16);
+  element_case("vwmul.vv e32", 32, 0x3b, kOpm, {0x80000000, 0xffffffff, 0, 0},
+               {0x80000000, 0x7fffffff, 0, 0}, {}, 0,
+               {0x4000000000000000ull, 0xffffffff80000001ull, 0, 0}, 0, -1, 64);
+  element_case("vwmacc.vv", 8, 0x3d, kOpm, {0xfe, 0x80, 0, 0}, {3, 0x80, 0, 0}, {1000, 0, 5, 0}, 0,
+               {994, 0x4000, 5, 0}, 0, -1, 16);
+  element_case("vwmaccu.vv", 8, 0x3c, kOpm, {0xff, 0, 0, 0}, {0xff, 0, 0, 0}, {1, 0, 0, 0}, 0,
+               {0xfe02, 0, 0, 0}, 0, -1, 16);
+  element_case("vwmaccsu.vv", 8, 0x3f, kOpm, {0xff, 0, 0, 0}, {0xff, 0, 0, 0}, {0, 0, 0, 0}, 0,
+               {0xff01, 0, 0, 0}, 0, -1, 16);
+  element_case("vwmaccus.vx", 8, 0x3e, kOpmX, {0xff, 2, 0, 0}, {}, {0x1000, 0, 0, 0}, 200,
+               {0x1000 - 200, 400, 0, 0}, 0, -1, 16);
+
+  // Check the groups and overlaps of widening and narrowing
+  Bench b;
+  b.set_vtype(16, 2, 64);
+  Outcome out = b.run(opv(0x31, 1, 4, 12, kOpm, 16));
+  check(out.rsp.kind == RSP_DONE && out.writes.size() == 16 && out.writes.front().eg == 32 &&
+            out.writes.back().eg == 47,
+        "vwadd.vv at m4 writes an m8 destination, 16 EGs");
+  out = b.run(opv(0x31, 1, 4, 12, kOpm, 20));
+  check(is_illegal(out, opv(0x31, 1, 4, 12, kOpm, 20)), "widening vd v20 at m4 is misaligned");
+  b.model.kill();
+  b.set_vtype(16, 3, 64);
+  out = b.run(opv(0x31, 1, 8, 16, kOpm, 0));
+  check(is_illegal(out, opv(0x31, 1, 8, 16, kOpm, 0)) && b.model.illegal_reason() == "EMUL out of range",
+        "widening at m8 is illegal");
+  b.model.kill();
+  b.set_vtype(64, 0, 4);
+  out = b.run(opv(0x30, 1, 8, 16, kOpm, 2));
+  check(is_illegal(out, opv(0x30, 1, 8, 16, kOpm, 2)), "widening at e64 is illegal");
+  b.model.kill();
+  b.set_vtype(8, 0, 32);
+  out = b.run(opv(0x30, 1, 5, 6, kOpm, 4));
+  check(out.rsp.kind == RSP_DONE, "widening source in the upper half of vd is legal");
+  out = b.run(opv(0x30, 1, 4, 6, kOpm, 4));
+  check(is_illegal(out, opv(0x30, 1, 4, 6, kOpm, 4)) && b.model.illegal_reason() == "overlap",
+        "widening source in the lower half of vd is illegal");
+  b.model.kill();
+  b.set_vtype(8, -1, 16);
+  out = b.run(opv(0x30, 1, 4, 6, kOpm, 4));
+  check(is_illegal(out, opv(0x30, 1, 4, 6, kOpm, 4)), "widening overlap at mf2 is illegal");
+  b.model.kill();
+
+  // Narrow into the low register of the source
+  b.set_vtype(8, 0, 32);
+  b.set_elems(6, 16, {0x1234, 0x5678, 0x9abc, 0xdef0});
+  b.set_elems(7, 16, {0x0011, 0x0022, 0x0033, 0x0044});
+  out = b.run(opv(0x2c, 1, 6, 4, kOpiImm, 6));
+  check(out.rsp.kind == RSP_DONE, "vnsrl.wi v6, v6 is legal");
+  check_eq(b.elem(6, 8, 0), 0x23, "vnsrl into its source, element 0");
+  check_eq(b.elem(6, 8, 3), 0xef, "vnsrl into its source, element 3");
+  check_eq(b.elem(6, 8, 16), 0x01, "vnsrl into its source, element 16 from v7");
+  check_eq(b.elem(6, 8, 19), 0x04, "vnsrl into its source, element 19 from v7");
+  out = b.run(opv(0x2c, 1, 6, 4, kOpiImm, 7));
+  check(is_illegal(out, opv(0x2c, 1, 6, 4, kOpiImm, 7)), "vnsrl into the high source register");
+  b.model.kill();
+  out = b.run(opv(0x2c, 1, 7, 4, kOpiImm, 2));
+  check(is_illegal(out, opv(0x2c, 1, 7, 4, kOpiImm, 2)), "narrowing source v7 is misaligned");
+  b.model.kill();
+  out = b.run(opv(0x2c, 0, 6, 4, kOpiImm, 0));
+  check(is_illegal(out, opv(0x2c, 0, 6, 4, kOpiImm, 0)), "masked narrowing into v0");
+  b.model.kill();
+}
+
+// Reductions, permutes, mask operations and scalar moves
+
+void test_reductions() {
+  section("reductions");
+  Bench b;
+  b.set_vtype(8, 0, 4);
+  b.set_elems(2, 8, {1, 2, 3, 4});
+  b.set_elems(4, 8, {10, 0x77});
+  b.fill_reg(8, 0x5a);
+  Outcome out = b.run(opv(0x00, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 20, "vredsum.vs");
+  check_eq(b.elem(8, 8, 1), 0x5a, "vredsum leaves element 1");
+  check(out.writes.size() == 1 && out.writes[0].eg == 16 && out.writes[0].be == 0x0001,
+        "vredsum writes element 0 only");
+
+  // Skip masked-off elements, even into v0
+  b.set_elems(0, 8, {0x05});
+  b.run(opv(0x00, 0, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 14, "masked vredsum.vs");
+  out = b.run(opv(0x00, 0, 2, 4, kOpm, 0));
+  check(out.rsp.kind == RSP_DONE && b.elem(0, 8, 0) == 14, "masked vredsum into v0 is legal");
+
+  b.set_elems(2, 8, {0xff, 5, 0x80, 3});
+  b.set_elems(4, 8, {0x9c});
+  b.run(opv(0x07, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 5, "vredmax.vs");
+  b.run(opv(0x06, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 0xff, "vredmaxu.vs");
+  b.run(opv(0x04, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 3, "vredminu.vs");
+  b.run(opv(0x05, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 0x80, "vredmin.vs");
+  b.run(opv(0x01, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 0x00, "vredand.vs");
+  b.run(opv(0x02, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 0xff, "vredor.vs");
+  b.run(opv(0x03, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 8, 0), 0x9c ^ 0xff ^ 5 ^ 0x80 ^ 3, "vredxor.vs");
+
+  // Widen into a 2 x SEW accumulator
+  b.set_elems(2, 8, {0xff, 0xff, 0, 0});
+  b.set_elems(4, 16, {1000});
+  out = b.run(opv(0x30, 1, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 16, 0), 1510, "vwredsumu.vs");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0003, "vwredsumu writes 16 bits");
+  b.run(opv(0x31, 1, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 16, 0), 998, "vwredsum.vs");
+  b.set_vtype(64, 0, 4);
+  out = b.run(opv(0x30, 1, 2, 4, kOpi, 8));
+  check(is_illegal(out, opv(0x30, 1, 2, 4, kOpi, 8)), "vwredsumu at e64 is illegal");
+  b.model.kill();
+
+  // Write nothing at vl 0 and trap on vstart
+  b.set_vtype(8, 0, 0);
+  out = b.run(opv(0x00, 1, 2, 4, kOpm, 8));
+  check(out.rsp.kind == RSP_DONE && out.writes.empty(), "vredsum at vl 0 writes nothing");
+  b.set_vtype(8, 1, 40);
+  out = b.run(opv(0x00, 1, 3, 4, kOpm, 8));
+  check(is_illegal(out, opv(0x00, 1, 3, 4, kOpm, 8)), "vredsum with vs2 v3 at m2 is misaligned");
+  b.model.kill();
+  b.set_vstart(1);
+  out = b.run(opv(0x00, 1, 2, 4, kOpm, 8));
+  check(is_illegal(out, opv(0x00, 1, 2, 4, kOpm, 8)) && b.model.illegal_reason() == "vstart",
+        "vredsum with vstart 1 is illegal");
+  b.model.kill();
+}
+
+void test_permutes() {
+  section("gather, slide and compress");
+  Bench b;
+  b.set_vtype(8, 0, 4);
+  b.set_elems(2, 8, {10, 11, 12, 13, 14, 15, 16, 17});
+  b.set_elems(4, 8, {3, 0, 40, 1});
+  b.fill_reg(8, 0x5a);
+  Outcome out = b.run(opv(0x0c, 1, 2, 4, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0x0b000a0d, "vrgather.vv with an index past VLMAX");
+  b.run(opv(0x0c, 1, 2, 0, kOpiX, 8), 1000);
+  check_eq(b.elem(8, 32, 0), 0, "vrgather.vx past VLMAX gives zero");
+  b.run(opv(0x0c, 1, 2, 5, kOpiImm, 8));
+  check_eq(b.elem(8, 32, 0), 0x0f0f0f0f, "vrgather.vi 5");
+  b.set_elems(6, 16, {2, 0x100, 31, 32});
+  b.run(opv(0x0e, 1, 2, 6, kOpi, 8));
+  check_eq(b.elem(8, 32, 0), 0x0000000c, "vrgatherei16.vv");
+  out = b.run(opv(0x0c, 1, 2, 4, kOpi, 2));
+  check(is_illegal(out, opv(0x0c, 1, 2, 4, kOpi, 2)), "vrgather vd = vs2 is illegal");
+  b.model.kill();
+  out = b.run(opv(0x0c, 1, 2, 4, kOpi, 4));
+  check(is_illegal(out, opv(0x0c, 1, 2, 4, kOpi, 4)), "vrgather vd = vs1 is illegal");
+  b.model.kill();
+  out = b.run(opv(0x0e, 1, 2, 5, kOpi, 8));
+  check(is_illegal(out, opv(0x0e, 1, 2, 5, kOpi, 8)), "vrgatherei16 index group v5 at e8 is misaligned");
+  b.model.kill();
+
+  // Slide up, leaving the elements below the offset
+  b.set_vtype(8, 0, 5);
+  b.fill_reg(8, 0x5a);
+  out = b.run(opv(0x0e, 1, 2, 0, kOpiX, 8), 2);
+  check_eq(b.elem(8, 64, 0), 0x5a5a5a0c0b0a5a5aull, "vslideup.vx 2");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x001c, "vslideup enables elements 2 to 4");
+  out = b.run(opv(0x0e, 1, 2, 9, kOpiImm, 8));
+  check(out.writes.size() == 1 && out.writes[0].be == 0, "vslideup past vl writes its EG with be 0");
+  out = b.run(opv(0x0e, 1, 2, 0, kOpiX, 2), 1);
+  check(is_illegal(out, opv(0x0e, 1, 2, 0, kOpiX, 2)), "vslideup vd = vs2 is illegal");
+  b.model.kill();
+
+  // Slide down with zeros from VLMAX
+  b.set_vtype(8, 0, 32);
+  b.set_elems(2, 8, {10, 11, 12, 13, 14, 15, 16, 17});
+  b.run(opv(0x0f, 1, 2, 3, kOpiImm, 2));
+  check_eq(b.elem(2, 32, 0), 0x100f0e0d, "vslidedown.vi 3 into its source");
+  check_eq(b.elem(2, 8, 29), 0, "vslidedown fills zero past VLMAX");
+  b.set_elems(2, 8, {10, 11, 12, 13});
+  b.run(opv(0x0f, 1, 2, 0, kOpiX, 8), ~0ull);
+  check_eq(b.elem(8, 32, 0), 0, "vslidedown by 2^64 - 1 gives zeros");
+
+  // Slide by one with the scalar at the end
+  b.set_vtype(16, 0, 4);
+  b.set_elems(2, 16, {1, 2, 3, 4, 5});
+  b.run(opv(0x0e, 1, 2, 0, kOpmX, 8), 0x12345);
+  check_eq(b.elem(8, 64, 0), 0x0003000200012345ull, "vslide1up.vx");
+  b.run(opv(0x0f, 1, 2, 0, kOpmX, 8), 0xabcd);
+  check_eq(b.elem(8, 64, 0), 0xabcd000400030002ull, "vslide1down.vx");
+  b.set_vtype(32, 0, 2);
+  b.run(opv(0x0f, 1, 2, 0, kOpfF, 8), 0x3f800000);
+  check_eq(b.elem(8, 32, 1), 0x7fc00000, "vfslide1down.vf takes a bad NaN box as the canonical NaN");
+  b.run(opv(0x0e, 1, 2, 0, kOpfF, 8), 0xffffffff3f800000ull);
+  check_eq(b.elem(8, 32, 0), 0x3f800000, "vfslide1up.vf");
+  b.set_vtype(16, 0, 2);
+  out = b.run(opv(0x0e, 1, 2, 0, kOpfF, 8), 0);
+  check(is_illegal(out, opv(0x0e, 1, 2, 0, kOpfF, 8)), "vfslide1up at e16 is illegal");
+  b.model.kill();
+
+  // Compress the selected elements to the bottom
+  b.set_vtype(8, 0, 8);
+  b.set_elems(2, 8, {10, 11, 12, 13, 14, 15, 16, 17});
+  b.set_elems(4, 8, {0x8a});
+  b.fill_reg(8, 0x5a);
+  out = b.run(opv(0x17, 1, 2, 4, kOpm, 8));
+  check_eq(b.elem(8, 32, 0), 0x5a110d0b, "vcompress.vm");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0007, "vcompress enables the packed elements");
+  b.set_elems(4, 8, {0});
+  out = b.run(opv(0x17, 1, 2, 4, kOpm, 8));
+  check(out.writes.size() == 1 && out.writes[0].be == 0, "vcompress with no selected element");
+  out = b.run(opv(0x17, 0, 2, 4, kOpm, 8));
+  check(is_illegal(out, opv(0x17, 0, 2, 4, kOpm, 8)), "masked vcompress is reserved");
+  b.model.kill();
+  out = b.run(opv(0x17, 1, 2, 8, kOpm, 8));
+  check(is_illegal(out, opv(0x17, 1, 2, 8, kOpm, 8)), "vcompress vd = vs1 is illegal");
+  b.model.kill();
+
+  // Move whole registers whatever vl is
+  b.set_vtype(32, 0, 1);
+  b.fill_reg(4, 0x11);
+  b.fill_reg(5, 0x22);
+  out = b.run(opv(0x27, 1, 4, 1, kOpiImm, 8));
+  check(b.byte(8, 31) == 0x11 && b.byte(9, 0) == 0x22 && out.writes.size() == 4,
+        "vmv2r.v copies two registers");
+  out = b.run(opv(0x27, 1, 4, 2, kOpiImm, 8));
+  check(is_illegal(out, opv(0x27, 1, 4, 2, kOpiImm, 8)), "vmv3r.v is reserved");
+  b.model.kill();
+  out = b.run(opv(0x27, 1, 4, 3, kOpiImm, 6));
+  check(is_illegal(out, opv(0x27, 1, 4, 3, kOpiImm, 6)), "vmv4r.v v6 is misaligned");
+  b.model.kill();
+  b.set_vstart(6);
+  out = b.run(opv(0x27, 1, 4, 0, kOpiImm, 8));
+  check(out.writes.size() == 1 && out.writes[0].eg == 17 && out.writes[0].be == 0xff00,
+        "vmv1r.v starts at vstart");
+}
+
+void test_mask_unit() {
+  section("mask instructions");
+  Bench b;
+  b.set_vtype(8, 0, 12);
+  b.set_elems(2, 8, {0x14, 0x0c, 0xff});
+  b.set_elems(4, 8, {0x0f, 0x05});
+  b.fill_reg(8, 0xff);
+  Outcome out = b.run(opv(0x19, 1, 2, 4, kOpm, 8));
+  check(b.byte(8, 0) == 0x04 && b.byte(8, 1) == 0xf4 && b.byte(8, 2) == 0xff, "vmand.mm keeps tail bits");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0003, "vmand.mm enables the body bytes");
+  const unsigned logical[8][2] = {{0x18, 0x10}, {0x19, 0x04}, {0x1a, 0x1f}, {0x1b, 0x1b},
+                                  {0x1c, 0xf4}, {0x1d, 0xfb}, {0x1e, 0xe0}, {0x1f, 0xe4}};
+  for (const auto& row : logical) {
+    b.run(opv(row[0], 1, 2, 4, kOpm, 8));
+    check_eq(b.byte(8, 0), row[1], "mask logical funct6 " + std::to_string(row[0]));
+  }
+
+  // Find the first set bit
+  b.set_vtype(8, 0, 8);
+  b.set_elems(2, 8, {0x14});
+  b.fill_reg(8, 0xa5);
+  out = b.run(opv(0x10, 1, 2, 0x10, kOpm, 5));
+  check(out.rsp.kind == RSP_SCALAR && out.rsp.scalar == 2 && out.writes.empty(), "vcpop.m");
+  out = b.run(opv(0x10, 1, 2, 0x11, kOpm, 5));
+  check(out.rsp.kind == RSP_SCALAR && out.rsp.scalar == 2, "vfirst.m");
+  b.set_elems(0, 8, {0xf0});
+  out = b.run(opv(0x10, 0, 2, 0x11, kOpm, 5));
+  check_eq(out.rsp.scalar, 4, "masked vfirst.m");
+  out = b.run(opv(0x10, 0, 2, 0x10, kOpm, 5));
+  check_eq(out.rsp.scalar, 1, "masked vcpop.m");
+  b.run(opv(0x14, 1, 2, 1, kOpm, 8));
+  check_eq(b.byte(8, 0), 0x03, "vmsbf.m");
+  b.run(opv(0x14, 1, 2, 3, kOpm, 8));
+  check_eq(b.byte(8, 0), 0x07, "vmsif.m");
+  b.run(opv(0x14, 1, 2, 2, kOpm, 8));
+  check_eq(b.byte(8, 0), 0x04, "vmsof.m");
+  b.fill_reg(8, 0xa5);
+  b.run(opv(0x14, 0, 2, 1, kOpm, 8));
+  check_eq(b.byte(8, 0), 0x05, "masked vmsbf.m keeps masked-off bits");
+  b.set_elems(2, 8, {0});
+  b.run(opv(0x14, 1, 2, 3, kOpm, 8));
+  check_eq(b.byte(8, 0), 0xff, "vmsif.m with no set bit");
+  b.run(opv(0x14, 1, 2, 2, kOpm, 8));
+  check_eq(b.byte(8, 0), 0x00, "vmsof.m with no set bit");
+  out = b.run(opv(0x10, 1, 2, 0x11, kOpm, 5));
+  check_eq(out.rsp.scalar, ~0ull, "vfirst.m with no set bit");
+  out = b.run(opv(0x14, 1, 2, 1, kOpm, 2));
+  check(is_illegal(out, opv(0x14, 1, 2, 1, kOpm, 2)), "vmsbf.m vd = vs2 is illegal");
+  b.model.kill();
+  out = b.run(opv(0x14, 0, 2, 1, kOpm, 0));
+  check(is_illegal(out, opv(0x14, 0, 2, 1, kOpm, 0)), "masked vmsbf.m into v0 is illegal");
+  b.model.kill();
+
+  // Number the elements
+  b.set_elems(2, 8, {0x13});
+  b.run(opv(0x14, 1, 2, 0x10, kOpm, 8));
+  check_eq(b.elem(8, 64, 0), 0x0303030202020100ull, "viota.m");
+  b.set_elems(0, 8, {0xfd});
+  b.fill_reg(8, 0x5a);
+  b.run(opv(0x14, 0, 2, 0x10, kOpm, 8));
+  check_eq(b.elem(8, 64, 0), 0x0202020101015a00ull, "masked viota.m counts active bits only");
+  b.run(opv(0x14, 1, 0, 0x11, kOpm, 8));
+  check_eq(b.elem(8, 64, 0), 0x0706050403020100ull, "vid.v");
+  out = b.run(opv(0x14, 1, 2, 0x11, kOpm, 8));
+  check(is_illegal(out, opv(0x14, 1, 2, 0x11, kOpm, 8)), "vid.v with vs2 not v0 is reserved");
+  b.model.kill();
+  out = b.run(opv(0x14, 1, 8, 0x10, kOpm, 8));
+  check(is_illegal(out, opv(0x14, 1, 8, 0x10, kOpm, 8)), "viota.m vd = vs2 is illegal");
+  b.model.kill();
+  b.set_vstart(1);
+  for (unsigned kind : {0x10u, 0x11u}) {
+    out = b.run(opv(0x10, 1, 2, kind, kOpm, 5));
+    check(is_illegal(out, opv(0x10, 1, 2, kind, kOpm, 5)), "vcpop or vfirst with vstart 1 is illegal");
+    b.model.kill();
+  }
+  out = b.run(opv(0x14, 1, 2, 0x10, kOpm, 8));
+  check(is_illegal(out, opv(0x14, 1, 2, 0x10, kOpm, 8)), "viota.m with vstart 1 is illegal");
+  b.model.kill();
+  out = b.run(opv(0x14, 1, 0, 0x11, kOpm, 8));
+  check(out.rsp.kind == RSP_DONE && b.elem(8, 8, 0) == 0x00, "vid.v with vstart 1 is legal");
+}
+
+void test_scalar_moves() {
+  section("scalar moves");
+  Bench b;
+  b.set_vtype(8, 0, 0);
+  b.set_elems(2, 8, {0x80});
+  b.fill_reg(8, 0x5a);
+  Outcome out = b.run(opv(0x10, 1, 2, 0, kOpm, 5));
+  check(out.rsp.kind == RSP_SCALAR && out.rsp.scalar == 0xffffffffffffff80ull && out.writes.empty(),
+        "vmv.x.s at vl 0 returns element 0 sign-extended");
+  out = b.run(opv(0x10, 1, 2, 0x10, kOpm, 5));
+  check(out.rsp.kind == RSP_SCALAR && out.rsp.scalar == 0, "vcpop.m at vl 0 returns 0");
+  out = b.run(opv(0x10, 1, 2, 0x11, kOpm, 5));
+  check(out.rsp.kind == RSP_SCALAR && out.rsp.scalar == ~0ull, "vfirst.m at vl 0 returns -1");
+  out = b.run(opv(0x10, 1, 0, 0, kOpmX, 8), 0x77);
+  check(out.writes.empty() && b.byte(8, 0) == 0x5a, "vmv.s.x at vl 0 writes nothing");
+
+  b.set_vtype(16, 2, 3);
+  b.set_vstart(2);
+  out = b.run(opv(0x10, 1, 0, 0, kOpmX, 8), 0x12345);
+  check_eq(b.elem(8, 16, 0), 0x2345, "vmv.s.x writes element 0 while vstart < vl");
+  check(out.writes.size() == 1 && out.writes[0].eg == 16 && out.writes[0].be == 0x0003,
+        "vmv.s.x writes one element");
+  check_eq(b.model.vstart(), 0, "vmv.s.x clears vstart");
+  out = b.run(opv(0x10, 0, 0, 0, kOpmX, 8), 1);
+  check(is_illegal(out, opv(0x10, 0, 0, 0, kOpmX, 8)), "masked vmv.s.x is reserved");
+  b.model.kill();
+
+  b.set_vtype(32, 0, 4);
+  b.set_elems(2, 32, {0x3f800000});
+  b.set_vstart(3);
+  out = b.run(opv(0x10, 1, 2, 0, kOpfV, 5));
+  check(out.rsp.kind == RSP_SCALAR && out.rsp.scalar == 0xffffffff3f800000ull, "vfmv.f.s NaN-boxes");
+  check_eq(b.model.vstart(), 0, "vfmv.f.s clears vstart");
+  b.run(opv(0x10, 1, 0, 0, kOpfF, 8), 0x00000000bf800000ull);
+  check_eq(b.elem(8, 32, 0), 0x7fc00000, "vfmv.s.f of a bad NaN box");
+  b.set_vtype(64, 0, 4);
+  b.run(opv(0x10, 1, 0, 0, kOpfF, 8), 0x4000000000000000ull);
+  check_eq(b.elem(8, 64, 0), 0x4000000000000000ull, "vfmv.s.f e64");
+  b.set_vtype(8, 0, 4);
+  out = b.run(opv(0x10, 1, 2, 0, kOpfV, 5));
+  check(is_illegal(out, opv(0x10, 1, 2, 0, kOpfV, 5)), "vfmv.f.s at e8 is illegal");
+  b.model.kill();
+}
+
 }  // namespace
 
 int main() {
@@ -1339,6 +1882,13 @@ int main() {
   test_faults();
   test_whole_and_mask();
   test_random_sweep();
+  test_fixed_point();
+  test_multiply_divide();
+  test_widening();
+  test_reductions();
+  test_permutes();
+  test_mask_unit();
+  test_scalar_moves();
   section(nullptr);
 
   std::printf("%d checks, %d failures\n", checks, failures);
