@@ -223,7 +223,11 @@ void Bench::register_write(int eg, const svBitVecVal* data, const svBitVecVal* e
   size_t index = queue_entry.index;
   queue.pop_front();
   ++writes_checked_;
-  if (!queue_entry.prologue) timeline_.first_write.emplace(index, cycle);
+  if (!queue_entry.prologue) {
+    timeline_.first_write.emplace(index, cycle);
+    timeline_.last_write[index] = cycle;
+    ++timeline_.write_count[index];
+  }
   // A mask result may leave out bytes whose bits are all inactive
   bool enables_match = expected.be == be;
   if (queue_entry.mask_result) enables_match = (be & ~expected.be) == 0 && (queue_entry.required & ~be) == 0;
@@ -402,8 +406,14 @@ uint16_t Bench::active_mask_bytes(uint32_t insn, unsigned eg) const {
 bool Bench::is_mask_result(uint32_t insn) {
   unsigned funct3 = insn >> 12 & 7;
   unsigned funct6 = insn >> 26;
-  bool integer = (insn & 0x7F) == 0x57 && (funct3 == 0 || funct3 == 3 || funct3 == 4);
-  return integer && (funct6 == 0x11 || funct6 == 0x13 || (funct6 >= 0x18 && funct6 <= 0x1F));
+  unsigned vs1 = insn >> 15 & 31;
+  bool vector = (insn & 0x7F) == 0x57;
+  bool integer = vector && (funct3 == 0 || funct3 == 3 || funct3 == 4);
+  if (integer) return funct6 == 0x11 || funct6 == 0x13 || (funct6 >= 0x18 && funct6 <= 0x1F);
+
+  // Mask-logical instructions and vmsbf, vmsif and vmsof
+  bool mask_vv = vector && funct3 == 2;
+  return mask_vv && ((funct6 >= 0x18 && funct6 <= 0x1F) || (funct6 == 0x14 && vs1 >= 1 && vs1 <= 3));
 }
 
 void Bench::accept_dispatch() {

@@ -431,12 +431,15 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 
 }  // namespace
 
-void random_program(Builder& builder, unsigned length, bool translate) {
+void random_program(Builder& builder, unsigned length, bool translate, bool arith) {
   GeneratorState state;
+  ArithState arith_state;
   builder.set(state.sew, state.lmul_code, 256);
   for (unsigned index = 0; index < length; ++index) {
     unsigned roll = static_cast<unsigned>(builder.pick(100));
-    if (roll < 8) {
+    if (arith && roll >= 18 && roll < 80) {
+      random_arith(builder, state.sew, state.lmul_code, arith_state);
+    } else if (roll < 8) {
       random_vset(builder, state);
     } else if (roll < 14) {
       random_csr(builder);
@@ -1464,7 +1467,8 @@ void test_random_errors(Builder& b) {
 }  // namespace
 
 const std::map<std::string, TestBuilder>& tests() {
-  static const std::map<std::string, TestBuilder> table = {
+  static const std::map<std::string, TestBuilder> table = [] {
+    std::map<std::string, TestBuilder> entries = {
       {"vset", test_vset},
       {"csr", test_csr},
       {"illegal", test_illegal},
@@ -1497,7 +1501,10 @@ const std::map<std::string, TestBuilder>& tests() {
       {"ordering_wrap_xlate", test_ordering_wrap_xlate},
       {"load_load", test_load_load},
       {"stalled_write", test_stalled_write},
-  };
+    };
+    add_arith_tests(entries);
+    return entries;
+  }();
   return table;
 }
 

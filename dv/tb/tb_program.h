@@ -57,6 +57,8 @@ struct Timeline {
   std::map<size_t, uint64_t> wanted;
   std::map<size_t, uint64_t> dispatch;
   std::map<size_t, uint64_t> first_write;
+  std::map<size_t, uint64_t> last_write;
+  std::map<size_t, uint64_t> write_count;
   std::map<size_t, uint64_t> response;
   std::map<size_t, uint64_t> last_read_beat;
   std::map<size_t, uint64_t> last_write_response;
@@ -187,7 +189,14 @@ class Builder {
 
 using TestBuilder = std::function<void(Builder&)>;
 const std::map<std::string, TestBuilder>& tests();
-void random_program(Builder& builder, unsigned length, bool translate);
+void random_program(Builder& builder, unsigned length, bool translate, bool arith = false);
+
+// Fixed point, multiply, divide, reductions and permutes
+struct ArithState {
+  unsigned recent = 8;
+};
+void random_arith(Builder& builder, unsigned sew, unsigned lmul_code, ArithState& state);
+void add_arith_tests(std::map<std::string, TestBuilder>& table);
 
 bool is_vector_memory(uint32_t insn);
 
