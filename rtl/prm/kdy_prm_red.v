@@ -1,0 +1,190 @@
+// Permute pipe integer reduction datapath
+
+module kdy_prm_red (
+    clk_i,
+    rst_ni,
+    op_i,
+    sew_i,
+    wide_i,
+    signed_i,
+    init_i,
+    init_data_i,
+    step_i,
+    step_data_i,
+    step_active_i,
+    fold_i,
+    fold_shift_i,
+    busy_o,
+    acc_o
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "kdy_cfg.vh"
+  `include "kdy_prm.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [2:0] op_i;
+  input wire [1:0] sew_i;
+  input wire wide_i;
+  input wire signed_i;
+  input wire init_i;
+  input wire [KDY_DLEN-1:0] init_data_i;
+  input wire step_i;
+  input wire [KDY_DLEN-1:0] step_data_i;
+  input wire [KDY_EG_BYTES-1:0] step_active_i;
+  input wire fold_i;
+  input wire [1:0] fold_shift_i;
+  output wire busy_o;
+  output wire [KDY_DLEN-1:0] acc_o;
+
+  localparam BYTES = KDY_EG_BYTES;
+
+  integer j;
+
+  wire [1:0] acc_width = sew_i + {1'b0, wide_i};
+  wire [2:0] acc_op = wide_i ? KDY_PRM_RED_SUM : op_i;
+
+  // Neutral element of the operation, byte by byte
+  function [KDY_DLEN-1:0] identity;
+    input [2:0] op;
+    input [1:0] width;
+    reg [3:0] elem_mask;
+    reg top;
+    integer b;
+    begin
+      elem_mask = (4'd1 << width) - 4'd1;
+      for (b = 0; b < BYTES; b = b + 1) begin
+        top = ((b[3:0] & elem_mask) == elem_mask);
+        case (op)
+          KDY_PRM_RED_AND, KDY_PRM_RED_MINU: identity[8*b+:8] = 8'hff;
+          KDY_PRM_RED_MIN: identity[8*b+:8] = top ? 8'h7f : 8'hff;
+          KDY_PRM_RED_MAX: identity[8*b+:8] = top ? 8'h80 : 8'h00;
+          default: identity[8*b+:8] = 8'h00;
+        endcase
+      end
+    end
+  endfunction
+
+  // Replace inactive elements by the neutral element
+  reg [KDY_DLEN-1:0] step_masked;
+  reg [BYTES-1:0] byte_active;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      byte_active[j] = step_active_i[j[3:0]>>sew_i];
+    end
+    step_masked = identity(wide_i ? KDY_PRM_RED_SUM : op_i, sew_i);
+    for (j = 0; j < BYTES; j = j + 1) begin
+      if (byte_active[j]) step_masked[8*j+:8] = step_data_i[8*j+:8];
+    end
+  end
+
+  // Extend the even and odd elements into double-width slots
+  reg [KDY_DLEN-1:0] even_wide;
+  reg [KDY_DLEN-1:0] odd_wide;
+  reg [63:0] even_elem;
+  reg [63:0] odd_elem;
+
+  always @* begin
+    even_wide = {KDY_DLEN{1'b0}};
+    odd_wide  = {KDY_DLEN{1'b0}};
+    case (sew_i)
+      2'd0: begin
+        for (j = 0; j < 8; j = j + 1) begin
+          even_wide[16*j+:16] = {{8{signed_i & step_masked[16*j+7]}}, step_masked[16*j+:8]};
+          odd_wide[16*j+:16]  = {{8{signed_i & step_masked[16*j+15]}}, step_masked[16*j+8+:8]};
+        end
+      end
+      2'd1: begin
+        for (j = 0; j < 4; j = j + 1) begin
+          even_wide[32*j+:32] = {{16{signed_i & step_masked[32*j+15]}}, step_masked[32*j+:16]};
+          odd_wide[32*j+:32]  = {{16{signed_i & step_masked[32*j+31]}}, step_masked[32*j+16+:16]};
+        end
+      end
+      default: begin
+        for (j = 0; j < 2; j = j + 1) begin
+          even_elem = {{32{signed_i & step_masked[64*j+31]}}, step_masked[64*j+:32]};
+          odd_elem = {{32{signed_i & step_masked[64*j+63]}}, step_masked[64*j+32+:32]};
+          even_wide[64*j+:64] = even_elem;
+          odd_wide[64*j+:64] = odd_elem;
+        end
+      end
+    endcase
+  end
+
+  wire [KDY_DLEN-1:0] pair_sum;
+
+  kdy_prm_simd u_pair (
+      .op_i   (KDY_PRM_RED_SUM),
+      .width_i(acc_width),
+      .a_i    (even_wide),
+      .b_i    (odd_wide),
+      .res_o  (pair_sum)
+  );
+
+  // Prepared EG, one stage ahead of the accumulator
+  reg p_valid_q;
+  reg [KDY_DLEN-1:0] p_data_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+    end else begin
+      p_valid_q <= step_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (step_i) begin
+      p_data_q <= wide_i ? pair_sum : step_masked;
+    end
+  end
+
+  // Accumulate element-wise, then fold the halves together
+  reg [KDY_DLEN-1:0] acc_q;
+  reg [KDY_DLEN-1:0] fold_data;
+  wire [KDY_DLEN-1:0] acc_next;
+
+  always @* begin
+    case (fold_shift_i)
+      2'd0: fold_data = acc_q >> 64;
+      2'd1: fold_data = acc_q >> 32;
+      2'd2: fold_data = acc_q >> 16;
+      default: fold_data = acc_q >> 8;
+    endcase
+  end
+
+  kdy_prm_simd u_acc (
+      .op_i   (acc_op),
+      .width_i(acc_width),
+      .a_i    (acc_q),
+      .b_i    (p_valid_q ? p_data_q : fold_data),
+      .res_o  (acc_next)
+  );
+
+  // Start from the scalar operand in element 0
+  reg [KDY_DLEN-1:0] init_acc;
+  reg [3:0] width_bytes;
+
+  always @* begin
+    width_bytes = 4'd1 << acc_width;
+    init_acc = identity(acc_op, acc_width);
+    for (j = 0; j < 8; j = j + 1) begin
+      if (j[3:0] < width_bytes) init_acc[8*j+:8] = init_data_i[8*j+:8];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (init_i) begin
+      acc_q <= init_acc;
+    end else if (p_valid_q || fold_i) begin
+      acc_q <= acc_next;
+    end
+  end
+
+  assign busy_o = p_valid_q;
+  assign acc_o  = acc_q;
+
+endmodule

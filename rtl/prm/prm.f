@@ -1,0 +1,5 @@
+rtl/prm/kdy_prm_dec.v
+rtl/prm/kdy_prm_simd.v
+rtl/prm/kdy_prm_red.v
+rtl/prm/kdy_prm_mask.v
+rtl/prm/kdy_prm.v
