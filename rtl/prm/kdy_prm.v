@@ -136,6 +136,7 @@ module kdy_prm (
   wire [VL_W-1:0] iss_vlmax;
   wire [VL_W-1:0] iss_zero_from;
   wire [3:0] iss_shift;
+  wire [CNT_W-1:0] iss_offset_eg;
   wire iss_prime;
   wire iss_prime_zero;
   wire [CNT_W-1:0] iss_d_first;
@@ -147,7 +148,6 @@ module kdy_prm (
   wire [CNT_W-1:0] iss_b_first;
   wire [CNT_W-1:0] iss_b_last;
   wire iss_need_c;
-  wire iss_write;
 
   kdy_prm_dec u_dec (
       .dec_bus_i       (dsp_iss_bus_i),
@@ -162,6 +162,7 @@ module kdy_prm (
       .dec_vlmax_o     (iss_vlmax),
       .dec_zero_from_o (iss_zero_from),
       .dec_shift_o     (iss_shift),
+      .dec_offset_eg_o (iss_offset_eg),
       .dec_prime_o     (iss_prime),
       .dec_prime_zero_o(iss_prime_zero),
       .dec_d_first_o   (iss_d_first),
@@ -172,8 +173,7 @@ module kdy_prm (
       .dec_need_b_o    (iss_need_b),
       .dec_b_first_o   (iss_b_first),
       .dec_b_last_o    (iss_b_last),
-      .dec_need_c_o    (iss_need_c),
-      .dec_write_o     (iss_write)
+      .dec_need_c_o    (iss_need_c)
   );
 
   wire [EG_W-1:0] iss_dst_base = dsp_iss_bus_i[KDY_ISS_DST_BASE+:EG_W];
@@ -200,6 +200,7 @@ module kdy_prm (
   reg [VL_W-1:0] pq_vlmax_q[0:1];
   reg [VL_W-1:0] pq_zero_from_q[0:1];
   reg [3:0] pq_shift_q[0:1];
+  reg [CNT_W-1:0] pq_offset_eg_q[0:1];
   reg pq_prime_q[0:1];
   reg pq_prime_zero_q[0:1];
   reg [CNT_W-1:0] pq_d_first_q[0:1];
@@ -209,7 +210,6 @@ module kdy_prm (
   reg [CNT_W-1:0] pq_b_first_q[0:1];
   reg [CNT_W-1:0] pq_b_last_q[0:1];
   reg [CNT_W-1:0] pq_c_first_q[0:1];
-  reg pq_write_q[0:1];
   reg [EG_W-1:0] pq_dst_base_q[0:1];
   reg [EG_W-1:0] pq_s1_base_q[0:1];
   reg [EG_W-1:0] pq_s2_base_q[0:1];
@@ -259,6 +259,7 @@ module kdy_prm (
       pq_vlmax_q[pq_tail_q]      <= iss_vlmax;
       pq_zero_from_q[pq_tail_q]  <= iss_zero_from;
       pq_shift_q[pq_tail_q]      <= iss_shift;
+      pq_offset_eg_q[pq_tail_q]  <= iss_offset_eg;
       pq_prime_q[pq_tail_q]      <= iss_prime;
       pq_prime_zero_q[pq_tail_q] <= iss_prime_zero;
       pq_d_first_q[pq_tail_q]    <= iss_d_first;
@@ -268,7 +269,6 @@ module kdy_prm (
       pq_b_first_q[pq_tail_q]    <= iss_b_first;
       pq_b_last_q[pq_tail_q]     <= iss_b_last;
       pq_c_first_q[pq_tail_q]    <= iss_d_first;
-      pq_write_q[pq_tail_q]      <= iss_write;
       pq_dst_base_q[pq_tail_q]   <= iss_dst_base;
       pq_s1_base_q[pq_tail_q]    <= iss_s1_base;
       pq_s2_base_q[pq_tail_q]    <= iss_s2_base;
@@ -290,13 +290,13 @@ module kdy_prm (
   reg [VL_W-1:0] x_vlmax_q;
   reg [VL_W-1:0] x_zero_from_q;
   reg [3:0] x_shift_q;
+  reg [CNT_W-1:0] x_offset_eg_q;
   reg x_prime_q;
   reg x_prime_zero_q;
   reg [CNT_W-1:0] x_d_last_q;
   reg x_need_a_q;
   reg x_need_b_q;
   reg [CNT_W-1:0] x_a_last_q;
-  reg x_write_q;
   reg [EG_W-1:0] x_dst_base_q;
   reg [EG_W-1:0] x_s2_base_q;
   reg [ID_W-1:0] x_id_q;
@@ -507,7 +507,8 @@ module kdy_prm (
     for (elem = 0; elem < 16; elem = elem + 1) begin
       elem_num = x_base + elem[VL_W-1:0];
       eg_body[elem] = (elem[3:0] <= x_epe_mask) & (elem_num >= x_lo_q) & (elem_num < x_hi_q);
-      eg_active[elem] = eg_body[elem] & (x_vm_q | v0_bits[elem]);
+      eg_active[elem] = eg_body[elem] & (x_vm_q | v0_bits[elem]) &
+                        ((x_kind_q != KDY_PRM_SLUP) | (elem_num >= x_zero_from_q));
     end
   end
 
@@ -570,7 +571,8 @@ module kdy_prm (
   wire w_free = ~w_valid_q | w_leave;
 
   // Slide data
-  wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q);
+  wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q) &
+                 ((x_kind_q != KDY_PRM_SLUP) | (x_d_q >= x_offset_eg_q));
   wire [DATA_W-1:0] slide_hi = a_avail ? a_head : {DATA_W{1'b0}};
   wire [2*DATA_W-1:0] slide_pair = {slide_hi, x_window_q};
   wire [7:0] slide_bits = {1'b0, x_shift_q, 3'd0};
@@ -822,17 +824,10 @@ module kdy_prm (
       PH_RUN: begin
         case (x_kind_q)
           KDY_PRM_MOVE, KDY_PRM_SLDN, KDY_PRM_SLUP: begin
-            if (!x_write_q) begin
-              x_go = w_free;
-              push = w_free;
-              push_write = 1'b0;
-              push_last = 1'b1;
-            end else begin
-              x_go = (~a_avail | a_valid) & v0_ok & w_free;
-              push = x_go;
-              pop_a = x_go & a_avail;
-            end
-            x_turn = x_go & (~x_write_q | x_eg_last);
+            x_go = (~a_avail | a_valid) & v0_ok & w_free;
+            push = x_go;
+            pop_a = x_go & a_avail;
+            x_turn = x_go & x_eg_last;
           end
           KDY_PRM_VID, KDY_PRM_IOTA, KDY_PRM_MVSX: begin
             x_go = ((x_kind_q != KDY_PRM_IOTA) | a_valid) & v0_ok & w_free;
@@ -975,7 +970,7 @@ module kdy_prm (
       x_slot_q  <= 1'b0;
     end else if (x_load) begin
       if (pq_kind_q[x_slot_q] == KDY_PRM_FRED) x_phase_q <= PH_AGE;
-      else if (pq_prime_q[x_slot_q] && pq_write_q[x_slot_q]) x_phase_q <= PH_PRIME;
+      else if (pq_prime_q[x_slot_q]) x_phase_q <= PH_PRIME;
       else x_phase_q <= PH_RUN;
     end else begin
       x_phase_q <= x_phase_next;
@@ -997,13 +992,13 @@ module kdy_prm (
       x_vlmax_q      <= pq_vlmax_q[x_slot_q];
       x_zero_from_q  <= pq_zero_from_q[x_slot_q];
       x_shift_q      <= pq_shift_q[x_slot_q];
+      x_offset_eg_q  <= pq_offset_eg_q[x_slot_q];
       x_prime_q      <= pq_prime_q[x_slot_q];
       x_prime_zero_q <= pq_prime_zero_q[x_slot_q];
       x_d_last_q     <= pq_d_last_q[x_slot_q];
       x_need_a_q     <= pq_need_a_q[x_slot_q];
       x_need_b_q     <= pq_need_b_q[x_slot_q];
       x_a_last_q     <= pq_a_last_q[x_slot_q];
-      x_write_q      <= pq_write_q[x_slot_q];
       x_dst_base_q   <= pq_dst_base_q[x_slot_q];
       x_s2_base_q    <= pq_s2_base_q[x_slot_q];
       x_id_q         <= pq_id_q[x_slot_q];

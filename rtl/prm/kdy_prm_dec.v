@@ -13,6 +13,7 @@ module kdy_prm_dec (
     dec_vlmax_o,
     dec_zero_from_o,
     dec_shift_o,
+    dec_offset_eg_o,
     dec_prime_o,
     dec_prime_zero_o,
     dec_d_first_o,
@@ -23,8 +24,7 @@ module kdy_prm_dec (
     dec_need_b_o,
     dec_b_first_o,
     dec_b_last_o,
-    dec_need_c_o,
-    dec_write_o
+    dec_need_c_o
 );
 
   // Shared tables define more constants than one unit uses
@@ -47,6 +47,7 @@ module kdy_prm_dec (
   output wire [KDY_VL_W-1:0] dec_vlmax_o;
   output reg [KDY_VL_W-1:0] dec_zero_from_o;
   output reg [3:0] dec_shift_o;
+  output wire [KDY_EGCNT_W-1:0] dec_offset_eg_o;
   output reg dec_prime_o;
   output reg dec_prime_zero_o;
   output reg [KDY_EGCNT_W-1:0] dec_d_first_o;
@@ -58,7 +59,6 @@ module kdy_prm_dec (
   output reg [KDY_EGCNT_W-1:0] dec_b_first_o;
   output reg [KDY_EGCNT_W-1:0] dec_b_last_o;
   output reg dec_need_c_o;
-  output reg dec_write_o;
 
   localparam VL_W = KDY_VL_W;
   localparam CNT_W = KDY_EGCNT_W;
@@ -177,7 +177,6 @@ module kdy_prm_dec (
 
   // Element bounds of the destination body
   wire [VL_W-1:0] evl = {4'd0, dst_cnt} << epe_log;
-  wire [VL_W-1:0] slup_lo = (offset > vstart) ? offset : vstart;
   wire [VL_W-1:0] vl_m1 = vl - 1'b1;
   wire [CNT_W-1:0] mask_last = {4'd0, vl_m1[7] & (vl != 9'd0)};
 
@@ -187,7 +186,6 @@ module kdy_prm_dec (
     dec_hi_o = vl;
     case (dec_kind_o)
       KDY_PRM_MOVE: dec_hi_o = evl;
-      KDY_PRM_SLUP: dec_lo_o = slup_lo;
       KDY_PRM_RED, KDY_PRM_FRED, KDY_PRM_MVSX, KDY_PRM_CPOP, KDY_PRM_FIRST, KDY_PRM_MVXS: begin
         dec_lo_o = 9'd0;
       end
@@ -204,7 +202,10 @@ module kdy_prm_dec (
   // destination EG, and any other slide funnels two neighbouring EGs.
   wire [VL_W-1:0] sldn_first = lo_eg + offset_eg;
   wire [VL_W-1:0] sldn_end = hi_eg + offset_eg + {8'd0, offset_rem != 4'd0};
-  wire [VL_W-1:0] slup_src = lo_eg - offset_eg;
+  wire slup_reach = (hi_eg >= offset_eg);
+  wire [VL_W-1:0] slup_src = (lo_eg > offset_eg) ? lo_eg - offset_eg : 9'd0;
+  wire slup_prime_pop = (lo_eg > offset_eg);
+  assign dec_offset_eg_o = offset_eg[CNT_W-1:0];
 
   always @* begin
     dec_d_first_o = lo_eg[CNT_W-1:0];
@@ -220,7 +221,6 @@ module kdy_prm_dec (
     dec_b_first_o = 5'd0;
     dec_b_last_o = 5'd0;
     dec_need_c_o = 1'b0;
-    dec_write_o = 1'b1;
     case (dec_kind_o)
       KDY_PRM_MOVE: begin
         dec_a_first_o = lo_eg[CNT_W-1:0];
@@ -234,11 +234,12 @@ module kdy_prm_dec (
         dec_a_last_o = (sldn_end > s2_top) ? s2_top[CNT_W-1:0] : sldn_end[CNT_W-1:0];
       end
       KDY_PRM_SLUP: begin
-        dec_write_o = (slup_lo < vl);
-        dec_need_a_o = dec_write_o;
+        // Elements below the offset stay undisturbed, except element 0 of vslide1up
+        dec_zero_from_o = slide1 ? 9'd0 : offset;
+        dec_need_a_o = slup_reach;
         dec_prime_o = (offset_rem != 4'd0);
-        dec_prime_zero_o = (offset_rem != 4'd0) && (slup_src == 9'd0);
-        dec_a_first_o = slup_src[CNT_W-1:0] - {4'd0, dec_prime_o && !dec_prime_zero_o};
+        dec_prime_zero_o = !slup_prime_pop;
+        dec_a_first_o = slup_src[CNT_W-1:0] - {4'd0, dec_prime_o && slup_prime_pop};
         dec_a_last_o = hi_eg[CNT_W-1:0] - offset_eg[CNT_W-1:0];
       end
       KDY_PRM_GATHER: begin
@@ -261,11 +262,9 @@ module kdy_prm_dec (
       end
       KDY_PRM_MVXS: begin
         dec_a_last_o = 5'd0;
-        dec_write_o  = 1'b0;
       end
       KDY_PRM_CPOP, KDY_PRM_FIRST: begin
         dec_a_last_o = mask_last;
-        dec_write_o  = 1'b0;
       end
       KDY_PRM_VID: dec_need_a_o = 1'b0;
       KDY_PRM_IOTA: dec_a_last_o = mask_last;
@@ -285,7 +284,8 @@ module kdy_prm_dec (
 
   // Only the fields that select the operation are decoded here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, insn[25:20], insn[11:0], vs1[3:2], epe_mask[8:4], vl_m1[8], vl_m1[6:0]};
+  wire unused_ok = &{1'b0, insn[25:20], insn[11:0], vs1[3:2], epe_mask[8:4], vl_m1[8], vl_m1[6:0],
+                     slup_src[8:5]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
