@@ -120,6 +120,13 @@ from the ISA text.
    * - ``permute_rate``
      - slides and whole-register moves at LMUL 8 from an idle unit
      - one EG written per cycle from the first write to the last
+   * - ``arith_illegal``
+     - widening at LMUL 8 or SEW 64, misaligned wide and narrow groups, the
+       overlaps that RVV 1.0 section 5.2 forbids, masked writes to v0,
+       reserved encodings (masked ``vcompress``, ``vmv.s.x`` and mask
+       logic, ``vmv3r.v``, ``vid.v`` with vs2 not v0), vstart not 0 before
+       each instruction that forbids it, FP moves at SEW 16 and vill
+     - illegal instruction, with vstart, vl and vtype unchanged
    * - ``random_arith``, ``random_arith_xlate``
      - the generated programs, with vstart not 0 before reductions,
        ``vcompress``, ``viota``, ``vcpop.m``, ``vfirst.m`` and

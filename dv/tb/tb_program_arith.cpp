@@ -722,6 +722,76 @@ void test_permute_rate(Builder& b) {
   };
 }
 
+void test_arith_illegal(Builder& b) {
+  // Widening past LMUL 4 or SEW 32, and misaligned wide groups
+  b.set(8, 3, 64);
+  op(b, 0x30, OPMVV, 16, 8, 0, false);
+  b.set(64, 0, 4);
+  op(b, 0x3B, OPMVX, 16, 8, 0, false, 3);
+  op(b, 0x30, OPIVV, 16, 8, 0, false);
+  b.set(16, 1, 16);
+  op(b, 0x31, OPMVV, 18, 8, 12, false);
+  op(b, 0x35, OPMVV, 16, 10, 12, false);
+  op(b, 0x2C, OPIVI, 8, 10, 1, false);
+
+  // Overlaps that RVV 1.0 section 5.2 forbids
+  op(b, 0x31, OPMVV, 8, 8, 12, false);
+  op(b, 0x2C, OPIVI, 10, 8, 1, false);
+  op(b, 0x0C, OPIVV, 8, 8, 12, false);
+  op(b, 0x0C, OPIVV, 8, 12, 8, false);
+  op(b, 0x0C, OPIVX, 8, 8, 0, false, 1);
+  op(b, 0x0E, OPIVX, 8, 8, 0, false, 1);
+  op(b, 0x0E, OPMVX, 8, 8, 0, false, 1);
+  op(b, 0x17, OPMVV, 8, 8, 12, false);
+  op(b, 0x17, OPMVV, 8, 12, 9, false);
+  op(b, 0x14, OPMVV, 8, 8, 0x10, false);
+  op(b, 0x14, OPMVV, 3, 3, 1, false);
+  op(b, 0x14, OPMVV, 0, 3, 2, true);
+  op(b, 0x25, OPMVV, 0, 8, 12, true);
+
+  // Reserved encodings
+  op(b, 0x17, OPMVV, 8, 12, 1, true);
+  op(b, 0x19, OPMVV, 8, 12, 1, true);
+  op(b, 0x10, OPMVX, 8, 0, 0, true, 1);
+  op(b, 0x10, OPMVX, 8, 4, 0, false, 1);
+  op(b, 0x10, OPMVV, 5, 4, 0, true);
+  op(b, 0x14, OPMVV, 8, 4, 0x11, false);
+  op(b, 0x27, OPIVI, 8, 12, 2, false);
+  op(b, 0x27, OPIVI, 8, 12, 0, true);
+  op(b, 0x0F, OPIVV, 8, 12, 4, false);
+  op(b, 0x30, OPIVX, 8, 12, 0, false, 1);
+  op(b, 0x3E, OPMVV, 16, 8, 12, false);
+
+  // Misaligned groups of permutes and whole-register moves
+  op(b, 0x0F, OPIVI, 9, 12, 1, false);
+  op(b, 0x00, OPMVV, 8, 13, 1, false);
+  op(b, 0x27, OPIVI, 10, 12, 3, false);
+  op(b, 0x27, OPIVI, 8, 6, 3, false);
+
+  // vstart not 0 where RVV 1.0 forbids it
+  const unsigned vstart_ops[][3] = {{0x00, OPMVV, 1}, {0x31, OPIVV, 1}, {0x17, OPMVV, 1},
+                                    {0x14, OPMVV, 0x10}, {0x10, OPMVV, 0x10}, {0x10, OPMVV, 0x11},
+                                    {0x14, OPMVV, 1}, {0x14, OPMVV, 2}, {0x14, OPMVV, 3}};
+  for (const auto& row : vstart_ops) {
+    b.write_vstart(1);
+    op(b, row[0], row[1], row[0] == 0x10 ? 5 : 16, 8, row[2], false);
+  }
+  b.csr_read(csr_number::VSTART);
+
+  // FP moves and slides need SEW 32 or 64
+  b.set(16, 0, 8);
+  op(b, 0x10, OPFVV, 5, 8, 0, false);
+  op(b, 0x10, OPFVF, 8, 0, 0, false, FP_ONE32);
+  op(b, 0x0E, OPFVF, 8, 12, 0, false, FP_ONE32);
+
+  // Depend on vtype while vill is set
+  b.vsetvli(5, 10, 8, enc::vtype(3, 6));
+  op(b, 0x27, OPIVI, 8, 12, 0, false);
+  op(b, 0x10, OPMVV, 5, 8, 0, false);
+  op(b, 0x21, OPIVV, 8, 12, 4, false);
+  b.csr_read(csr_number::VTYPE);
+}
+
 void test_random_arith(Builder& b) {
   random_program(b, 800, false, true);
 }
@@ -751,6 +821,7 @@ void add_arith_tests(std::map<std::string, TestBuilder>& table) {
   table["compress_zero_mask"] = test_compress_zero_mask;
   table["gather_war"] = test_gather_war;
   table["permute_rate"] = test_permute_rate;
+  table["arith_illegal"] = test_arith_illegal;
   table["random_arith"] = test_random_arith;
   table["random_arith_xlate"] = test_random_arith_xlate;
 }
