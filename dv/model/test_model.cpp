@@ -1866,6 +1866,158 @@ void test_scalar_moves() {
   b.model.kill();
 }
 
+
+// Exhaustive e8 sweeps against an exact formulation of each operation
+
+// Rounds num / 2^shift under vxrm from the floor quotient and remainder
+int64_t exact_round(int64_t num, unsigned shift, unsigned vxrm) {
+  int64_t unit = int64_t(1) << shift;
+  int64_t quotient = num >= 0 ? num / unit : -((-num + unit - 1) / unit);
+  int64_t remainder = num - quotient * unit;
+  switch (vxrm) {
+    case 0: return quotient + (2 * remainder >= unit);
+    case 1: return quotient + (2 * remainder > unit || (2 * remainder == unit && (quotient & 1)));
+    case 2: return quotient;
+    default: return remainder != 0 ? (quotient | 1) : quotient;
+  }
+}
+
+int64_t clamp(int64_t value, int64_t low, int64_t high, bool* clipped) {
+  if (value < low || value > high) *clipped = true;
+  return value < low ? low : value > high ? high : value;
+}
+
+// Runs one e8 .vv operation on 32 element pairs and compares each element
+void sweep_pairs(const char* name, unsigned funct6, unsigned funct3, unsigned vxrm,
+                 int64_t (*expect)(int64_t a, int64_t b, unsigned vxrm, bool* sat)) {
+  unsigned bad = 0, bad_sat = 0;
+  Bench bench;
+  bench.run(csr_insn(kCsrrwi, kVxrm, vxrm, 0));
+  bench.set_vtype(8, 0, 32);
+  for (unsigned base = 0; base < 65536; base += 32) {
+    uint8_t a[32], b[32];
+    for (unsigned k = 0; k < 32; ++k) {
+      a[k] = uint8_t((base + k) >> 8);
+      b[k] = uint8_t(base + k);
+    }
+    bench.model.set_vreg(2, a);
+    bench.model.set_vreg(4, b);
+    bench.run(csr_insn(kCsrrwi, kVxsat, 0, 0));
+    Outcome out = bench.run(opv(funct6, 1, 2, 4, funct3, 8));
+    bool any_sat = false;
+    for (unsigned k = 0; k < 32; ++k) {
+      bool sat = false;
+      int64_t want = expect(a[k], b[k], vxrm, &sat);
+      any_sat = any_sat || sat;
+      if (bench.byte(8, k) != uint8_t(want)) ++bad;
+    }
+    if (out.rsp.vxsat != any_sat) ++bad_sat;
+  }
+  check_eq(bad, 0, std::string(name) + " vxrm " + std::to_string(vxrm) + " elements");
+  check_eq(bad_sat, 0, std::string(name) + " vxrm " + std::to_string(vxrm) + " vxsat");
+}
+
+int64_t s8(int64_t v) { return int8_t(uint8_t(v)); }
+
+// Runs vnclipu or vnclip at e8 over every 16-bit source and shift
+void sweep_clip(bool is_signed, unsigned vxrm) {
+  unsigned bad = 0, bad_sat = 0;
+  Bench bench;
+  bench.run(csr_insn(kCsrrwi, kVxrm, vxrm, 0));
+  bench.set_vtype(8, 0, 32);
+  for (unsigned shift = 0; shift < 16; ++shift) {
+    for (unsigned base = 0; base < 65536; base += 32) {
+      uint8_t wide[64], amount[32];
+      for (unsigned k = 0; k < 32; ++k) {
+        wide[2 * k] = uint8_t(base + k);
+        wide[2 * k + 1] = uint8_t((base + k) >> 8);
+        amount[k] = uint8_t(shift | (k & 1 ? 0xf0 : 0));
+      }
+      bench.model.set_vreg(2, wide);
+      bench.model.set_vreg(3, wide + 32);
+      bench.model.set_vreg(4, amount);
+      bench.run(csr_insn(kCsrrwi, kVxsat, 0, 0));
+      Outcome out = bench.run(opv(is_signed ? 0x2f : 0x2e, 1, 2, 4, kOpi, 8));
+      bool any_sat = false;
+      for (unsigned k = 0; k < 32; ++k) {
+        int64_t source = is_signed ? int16_t(base + k) : int64_t(base + k);
+        int64_t rounded = exact_round(source, shift, vxrm);
+        int64_t want = is_signed ? clamp(rounded, -128, 127, &any_sat) : clamp(rounded, 0, 255, &any_sat);
+        if (bench.byte(8, k) != uint8_t(want)) ++bad;
+      }
+      if (out.rsp.vxsat != any_sat) ++bad_sat;
+    }
+  }
+  std::string name = std::string(is_signed ? "vnclip" : "vnclipu") + " vxrm " + std::to_string(vxrm);
+  check_eq(bad, 0, name + " elements");
+  check_eq(bad_sat, 0, name + " vxsat");
+}
+
+void test_exhaustive_e8() {
+  section("exhaustive e8");
+  for (unsigned vxrm = 0; vxrm < 4; ++vxrm) {
+    sweep_clip(false, vxrm);
+    sweep_clip(true, vxrm);
+  }
+  for (unsigned vxrm = 0; vxrm < 4; ++vxrm) {
+    sweep_pairs("vaaddu", 0x08, kOpm, vxrm, [](int64_t a, int64_t b, unsigned m, bool*) {
+      return exact_round(a + b, 1, m);
+    });
+    sweep_pairs("vaadd", 0x09, kOpm, vxrm, [](int64_t a, int64_t b, unsigned m, bool*) {
+      return exact_round(s8(a) + s8(b), 1, m);
+    });
+    sweep_pairs("vasubu", 0x0a, kOpm, vxrm, [](int64_t a, int64_t b, unsigned m, bool*) {
+      return exact_round(a - b, 1, m);
+    });
+    sweep_pairs("vasub", 0x0b, kOpm, vxrm, [](int64_t a, int64_t b, unsigned m, bool*) {
+      return exact_round(s8(a) - s8(b), 1, m);
+    });
+    sweep_pairs("vsmul", 0x27, kOpi, vxrm, [](int64_t a, int64_t b, unsigned m, bool* sat) {
+      return clamp(exact_round(s8(a) * s8(b), 7, m), -128, 127, sat);
+    });
+    sweep_pairs("vssrl", 0x2a, kOpi, vxrm, [](int64_t a, int64_t b, unsigned m, bool*) {
+      return exact_round(a, unsigned(b & 7), m);
+    });
+    sweep_pairs("vssra", 0x2b, kOpi, vxrm, [](int64_t a, int64_t b, unsigned m, bool*) {
+      return exact_round(s8(a), unsigned(b & 7), m);
+    });
+  }
+  sweep_pairs("vsaddu", 0x20, kOpi, 0, [](int64_t a, int64_t b, unsigned, bool* sat) {
+    return clamp(a + b, 0, 255, sat);
+  });
+  sweep_pairs("vsadd", 0x21, kOpi, 0, [](int64_t a, int64_t b, unsigned, bool* sat) {
+    return clamp(s8(a) + s8(b), -128, 127, sat);
+  });
+  sweep_pairs("vssubu", 0x22, kOpi, 0, [](int64_t a, int64_t b, unsigned, bool* sat) {
+    return clamp(a - b, 0, 255, sat);
+  });
+  sweep_pairs("vssub", 0x23, kOpi, 0, [](int64_t a, int64_t b, unsigned, bool* sat) {
+    return clamp(s8(a) - s8(b), -128, 127, sat);
+  });
+  sweep_pairs("vmul", 0x25, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) { return a * b; });
+  sweep_pairs("vmulh", 0x27, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) {
+    return (s8(a) * s8(b)) >> 8;
+  });
+  sweep_pairs("vmulhu", 0x24, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) {
+    return (a * b) >> 8;
+  });
+  sweep_pairs("vmulhsu", 0x26, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) {
+    return (s8(a) * b) >> 8;
+  });
+  sweep_pairs("vdivu", 0x20, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) {
+    return b == 0 ? int64_t(255) : a / b;
+  });
+  sweep_pairs("vremu", 0x22, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) {
+    return b == 0 ? a : a % b;
+  });
+  sweep_pairs("vdiv", 0x21, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) {
+    return s8(b) == 0 ? int64_t(-1) : s8(a) / s8(b);
+  });
+  sweep_pairs("vrem", 0x23, kOpm, 0, [](int64_t a, int64_t b, unsigned, bool*) {
+    return s8(b) == 0 ? s8(a) : s8(a) % s8(b);
+  });
+}
+
 }  // namespace
 
 int main() {
@@ -1889,6 +2041,7 @@ int main() {
   test_permutes();
   test_mask_unit();
   test_scalar_moves();
+  test_exhaustive_e8();
   section(nullptr);
 
   std::printf("%d checks, %d failures\n", checks, failures);
