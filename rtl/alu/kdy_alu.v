@@ -474,7 +474,7 @@ module kdy_alu (
   wire x_mul = x_mode_q[M_MUL];
   wire x_div = x_mode_q[M_DIV];
   wire x_csrc = x_mode_q[M_CSRC];
-  wire [1:0] x_src_sew = x_sew - {1'b0, x_mode_q[M_WMUL]};
+  wire [1:0] x_src_sew = x_sew_q - {1'b0, x_mode_q[M_WMUL]};
   wire [1:0] x_sew = x_sew_q;
   wire x_vm = x_vm_q;
   wire [1:0] x_ext_log = x_ext_log_q;
