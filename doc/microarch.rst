@@ -301,12 +301,96 @@ sits in front of the scoreboard check, the bank arbiter or the lanes.
 
 The pipe takes its sources from OP, OPSRC and VM: vs2 except for vmv.v.*
 and vmerge with VM set, vs1 for .vv forms except vzext and vsext, and the
-old destination for mask results, reported as the S3 slot. vzext and vsext
-read each source EG once and use it for every destination EG it feeds. The
-operand queues hold three EGs for vs2 and vs1 and one for the old
-destination. The last write of an instruction raises ``alu_done`` instead
-of a destination update, and source progress is reported one cycle after
-each grant. Every instruction sent to the pipe has a non-empty body.
+old destination for mask results and multiply-adds, reported as the S3
+slot. vzext and vsext read each source EG once and use it for every
+destination EG it feeds. Each operand queue holds three EGs. The last write
+of an instruction raises ``alu_done`` instead of a destination update, and
+source progress is reported one cycle after each grant. Every instruction
+sent to the pipe has a non-empty body.
+
+Widening and narrowing. The lanes always work at the wider SEW (the lane
+SEW). A widening instruction steps through its destination EGs, and each
+narrow source EG feeds two of them, low half first. A narrowing instruction
+steps through the EGs of its wide source (vs2), and ``kdy_alu_narrow``
+holds the low half of each destination EG until the high half arrives, so
+the destination EG is written once. vs1 of a narrowing instruction is read
+one EG for every two micro-ops, like a widening source. Because a
+destination EG is written only after every source EG that feeds it has been
+read, the overlaps that RVV 1.0 permits (a narrowing destination on the low
+part of vs2, a widening destination whose high part holds the source) need
+no further interlock.
+
+Result paths. A micro-op leaves the execute stage on one of four paths,
+which meet at the write register (``kdy_alu_wb``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Operations
+     - Cycles from execute to the write register
+   * - direct
+     - single-width, widening and mask operations, vnsrl and vnsra
+     - 1
+   * - rounding stage (``kdy_alu_round``)
+     - saturating and averaging adds, vssrl, vssra, vnclip and vnclipu
+     - 2
+   * - multiplier (``kdy_mul``)
+     - every multiply, multiply-add and vsmul
+     - ``KDY_MUL_LAT`` + 1 = 5, one EG per cycle
+   * - divider (``kdy_div``)
+     - vdiv, vdivu, vrem and vremu
+     - see below, one EG at a time
+
+The execute stage sends a micro-op into a path only when no other path
+holds a result, so results reach the write register in micro-op order and
+each instruction's writes stay in destination order. A change of path costs
+the drain time of the old path. The pipe executes its instructions in
+order, so independent integer work behind a divide waits until the
+divide's last EG has been handed to the write register. A multiplier result
+that finds the write register busy freezes every multiplier stage
+(``mul_hold``) and the execute stage stops feeding it.
+
+The rounding stage adds the rounding increment of every element, chosen by
+the vxrm snapshot from the kept LSB, the half bit and the bits below it, and
+then replaces saturated elements by the limit of their result width. For
+the averaging adds the execute stage computes the sum with one extra top
+bit and halves it. For vnclip and vnclipu it checks the narrow range after
+rounding. ``vxsat`` of an instruction is the OR over its active elements
+and is reported with ``alu_done``.
+
+Divider timing. The divider computes only the active elements of an EG, one
+at a time, with a radix-4 recurrence of SEW/2 steps. An element takes
+SEW/2 + 2 cycles, and an EG takes that for each active element plus three
+cycles (hand-over, drain and result). An unmasked vdiv.vv at LMUL 8 with
+vl = VLMAX therefore takes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SEW
+     - Cycles per element
+     - Cycles per EG
+     - Cycles for 16 EGs
+   * - 8
+     - 6
+     - 99
+     - 1,584
+   * - 16
+     - 10
+     - 83
+     - 1,328
+   * - 32
+     - 18
+     - 75
+     - 1,200
+   * - 64
+     - 34
+     - 71
+     - 1,136
+
+The ``div_m8_cycles`` test of ``make test`` measures these from dispatch to
+the last write, which adds the fetch and write cycles of the pipe.
 
 Memory path
 -----------

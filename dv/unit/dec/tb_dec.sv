@@ -68,7 +68,7 @@ module tb_dec;
     logic [8:0] whole_evl;
     logic       csr_write;
     logic       op_care;
-    logic [5:0] op;
+    logic [6:0] op;
   } ref_t;
 
   // Decoder ports
@@ -81,7 +81,7 @@ module tb_dec;
   logic        csr;
   logic        sfence;
   logic        segment;
-  logic [5:0]  op;
+  logic [6:0]  op;
   logic [1:0]  opsrc;
   logic        uimm;
   logic        v0_v;
@@ -186,7 +186,7 @@ module tb_dec;
   endtask
 
   // Integer pipe operation of a built OPI instruction
-  function automatic [5:0] opi_operation(input [5:0] f6, input bit vm);
+  function automatic [6:0] opi_operation(input [5:0] f6, input bit vm);
     case (f6)
       6'b000000: opi_operation = KDY_ALU_ADD;
       6'b000010: opi_operation = KDY_ALU_SUB;
@@ -213,6 +213,17 @@ module tb_dec;
       6'b011111: opi_operation = KDY_ALU_MSGT;
       6'b100101: opi_operation = KDY_ALU_SLL;
       6'b101000: opi_operation = KDY_ALU_SRL;
+      6'b100000: opi_operation = KDY_ALU_SADDU;
+      6'b100001: opi_operation = KDY_ALU_SADD;
+      6'b100010: opi_operation = KDY_ALU_SSUBU;
+      6'b100011: opi_operation = KDY_ALU_SSUB;
+      6'b100111: opi_operation = KDY_ALU_SMUL;
+      6'b101010: opi_operation = KDY_ALU_SSRL;
+      6'b101011: opi_operation = KDY_ALU_SSRA;
+      6'b101100: opi_operation = KDY_ALU_NSRL;
+      6'b101101: opi_operation = KDY_ALU_NSRA;
+      6'b101110: opi_operation = KDY_ALU_NCLIPU;
+      6'b101111: opi_operation = KDY_ALU_NCLIP;
       default: opi_operation = KDY_ALU_SRA;
     endcase
   endfunction
@@ -296,12 +307,12 @@ module tb_dec;
         else begin accept(GRP_INT, 1); shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW); end
       end
       6'b100000, 6'b100001: begin
-        accept(GRP_INT, 0);
+        accept(GRP_INT, 1);
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
       end
       6'b100010, 6'b100011: begin
         if (form_vi) reserve();
-        else begin accept(GRP_INT, 0); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
+        else begin accept(GRP_INT, 1); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
       end
       6'b100101, 6'b101000, 6'b101001: begin
         accept(GRP_INT, 1);
@@ -309,7 +320,7 @@ module tb_dec;
         exp.uimm = form_vi;
       end
       6'b101010, 6'b101011: begin
-        accept(GRP_INT, 0);
+        accept(GRP_INT, 1);
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
         exp.uimm = form_vi;
       end
@@ -327,12 +338,12 @@ module tb_dec;
             if ((vd & vs1) != 5'd0 || (vs2 & vs1) != 5'd0) exp.bad_free = 1'b1;
           end
         end else begin
-          accept(GRP_INT, 0);
+          accept(GRP_INT, 1);
           shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
         end
       end
       6'b101100, 6'b101101, 6'b101110, 6'b101111: begin
-        accept(GRP_INT, 0);
+        accept(GRP_INT, 1);
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_WIDE);
         exp.uimm = form_vi;
       end
@@ -357,7 +368,7 @@ module tb_dec;
         else begin accept(GRP_PERM, 0); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); end
       end
       6'b001000, 6'b001001, 6'b001010, 6'b001011: begin
-        accept(GRP_INT, 0);
+        accept(GRP_INT, 1);
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
       end
       6'b001110: begin
@@ -446,21 +457,21 @@ module tb_dec;
       6'b100000, 6'b100001, 6'b100010, 6'b100011,
       6'b100100, 6'b100101, 6'b100110, 6'b100111,
       6'b101001, 6'b101011, 6'b101101, 6'b101111: begin
-        accept(GRP_INT, 0);
+        accept(GRP_INT, 1);
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
       end
       6'b110000, 6'b110001, 6'b110010, 6'b110011,
       6'b111000, 6'b111010, 6'b111011, 6'b111100, 6'b111101, 6'b111111: begin
-        accept(GRP_INT, 0);
+        accept(GRP_INT, 1);
         shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW);
       end
       6'b110100, 6'b110101, 6'b110110, 6'b110111: begin
-        accept(GRP_INT, 0);
+        accept(GRP_INT, 1);
         shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_WIDE);
       end
       6'b111110: begin
         if (form_vv) reserve();
-        else begin accept(GRP_INT, 0); shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW); end
+        else begin accept(GRP_INT, 1); shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW); end
       end
       default: reserve();
     endcase
