@@ -337,7 +337,7 @@ which meet at the write register (``kdy_alu_wb``):
      - 2
    * - multiplier (``kdy_mul``)
      - every multiply, multiply-add and vsmul
-     - ``KDY_MUL_LAT`` + 1 = 5, one EG per cycle
+     - ``KDY_MUL_LAT`` + 2 = 6 (an operand register, then the multiplier), one EG per cycle
    * - divider (``kdy_div``)
      - vdiv, vdivu, vrem and vremu
      - see below, one EG at a time

@@ -230,6 +230,7 @@ module kdy_alu (
   reg  [       1:0] pq_need_a_q;
   reg  [       1:0] pq_need_b_q;
   reg  [       1:0] pq_need_c_q;
+  reg  [       1:0] pq_need_cf_q;
   reg  [       1:0] pq_need_v0_q;
 
   wire              done_fire;
@@ -246,6 +247,7 @@ module kdy_alu (
       pq_need_a_q  <= 2'b00;
       pq_need_b_q  <= 2'b00;
       pq_need_c_q  <= 2'b00;
+      pq_need_cf_q <= 2'b00;
       pq_need_v0_q <= 2'b00;
     end else begin
       if (done_fire) begin
@@ -258,6 +260,7 @@ module kdy_alu (
         pq_need_a_q[pq_tail_q]  <= iss_need_a;
         pq_need_b_q[pq_tail_q]  <= iss_need_b;
         pq_need_c_q[pq_tail_q]  <= iss_mask_dst;
+        pq_need_cf_q[pq_tail_q] <= iss_mask_dst | iss_csrc;
         pq_need_v0_q[pq_tail_q] <= ~iss_vm;
       end
     end
@@ -413,7 +416,7 @@ module kdy_alu (
       .enq_base_i  (iss_dst_base),
       .enq_first_i (iss_mask_dst ? {3'd0, iss_vstart[7]} : iss_first),
       .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_c_q | {pq_mode_q[1][M_CSRC], pq_mode_q[0][M_CSRC]}),
+      .slot_need_i (pq_need_cf_q),
       .slot_base_i (c_base),
       .slot_first_i(c_first),
       .slot_last_i (c_last),

@@ -163,6 +163,42 @@ module kdy_alu_wb #(
   wire mul_hold = mul_valid & ~w_free;
   wire mul_move = mul_valid & w_free;
 
+  // Register the multiplier operands. The first partial products start at
+  // its inputs, so the operand queue heads and the scalar repeat must not
+  // reach them in the same cycle.
+  reg m_valid_q;
+  reg [KDY_MUL_OP_W-1:0] m_op_q;
+  reg [1:0] m_sew_q;
+  reg [1:0] m_vxrm_q;
+  reg m_half_q;
+  reg [DATA_W-1:0] m_a_q;
+  reg [DATA_W-1:0] m_b_q;
+  reg [DATA_W-1:0] m_c_q;
+  reg [TAG_W-1:0] m_tag_q;
+  reg m_last_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+    end else if (!mul_hold) begin
+      m_valid_q <= mul_load_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (mul_load_i & ~mul_hold) begin
+      m_op_q   <= mul_op_i;
+      m_sew_q  <= mul_sew_i;
+      m_vxrm_q <= mul_vxrm_i;
+      m_half_q <= mul_half_i;
+      m_a_q    <= mul_a_i;
+      m_b_q    <= mul_b_i;
+      m_c_q    <= mul_c_i;
+      m_tag_q  <= x_tag_i;
+      m_last_q <= x_last_i;
+    end
+  end
+
   reg [KDY_MUL_LAT-1:0] mul_tag_valid_q;
   reg [TAG_W-1:0] mul_tag_q[0:KDY_MUL_LAT-1];
   reg [KDY_MUL_LAT-1:0] mul_last_q;
@@ -172,14 +208,14 @@ module kdy_alu_wb #(
     if (!rst_ni) begin
       mul_tag_valid_q <= {KDY_MUL_LAT{1'b0}};
     end else if (!mul_hold) begin
-      mul_tag_valid_q <= {mul_tag_valid_q[KDY_MUL_LAT-2:0], mul_load_i};
+      mul_tag_valid_q <= {mul_tag_valid_q[KDY_MUL_LAT-2:0], m_valid_q};
     end
   end
 
   always @(posedge clk_i) begin
     if (!mul_hold) begin
-      mul_tag_q[0]  <= x_tag_i;
-      mul_last_q[0] <= x_last_i;
+      mul_tag_q[0]  <= m_tag_q;
+      mul_last_q[0] <= m_last_q;
       for (stage = 1; stage < KDY_MUL_LAT; stage = stage + 1) begin
         mul_tag_q[stage]  <= mul_tag_q[stage-1];
         mul_last_q[stage] <= mul_last_q[stage-1];
@@ -190,15 +226,15 @@ module kdy_alu_wb #(
   kdy_mul u_mul (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .mul_valid_i(mul_load_i),
+      .mul_valid_i(m_valid_q),
       .mul_hold_i (mul_hold),
-      .mul_op_i   (mul_op_i),
-      .mul_sew_i  (mul_sew_i),
-      .mul_vxrm_i (mul_vxrm_i),
-      .mul_half_i (mul_half_i),
-      .mul_a_i    (mul_a_i),
-      .mul_b_i    (mul_b_i),
-      .mul_c_i    (mul_c_i),
+      .mul_op_i   (m_op_q),
+      .mul_sew_i  (m_sew_q),
+      .mul_vxrm_i (m_vxrm_q),
+      .mul_half_i (m_half_q),
+      .mul_a_i    (m_a_q),
+      .mul_b_i    (m_b_q),
+      .mul_c_i    (m_c_q),
       .mul_valid_o(mul_valid),
       .mul_data_o (mul_data),
       .mul_sat_o  (mul_sat)
@@ -352,7 +388,7 @@ module kdy_alu_wb #(
 
   assign w_free_o    = w_free;
   assign r_busy_o    = r_valid_q;
-  assign mul_busy_o  = |mul_tag_valid_q;
+  assign mul_busy_o  = m_valid_q | (|mul_tag_valid_q);
   assign mul_ready_o = ~mul_hold;
   assign div_busy_o  = div_busy_q;
   assign div_ready_o = div_ready;
