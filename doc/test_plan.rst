@@ -118,8 +118,10 @@ from the ISA text.
        an older reduction, dispatched back to back
      - the older instruction reads the old values
    * - ``permute_rate``
-     - slides and whole-register moves at LMUL 8 from an idle unit
-     - one EG written per cycle from the first write to the last
+     - slides and whole-register moves at LMUL 8 from an idle unit, then
+       ``vrgather.vv``, ``vcompress.vm`` and ``vredsum.vs`` at LMUL 8
+     - one EG written per cycle from the first write to the last for the
+       slides and moves; the elements per cycle of the others are printed
    * - ``arith_illegal``
      - widening at LMUL 8 or SEW 64, misaligned wide and narrow groups, the
        overlaps that RVV 1.0 section 5.2 forbids, masked writes to v0,

@@ -679,30 +679,42 @@ void test_permute_rate(Builder& b) {
     const char* name;
     size_t step;
     uint64_t egs;
+    uint64_t elements;
+    bool limited;
   };
   std::vector<Trial> trials;
-  auto measure_next = [&](const char* name, uint64_t egs) {
+  auto measure_next = [&](const char* name, uint64_t egs, uint64_t elements, bool limited) {
     b.settle_next();
-    trials.push_back({name, b.next_step(), egs});
+    trials.push_back({name, b.next_step(), egs, elements, limited});
   };
 
   for (unsigned sew : {8u, 64u}) {
-    b.set(sew, 3, vlmax_of(sew, 3));
-    measure_next("vslideup.vx m8", 16);
+    uint64_t vlmax = vlmax_of(sew, 3);
+    b.set(sew, 3, vlmax);
+    measure_next("vslideup.vx m8", 16, vlmax, true);
     op(b, 0x0E, OPIVX, 16, 8, 0, false, 3);
-    measure_next("vslidedown.vi m8", 16);
+    measure_next("vslidedown.vi m8", 16, vlmax, true);
     op(b, 0x0F, OPIVI, 16, 8, 5, false);
-    measure_next("vslide1up.vx m8", 16);
+    measure_next("vslide1up.vx m8", 16, vlmax, true);
     op(b, 0x0E, OPMVX, 16, 8, 0, false, 7);
-    measure_next("vslide1down.vx m8", 16);
+    measure_next("vslide1down.vx m8", 16, vlmax, true);
     op(b, 0x0F, OPMVX, 16, 8, 0, false, 7);
-    measure_next("vmv8r.v", 16);
+    measure_next("vmv8r.v", 16, vlmax, true);
     op(b, 0x27, OPIVI, 16, 8, 7, false);
-    measure_next("vmv4r.v", 8);
+    measure_next("vmv4r.v", 8, vlmax / 2, true);
     op(b, 0x27, OPIVI, 4, 24, 3, false);
+
+    // Report the rates that have no limit of their own
+    measure_next("vrgather.vv m8", 16, vlmax, false);
+    op(b, 0x0C, OPIVV, 16, 8, 24, false);
+    b.int_op(VMSEQ, VV, 1, 8, 8, 0, false);
+    measure_next("vcompress.vm m8", 16, vlmax, false);
+    op(b, 0x17, OPMVV, 16, 8, 1, false);
+    measure_next("vredsum.vs m8", 1, vlmax, false);
+    op(b, 0x00, OPMVV, 2, 8, 3, false);
   }
 
-  // Writes must come at one EG per cycle from the first to the last
+  // Slides and whole-register moves write one EG per cycle from the first to the last
   b.program.measure = [trials](const Timeline& timeline) -> std::string {
     std::string problem;
     for (const Trial& trial : trials) {
@@ -711,10 +723,13 @@ void test_permute_rate(Builder& b) {
       int64_t dispatch = cycle_of(timeline.dispatch, trial.step);
       if (first < 0 || last < 0 || dispatch < 0) return std::string(trial.name) + " never wrote";
       uint64_t span = static_cast<uint64_t>(last - first + 1);
-      std::printf("[tb] %s: %llu EGs written in %llu cycles, first write %lld cycles after dispatch\n", trial.name,
-                  static_cast<unsigned long long>(trial.egs), static_cast<unsigned long long>(span),
-                  static_cast<long long>(first - dispatch));
-      if (span > trial.egs && problem.empty())
+      uint64_t total = static_cast<uint64_t>(last - dispatch);
+      std::printf("[tb] %s: %llu EGs written in %llu cycles, first write %lld and last write %llu cycles after "
+                  "dispatch, %.2f elements per cycle\n",
+                  trial.name, static_cast<unsigned long long>(trial.egs), static_cast<unsigned long long>(span),
+                  static_cast<long long>(first - dispatch), static_cast<unsigned long long>(total),
+                  static_cast<double>(trial.elements) / static_cast<double>(total ? total : 1));
+      if (trial.limited && span > trial.egs && problem.empty())
         problem = std::string(trial.name) + " took " + std::to_string(span) + " cycles for " +
                   std::to_string(trial.egs) + " EGs";
     }
