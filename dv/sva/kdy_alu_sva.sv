@@ -30,7 +30,7 @@ module kdy_alu_sva (
     input logic [  2:0] opq_head_valid,
     input logic [  1:0] opq_count_a,
     input logic [  1:0] opq_count_b,
-    input logic         opq_count_c,
+    input logic [  1:0] opq_count_c,
     input logic         x_live,
     input logic         x_first,
     input logic [  3:0] x_idx,
@@ -38,8 +38,19 @@ module kdy_alu_sva (
     input logic [  7:0] x_elem,
     input logic [ 15:0] x_v0_row,
     input logic [  3:0] x_slot_first,
-    input logic [101:0] x_ctl,
-    input logic [101:0] x_slot_ctl,
+    input logic [111:0] x_ctl,
+    input logic [111:0] x_slot_ctl,
+    input logic         x_push,
+    input logic         r_load,
+    input logic         r_valid,
+    input logic         r_move,
+    input logic         y_push,
+    input logic         y_write,
+    input logic         y_narrow,
+    input logic         y_half,
+    input logic [  7:0] hold_be,
+    input logic         mul_valid,
+    input logic         mul_tag_valid,
     input logic [  2:0] fetch_slot,
     input logic [ 35:0] fetch_slot_base,
     input logic [ 11:0] fetch_idx,
@@ -54,7 +65,7 @@ module kdy_alu_sva (
   a_opq_b_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req[1] |-> opq_count_b < 2'd3);
   a_opq_c_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req[2] |-> !opq_count_c);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req[2] |-> opq_count_c < 2'd3);
   a_opq_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (opq_pop & ~opq_head_valid) == 3'b000);
 
@@ -107,6 +118,26 @@ module kdy_alu_sva (
   ) && $stable(
       wr_be
   ));
+
+  // The rounding stage and the direct path never meet at the write register
+  a_one_path :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(x_push && r_move));
+  a_direct_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !r_valid);
+  a_round_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_load |-> !r_valid || r_move);
+
+  // Every product leaves the multiplier with its tag
+  a_mul_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid == mul_tag_valid);
+
+  // A narrowing EG is assembled from its low half, then its high half
+  a_narrow_low_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   y_push && y_narrow && !y_write |-> !y_half);
+  a_narrow_hold_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   y_push && y_narrow && !y_half |-> hold_be == 8'd0);
 
   // Require one unbroken run of body bytes on every mask write
   wire [16:0] mask_be_fill = {1'b0, wr_be | (wr_be - 16'd1)};
@@ -167,10 +198,12 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .wr_data(alu_wr_data_o),
     .wr_be(alu_wr_be_o),
     .wr_gnt(alu_wr_gnt_i),
-    .w_last(w_last_q),
-    .w_prog(w_prog_q),
-    .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} : pq_first_q[pq_head_q]),
-    .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} : pq_last_q[pq_head_q]),
+    .w_last(w_last),
+    .w_prog(w_prog),
+    .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} :
+                pq_first_q[pq_head_q] >> pq_mode_q[pq_head_q][M_NARROW]),
+    .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} :
+               pq_last_q[pq_head_q] >> pq_mode_q[pq_head_q][M_NARROW]),
     .head_id(pq_id_q[pq_head_q]),
     .head_mask_dst(pq_need_c_q[pq_head_q]),
     .dst_upd_valid(alu_dst_upd_valid_o),
@@ -192,11 +225,13 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .x_v0_row(x_v0_row_q),
     .x_slot_first(pq_first_q[x_slot_q]),
     .x_ctl({
-      x_op_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_scalar_q, x_dst_base_q, x_id_q,
+      x_op_q, x_mode_q, x_vxrm_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_scalar_q, x_dst_base_q, x_id_q,
       x_end_q, x_first_low_q, x_last_low_q, x_need_a_q, x_need_b_q, x_need_c_q, x_need_v0_q
     }),
     .x_slot_ctl({
       pq_op_q[x_slot_q],
+      pq_mode_q[x_slot_q],
+      pq_vxrm_q[x_slot_q],
       pq_vv_q[x_slot_q],
       pq_vm_q[x_slot_q],
       pq_sew_q[x_slot_q],
@@ -212,6 +247,17 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
       pq_need_c_q[x_slot_q],
       pq_need_v0_q[x_slot_q]
     }),
+    .x_push(x_push),
+    .r_load(x_go & x_fixp),
+    .r_valid(u_wb.r_valid_q),
+    .r_move(u_wb.r_move),
+    .y_push(u_wb.y_push),
+    .y_write(u_wb.y_write),
+    .y_narrow(u_wb.y_narrow),
+    .y_half(u_wb.y_half),
+    .hold_be(u_wb.u_narrow.hold_be_q),
+    .mul_valid(u_wb.mul_valid),
+    .mul_tag_valid(u_wb.mul_tag_valid_q[KDY_MUL_LAT-1]),
     .fetch_slot({u_fetch_c.slot_q, u_fetch_b.slot_q, u_fetch_a.slot_q}),
     .fetch_slot_base({c_base, b_base, a_base}),
     .fetch_idx({u_fetch_c.idx, u_fetch_b.idx, u_fetch_a.idx}),
