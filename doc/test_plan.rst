@@ -129,8 +129,9 @@ from the ISA text.
        logic, ``vmv3r.v``, ``vid.v`` with vs2 not v0), vstart not 0 before
        each instruction that forbids it, FP moves at SEW 16 and vill
      - illegal instruction, with vstart, vl and vtype unchanged
-   * - ``random_arith``, ``random_arith_xlate``
-     - the generated programs, with vstart not 0 before reductions,
+   * - ``random_arith``, ``random_arith_xlate``, ``random_fixed_mul``
+     - the generated programs (``random_fixed_mul`` leaves out the permute
+       pipe's instructions), with vstart not 0 before reductions,
        ``vcompress``, ``viota``, ``vcpop.m``, ``vfirst.m`` and
        ``vmsbf/sif/sof``
      - model results, and an illegal instruction for vstart not 0 where

@@ -431,13 +431,14 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 
 }  // namespace
 
-void random_program(Builder& builder, unsigned length, bool translate, bool arith) {
+void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix) {
   GeneratorState state;
   ArithState arith_state;
+  arith_state.permutes = mix == ArithMix::ALL;
   builder.set(state.sew, state.lmul_code, 256);
   for (unsigned index = 0; index < length; ++index) {
     unsigned roll = static_cast<unsigned>(builder.pick(100));
-    if (arith && roll >= 18 && roll < 80) {
+    if (mix != ArithMix::NONE && roll >= 18 && roll < 80) {
       random_arith(builder, state.sew, state.lmul_code, arith_state);
     } else if (roll < 8) {
       random_vset(builder, state);

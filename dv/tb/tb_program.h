@@ -189,11 +189,14 @@ class Builder {
 
 using TestBuilder = std::function<void(Builder&)>;
 const std::map<std::string, TestBuilder>& tests();
-void random_program(Builder& builder, unsigned length, bool translate, bool arith = false);
+// Mixes of the generated programs
+enum class ArithMix { NONE, INTEGER_PIPE, ALL };
+void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix = ArithMix::NONE);
 
 // Fixed point, multiply, divide, reductions and permutes
 struct ArithState {
   unsigned recent = 8;
+  bool permutes = true;
 };
 void random_arith(Builder& builder, unsigned sew, unsigned lmul_code, ArithState& state);
 void add_arith_tests(std::map<std::string, TestBuilder>& table);

@@ -288,7 +288,7 @@ void random_mask(Builder& b, unsigned sew, int lmul_log, ArithState& state) {
 
 void random_arith(Builder& builder, unsigned sew, unsigned lmul_code, ArithState& state) {
   int lmul_log = lmul_log_of(lmul_code);
-  unsigned roll = static_cast<unsigned>(builder.pick(100));
+  unsigned roll = static_cast<unsigned>(builder.pick(state.permutes ? 100 : 51));
   if (roll < 4) {
     builder.csr(csr_number::VXRM, 5, static_cast<unsigned>(builder.pick(4)), 0, 0);
   } else if (roll < 28) {
@@ -808,7 +808,7 @@ void test_arith_illegal(Builder& b) {
 }
 
 void test_random_arith(Builder& b) {
-  random_program(b, 800, false, true);
+  random_program(b, 800, false, ArithMix::ALL);
 }
 
 void test_random_arith_xlate(Builder& b) {
@@ -816,7 +816,11 @@ void test_random_arith_xlate(Builder& b) {
   b.context.priv = 1;
   b.context.xlate = true;
   b.context.asid = 1;
-  random_program(b, 800, true, true);
+  random_program(b, 800, true, ArithMix::ALL);
+}
+
+void test_random_fixed_mul(Builder& b) {
+  random_program(b, 800, false, ArithMix::INTEGER_PIPE);
 }
 
 }  // namespace
@@ -838,6 +842,7 @@ void add_arith_tests(std::map<std::string, TestBuilder>& table) {
   table["permute_rate"] = test_permute_rate;
   table["arith_illegal"] = test_arith_illegal;
   table["random_arith"] = test_random_arith;
+  table["random_fixed_mul"] = test_random_fixed_mul;
   table["random_arith_xlate"] = test_random_arith_xlate;
 }
 
