@@ -201,9 +201,9 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .w_last(w_last),
     .w_prog(w_prog),
     .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} :
-                pq_first_q[pq_head_q] >> pq_mode_q[pq_head_q][M_NARROW]),
+                pq_first_q[pq_head_q] >> pq_mode_q[pq_head_q][KDY_ALU_M_NARROW]),
     .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} :
-               pq_last_q[pq_head_q] >> pq_mode_q[pq_head_q][M_NARROW]),
+               pq_last_q[pq_head_q] >> pq_mode_q[pq_head_q][KDY_ALU_M_NARROW]),
     .head_id(pq_id_q[pq_head_q]),
     .head_mask_dst(pq_need_c_q[pq_head_q]),
     .dst_upd_valid(alu_dst_upd_valid_o),

@@ -1,3 +1,4 @@
+rtl/alu/kdy_alu_dec.v
 rtl/alu/kdy_alu_fetch.v
 rtl/alu/kdy_alu_widen.v
 rtl/alu/kdy_alu_lane.v

@@ -92,148 +92,73 @@ module kdy_alu (
   wire [EG_W-1:0] iss_s1_base = dsp_iss_bus_i[KDY_ISS_S1_BASE+:EG_W];
   wire [EG_W-1:0] iss_s2_base = dsp_iss_bus_i[KDY_ISS_S2_BASE+:EG_W];
 
-  wire iss_ext2 = (iss_op == KDY_ALU_ZEXT2) | (iss_op == KDY_ALU_SEXT2);
-  wire iss_ext4 = (iss_op == KDY_ALU_ZEXT4) | (iss_op == KDY_ALU_SEXT4);
-  wire iss_ext8 = (iss_op == KDY_ALU_ZEXT8) | (iss_op == KDY_ALU_SEXT8);
-  wire iss_xext = iss_ext2 | iss_ext4 | iss_ext8;
-  wire iss_wide_vv = (iss_op >= KDY_ALU_WADDU) & (iss_op <= KDY_ALU_WSUB);
-  wire iss_wide_wv = (iss_op >= KDY_ALU_WADDUW) & (iss_op <= KDY_ALU_WSUBW);
-  wire iss_narrow = (iss_op >= KDY_ALU_NCLIPU) & (iss_op <= KDY_ALU_NSRA);
-  wire iss_mul = (iss_op >= KDY_ALU_MUL) & (iss_op <= KDY_ALU_SMUL);
-  wire iss_div = (iss_op >= KDY_ALU_DIVU) & (iss_op <= KDY_ALU_REM);
-  wire iss_wmul = ((iss_op >= KDY_ALU_WMUL) & (iss_op <= KDY_ALU_WMULSU)) |
-                  ((iss_op >= KDY_ALU_WMACC) & (iss_op <= KDY_ALU_WMACCUS));
-  wire iss_csrc = ((iss_op >= KDY_ALU_MACC) & (iss_op <= KDY_ALU_NMSUB)) |
-                  ((iss_op >= KDY_ALU_WMACC) & (iss_op <= KDY_ALU_WMACCUS));
-  wire iss_div_signed = (iss_op == KDY_ALU_DIV) | (iss_op == KDY_ALU_REM);
-  wire iss_rem = (iss_op == KDY_ALU_REMU) | (iss_op == KDY_ALU_REM);
-  wire iss_b_half = iss_wide_vv | iss_wide_wv | iss_narrow | iss_wmul;
-  wire [1:0] iss_ext_log = iss_ext8 ? 2'd3 : iss_ext4 ? 2'd2 :
-                           (iss_ext2 | iss_wide_vv | iss_wmul) ? 2'd1 : 2'd0;
-  wire iss_b_signed = (iss_op == KDY_ALU_WADD) | (iss_op == KDY_ALU_WSUB) |
-                      (iss_op == KDY_ALU_WADDW) | (iss_op == KDY_ALU_WSUBW);
-  wire iss_a_signed = (iss_op == KDY_ALU_SEXT2) | (iss_op == KDY_ALU_SEXT4) |
-                      (iss_op == KDY_ALU_SEXT8) | (iss_op == KDY_ALU_WADD) | (iss_op == KDY_ALU_WSUB);
-  wire iss_fixp = (iss_op >= KDY_ALU_SADDU) & (iss_op <= KDY_ALU_NCLIP);
-  wire iss_clip = (iss_op == KDY_ALU_NCLIPU) | (iss_op == KDY_ALU_NCLIP);
-  wire iss_round_signed = (iss_op == KDY_ALU_SADD) | (iss_op == KDY_ALU_SSUB) |
-                          (iss_op == KDY_ALU_NCLIP);
+  wire [6:0] iss_lop;
+  wire [KDY_ALU_MODE_W-1:0] iss_mode;
+  wire [1:0] iss_lsew;
+  wire [1:0] iss_ext_log;
+  wire iss_b_half;
+  wire iss_csrc;
+  wire iss_mask_dst;
+  wire iss_vv;
+  wire iss_need_a;
+  wire iss_need_b;
+  wire [IDX_W-1:0] iss_first;
+  wire [IDX_W-1:0] iss_last;
+  wire [3:0] iss_low_mask;
+  wire [7:0] iss_vl_m1;
 
-  // Lane SEW is the wide SEW of widening and narrowing instructions
-  wire [1:0] iss_lsew = iss_sew + {1'b0, iss_b_half};
-
-  // Map widening and narrowing forms to the lane operation
-  reg [6:0] iss_lop;
-
-  always @* begin
-    case (iss_op)
-      KDY_ALU_WADDU, KDY_ALU_WADD, KDY_ALU_WADDUW, KDY_ALU_WADDW: iss_lop = KDY_ALU_ADD;
-      KDY_ALU_WSUBU, KDY_ALU_WSUB, KDY_ALU_WSUBUW, KDY_ALU_WSUBW: iss_lop = KDY_ALU_SUB;
-      KDY_ALU_NSRL: iss_lop = KDY_ALU_SRL;
-      KDY_ALU_NSRA: iss_lop = KDY_ALU_SRA;
-      KDY_ALU_NCLIPU: iss_lop = KDY_ALU_SSRL;
-      KDY_ALU_NCLIP: iss_lop = KDY_ALU_SSRA;
-      default: iss_lop = iss_op;
-    endcase
-  end
-
-  // Mode bits carried with each instruction
-  localparam MODE_W = 13;
-  localparam M_A_SIGNED = 0;
-  localparam M_B_HALF = 1;
-  localparam M_B_SIGNED = 2;
-  localparam M_NARROW = 3;
-  localparam M_FIXP = 4;
-  localparam M_CLIP = 5;
-  localparam M_RSIGNED = 6;
-  localparam M_MUL = 7;
-  localparam M_DIV = 8;
-  localparam M_WMUL = 9;
-  localparam M_CSRC = 10;
-  localparam M_DSIGNED = 11;
-  localparam M_REM = 12;
-
-  wire [MODE_W-1:0] iss_mode = {
-    iss_rem,
-    iss_div_signed,
-    iss_csrc,
-    iss_wmul,
-    iss_div,
-    iss_mul,
-    iss_round_signed,
-    iss_clip,
-    iss_fixp,
-    iss_narrow,
-    iss_b_signed,
-    iss_b_half,
-    iss_a_signed
-  };
-  wire iss_mask_dst = (iss_op == KDY_ALU_MADC) | (iss_op == KDY_ALU_MSBC) |
-                      ((iss_op >= KDY_ALU_MSEQ) & (iss_op <= KDY_ALU_MSGT));
-  wire iss_move = (iss_op == KDY_ALU_MV) | ((iss_op == KDY_ALU_MERGE) & iss_vm);
-  wire iss_vv = (iss_opsrc == KDY_OPSRC_VV);
-  wire iss_need_a = ~iss_move;
-  wire iss_need_b = iss_vv & ~iss_xext;
-
-  // Body in micro-op numbers, one micro-op per SEW element group
-  reg [IDX_W-1:0] iss_first;
-  reg [IDX_W-1:0] iss_last;
-
-  // A vl of 256 wraps to 255 here, which is still the last element
-  wire [7:0] iss_vl_m1 = iss_vl - 1'b1;
-
-  always @* begin
-    case (iss_lsew)
-      2'd0: begin
-        iss_first = iss_vstart[7:4];
-        iss_last  = iss_vl_m1[7:4];
-      end
-      2'd1: begin
-        iss_first = iss_vstart[6:3];
-        iss_last  = iss_vl_m1[6:3];
-      end
-      2'd2: begin
-        iss_first = iss_vstart[5:2];
-        iss_last  = iss_vl_m1[5:2];
-      end
-      default: begin
-        iss_first = iss_vstart[4:1];
-        iss_last  = iss_vl_m1[4:1];
-      end
-    endcase
-  end
-
-  wire [       3:0] iss_low_mask = 4'hf >> iss_lsew;
+  kdy_alu_dec u_dec (
+      .op_i      (iss_op),
+      .opsrc_i   (iss_opsrc),
+      .vm_i      (iss_vm),
+      .sew_i     (iss_sew),
+      .vl_i      (iss_vl),
+      .vstart_i  (iss_vstart),
+      .lop_o     (iss_lop),
+      .mode_o    (iss_mode),
+      .lsew_o    (iss_lsew),
+      .ext_log_o (iss_ext_log),
+      .b_half_o  (iss_b_half),
+      .csrc_o    (iss_csrc),
+      .mask_dst_o(iss_mask_dst),
+      .vv_o      (iss_vv),
+      .need_a_o  (iss_need_a),
+      .need_b_o  (iss_need_b),
+      .first_o   (iss_first),
+      .last_o    (iss_last),
+      .low_mask_o(iss_low_mask),
+      .vl_m1_o   (iss_vl_m1)
+  );
 
   // Pipe queue
-  reg  [       1:0] pq_valid_q;
-  reg               pq_head_q;
-  reg               pq_tail_q;
-  reg  [  ID_W-1:0] pq_id_q                         [0:1];
-  reg  [       6:0] pq_op_q                         [0:1];
-  reg  [MODE_W-1:0] pq_mode_q                       [0:1];
-  reg  [       1:0] pq_vxrm_q                       [0:1];
-  reg               pq_vv_q                         [0:1];
-  reg               pq_vm_q                         [0:1];
-  reg  [       1:0] pq_sew_q                        [0:1];
-  reg  [       1:0] pq_ext_log_q                    [0:1];
-  reg  [      63:0] pq_scalar_q                     [0:1];
-  reg  [  EG_W-1:0] pq_dst_base_q                   [0:1];
-  reg  [  EG_W-1:0] pq_s1_base_q                    [0:1];
-  reg  [  EG_W-1:0] pq_s2_base_q                    [0:1];
-  reg  [ IDX_W-1:0] pq_first_q                      [0:1];
-  reg  [ IDX_W-1:0] pq_last_q                       [0:1];
-  reg  [       3:0] pq_first_low_q                  [0:1];
-  reg  [       3:0] pq_last_low_q                   [0:1];
-  reg               pq_mfirst_q                     [0:1];
-  reg               pq_mlast_q                      [0:1];
-  reg  [       1:0] pq_need_a_q;
-  reg  [       1:0] pq_need_b_q;
-  reg  [       1:0] pq_need_c_q;
-  reg  [       1:0] pq_need_cf_q;
-  reg  [       1:0] pq_need_v0_q;
+  reg  [               1:0] pq_valid_q;
+  reg                       pq_head_q;
+  reg                       pq_tail_q;
+  reg  [          ID_W-1:0] pq_id_q       [0:1];
+  reg  [               6:0] pq_op_q       [0:1];
+  reg  [KDY_ALU_MODE_W-1:0] pq_mode_q     [0:1];
+  reg  [               1:0] pq_vxrm_q     [0:1];
+  reg                       pq_vv_q       [0:1];
+  reg                       pq_vm_q       [0:1];
+  reg  [               1:0] pq_sew_q      [0:1];
+  reg  [               1:0] pq_ext_log_q  [0:1];
+  reg  [              63:0] pq_scalar_q   [0:1];
+  reg  [          EG_W-1:0] pq_dst_base_q [0:1];
+  reg  [          EG_W-1:0] pq_s1_base_q  [0:1];
+  reg  [          EG_W-1:0] pq_s2_base_q  [0:1];
+  reg  [         IDX_W-1:0] pq_first_q    [0:1];
+  reg  [         IDX_W-1:0] pq_last_q     [0:1];
+  reg  [               3:0] pq_first_low_q[0:1];
+  reg  [               3:0] pq_last_low_q [0:1];
+  reg                       pq_mfirst_q   [0:1];
+  reg                       pq_mlast_q    [0:1];
+  reg  [               1:0] pq_need_a_q;
+  reg  [               1:0] pq_need_b_q;
+  reg  [               1:0] pq_need_c_q;
+  reg  [               1:0] pq_need_cf_q;
+  reg  [               1:0] pq_need_v0_q;
 
-  wire              done_fire;
+  wire                      done_fire;
 
   assign alu_room_o = ~(pq_valid_q[0] & pq_valid_q[1]);
   assign alu_idle_o = ~(pq_valid_q[0] | pq_valid_q[1]);
@@ -297,10 +222,10 @@ module kdy_alu (
   wire [2*IDX_W-1:0] a_first = {pq_first_q[1] >> pq_ext_log_q[1], pq_first_q[0] >> pq_ext_log_q[0]};
   wire [2*IDX_W-1:0] a_last = {pq_last_q[1] >> pq_ext_log_q[1], pq_last_q[0] >> pq_ext_log_q[0]};
   wire [2*IDX_W-1:0] b_first = {
-    pq_first_q[1] >> pq_mode_q[1][M_B_HALF], pq_first_q[0] >> pq_mode_q[0][M_B_HALF]
+    pq_first_q[1] >> pq_mode_q[1][KDY_ALU_M_B_HALF], pq_first_q[0] >> pq_mode_q[0][KDY_ALU_M_B_HALF]
   };
   wire [2*IDX_W-1:0] b_last = {
-    pq_last_q[1] >> pq_mode_q[1][M_B_HALF], pq_last_q[0] >> pq_mode_q[0][M_B_HALF]
+    pq_last_q[1] >> pq_mode_q[1][KDY_ALU_M_B_HALF], pq_last_q[0] >> pq_mode_q[0][KDY_ALU_M_B_HALF]
   };
   wire [2*IDX_W-1:0] c_first = {
     pq_need_c_q[1] ? {3'd0, pq_mfirst_q[1]} : pq_first_q[1],
@@ -454,7 +379,7 @@ module kdy_alu (
   reg x_need_c_q;
   reg x_need_v0_q;
   reg [6:0] x_op_q;
-  reg [MODE_W-1:0] x_mode_q;
+  reg [KDY_ALU_MODE_W-1:0] x_mode_q;
   reg [1:0] x_vxrm_q;
   reg x_vv_q;
   reg x_vm_q;
@@ -471,13 +396,13 @@ module kdy_alu (
   // every micro-op waits for the write register to free
   wire x_live = pq_valid_q[x_slot_q];
   wire [6:0] x_op = x_op_q;
-  wire x_b_half = x_mode_q[M_B_HALF];
-  wire x_narrow = x_mode_q[M_NARROW];
-  wire x_fixp = x_mode_q[M_FIXP];
-  wire x_mul = x_mode_q[M_MUL];
-  wire x_div = x_mode_q[M_DIV];
-  wire x_csrc = x_mode_q[M_CSRC];
-  wire [1:0] x_src_sew = x_sew_q - {1'b0, x_mode_q[M_WMUL]};
+  wire x_b_half = x_mode_q[KDY_ALU_M_B_HALF];
+  wire x_narrow = x_mode_q[KDY_ALU_M_NARROW];
+  wire x_fixp = x_mode_q[KDY_ALU_M_FIXP];
+  wire x_mul = x_mode_q[KDY_ALU_M_MUL];
+  wire x_div = x_mode_q[KDY_ALU_M_DIV];
+  wire x_csrc = x_mode_q[KDY_ALU_M_CSRC];
+  wire [1:0] x_src_sew = x_sew_q - {1'b0, x_mode_q[KDY_ALU_M_WMUL]};
   wire [1:0] x_sew = x_sew_q;
   wire x_vm = x_vm_q;
   wire [1:0] x_ext_log = x_ext_log_q;
@@ -640,10 +565,10 @@ module kdy_alu (
       .vv_i      (x_vv_q),
       .sew_i     (x_src_sew),
       .a_log_i   (x_ext_log),
-      .a_signed_i(x_mode_q[M_A_SIGNED]),
+      .a_signed_i(x_mode_q[KDY_ALU_M_A_SIGNED]),
       .a_part_i  (x_part[2:0]),
       .b_half_i  (x_b_half & ~x_mul),
-      .b_signed_i(x_mode_q[M_B_SIGNED]),
+      .b_signed_i(x_mode_q[KDY_ALU_M_B_SIGNED]),
       .b_part_i  (x_idx[0]),
       .a_o       (x_a),
       .b_o       (x_b)
@@ -802,8 +727,8 @@ module kdy_alu (
       .r_sat_lo_i  (lane_sat_lo),
       .r_act_i     (elem_be),
       .r_sew_i     (x_sew),
-      .r_signed_i  (x_mode_q[M_RSIGNED]),
-      .r_clip_i    (x_mode_q[M_CLIP]),
+      .r_signed_i  (x_mode_q[KDY_ALU_M_RSIGNED]),
+      .r_clip_i    (x_mode_q[KDY_ALU_M_CLIP]),
       .mul_load_i  (x_go & x_mul),
       .mul_op_i    (x_op[KDY_MUL_OP_W-1:0]),
       .mul_sew_i   (x_src_sew),
@@ -814,8 +739,8 @@ module kdy_alu (
       .mul_c_i     (c_head),
       .div_load_i  (x_go & x_div),
       .div_sew_i   (x_sew),
-      .div_signed_i(x_mode_q[M_DSIGNED]),
-      .div_rem_i   (x_mode_q[M_REM]),
+      .div_signed_i(x_mode_q[KDY_ALU_M_DSIGNED]),
+      .div_rem_i   (x_mode_q[KDY_ALU_M_REM]),
       .div_active_i(elem_be),
       .div_a_i     (a_head),
       .div_b_i     (x_b),

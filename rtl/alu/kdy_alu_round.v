@@ -96,6 +96,8 @@ module kdy_alu_round (
   reg [BYTES-1:0] clip_hi;
   reg [BYTES-1:0] clip_lo;
   reg [3:0] base;
+  reg [3:0] narrow_top;
+  reg [3:0] wide_top;
   reg narrow_sign;
   reg wide_sign;
   reg out_of_range;
@@ -103,8 +105,10 @@ module kdy_alu_round (
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
       base = j[3:0] & ~elem_mask;
-      narrow_sign = rounded[8*(base|narrow_mask)+7];
-      wide_sign = rounded[8*(base|elem_mask)+7];
+      narrow_top = base | narrow_mask;
+      wide_top = base | elem_mask;
+      narrow_sign = rounded[{narrow_top, 3'd7}];
+      wide_sign = rounded[{wide_top, 3'd7}];
       out_of_range = 1'b0;
       for (k = 0; k < BYTES; k = k + 1) begin
         if (((k[3:0] & ~elem_mask) == base) && ((k[3:0] & elem_mask) > narrow_mask)) begin

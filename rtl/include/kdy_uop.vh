@@ -84,6 +84,22 @@ localparam [6:0] KDY_ALU_WADDW  = 7'd52;
 localparam [6:0] KDY_ALU_WSUBUW = 7'd53;
 localparam [6:0] KDY_ALU_WSUBW  = 7'd54;
 
+// Integer pipe mode bits, decoded at issue and kept per instruction
+localparam KDY_ALU_MODE_W      = 13;
+localparam KDY_ALU_M_A_SIGNED  = 0;
+localparam KDY_ALU_M_B_HALF    = 1;
+localparam KDY_ALU_M_B_SIGNED  = 2;
+localparam KDY_ALU_M_NARROW    = 3;
+localparam KDY_ALU_M_FIXP      = 4;
+localparam KDY_ALU_M_CLIP      = 5;
+localparam KDY_ALU_M_RSIGNED   = 6;
+localparam KDY_ALU_M_MUL       = 7;
+localparam KDY_ALU_M_DIV       = 8;
+localparam KDY_ALU_M_WMUL      = 9;
+localparam KDY_ALU_M_CSRC      = 10;
+localparam KDY_ALU_M_DSIGNED   = 11;
+localparam KDY_ALU_M_REM       = 12;
+
 // Multiplier and divider
 localparam [6:0] KDY_ALU_MUL     = 7'd64;
 localparam [6:0] KDY_ALU_MULH    = 7'd65;
