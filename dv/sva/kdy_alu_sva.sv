@@ -51,6 +51,13 @@ module kdy_alu_sva (
     input logic [  7:0] hold_be,
     input logic         mul_valid,
     input logic         mul_tag_valid,
+    input logic         mul_busy,
+    input logic         div_load,
+    input logic         div_ready,
+    input logic         div_busy,
+    input logic         div_valid,
+    input logic         div_move,
+    input logic [127:0] div_data,
     input logic [  2:0] fetch_slot,
     input logic [ 35:0] fetch_slot_base,
     input logic [ 11:0] fetch_idx,
@@ -130,6 +137,21 @@ module kdy_alu_sva (
   // Every product leaves the multiplier with its tag
   a_mul_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid == mul_tag_valid);
+
+  // Only one result path holds micro-ops at a time
+  a_one_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({r_valid, mul_busy, div_busy}));
+
+  // The divider takes an EG only when idle and holds its result until taken
+  a_div_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_load |-> div_ready && !div_busy);
+  a_div_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   div_valid && !div_move |=> div_valid && $stable(
+      div_data
+  ));
+  a_div_tagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_valid |-> div_busy);
 
   // A narrowing EG is assembled from its low half, then its high half
   a_narrow_low_first :
@@ -258,6 +280,13 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .hold_be(u_wb.u_narrow.hold_be_q),
     .mul_valid(u_wb.mul_valid),
     .mul_tag_valid(u_wb.mul_tag_valid_q[KDY_MUL_LAT-1]),
+    .mul_busy(u_wb.mul_busy_o),
+    .div_load(x_go & x_div),
+    .div_ready(u_wb.div_ready),
+    .div_busy(u_wb.div_busy_q),
+    .div_valid(u_wb.div_valid),
+    .div_move(u_wb.div_move),
+    .div_data(u_wb.div_data),
     .fetch_slot({u_fetch_c.slot_q, u_fetch_b.slot_q, u_fetch_a.slot_q}),
     .fetch_slot_base({c_base, b_base, a_base}),
     .fetch_idx({u_fetch_c.idx, u_fetch_b.idx, u_fetch_a.idx}),

@@ -104,30 +104,32 @@ module kdy_alu (
   wire iss_need_b;
   wire [IDX_W-1:0] iss_first;
   wire [IDX_W-1:0] iss_last;
-  wire [3:0] iss_low_mask;
-  wire [7:0] iss_vl_m1;
+  wire [3:0] iss_first_low;
+  wire [3:0] iss_last_low;
+  wire iss_mlast;
 
   kdy_alu_dec u_dec (
-      .op_i      (iss_op),
-      .opsrc_i   (iss_opsrc),
-      .vm_i      (iss_vm),
-      .sew_i     (iss_sew),
-      .vl_i      (iss_vl),
-      .vstart_i  (iss_vstart),
-      .lop_o     (iss_lop),
-      .mode_o    (iss_mode),
-      .lsew_o    (iss_lsew),
-      .ext_log_o (iss_ext_log),
-      .b_half_o  (iss_b_half),
-      .csrc_o    (iss_csrc),
-      .mask_dst_o(iss_mask_dst),
-      .vv_o      (iss_vv),
-      .need_a_o  (iss_need_a),
-      .need_b_o  (iss_need_b),
-      .first_o   (iss_first),
-      .last_o    (iss_last),
-      .low_mask_o(iss_low_mask),
-      .vl_m1_o   (iss_vl_m1)
+      .op_i       (iss_op),
+      .opsrc_i    (iss_opsrc),
+      .vm_i       (iss_vm),
+      .sew_i      (iss_sew),
+      .vl_i       (iss_vl),
+      .vstart_i   (iss_vstart),
+      .lop_o      (iss_lop),
+      .mode_o     (iss_mode),
+      .lsew_o     (iss_lsew),
+      .ext_log_o  (iss_ext_log),
+      .b_half_o   (iss_b_half),
+      .csrc_o     (iss_csrc),
+      .mask_dst_o (iss_mask_dst),
+      .vv_o       (iss_vv),
+      .need_a_o   (iss_need_a),
+      .need_b_o   (iss_need_b),
+      .first_o    (iss_first),
+      .last_o     (iss_last),
+      .first_low_o(iss_first_low),
+      .last_low_o (iss_last_low),
+      .mlast_o    (iss_mlast)
   );
 
   // Pipe queue
@@ -208,10 +210,10 @@ module kdy_alu (
       pq_s2_base_q[pq_tail_q]   <= iss_s2_base;
       pq_first_q[pq_tail_q]     <= iss_first;
       pq_last_q[pq_tail_q]      <= iss_last;
-      pq_first_low_q[pq_tail_q] <= iss_vstart[3:0] & iss_low_mask;
-      pq_last_low_q[pq_tail_q]  <= iss_vl_m1[3:0] & iss_low_mask;
+      pq_first_low_q[pq_tail_q] <= iss_first_low;
+      pq_last_low_q[pq_tail_q]  <= iss_last_low;
       pq_mfirst_q[pq_tail_q]    <= iss_vstart[7];
-      pq_mlast_q[pq_tail_q]     <= iss_vl_m1[7];
+      pq_mlast_q[pq_tail_q]     <= iss_mlast;
     end
   end
 
@@ -534,8 +536,8 @@ module kdy_alu (
         x_dst_base_q  <= iss_dst_base;
         x_id_q        <= seq_iss_id_i;
         x_end_q       <= iss_last;
-        x_first_low_q <= iss_vstart[3:0] & iss_low_mask;
-        x_last_low_q  <= iss_vl_m1[3:0] & iss_low_mask;
+        x_first_low_q <= iss_first_low;
+        x_last_low_q  <= iss_last_low;
       end else begin
         x_op_q        <= pq_op_q[x_other];
         x_mode_q      <= pq_mode_q[x_other];

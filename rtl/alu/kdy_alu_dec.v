@@ -19,8 +19,9 @@ module kdy_alu_dec (
     need_b_o,
     first_o,
     last_o,
-    low_mask_o,
-    vl_m1_o
+    first_low_o,
+    last_low_o,
+    mlast_o
 );
 
   // Shared tables define more constants than one unit uses
@@ -47,8 +48,9 @@ module kdy_alu_dec (
   output wire need_b_o;
   output reg [3:0] first_o;
   output reg [3:0] last_o;
-  output wire [3:0] low_mask_o;
-  output wire [7:0] vl_m1_o;
+  output wire [3:0] first_low_o;
+  output wire [3:0] last_low_o;
+  output wire mlast_o;
 
   // Classify the operation
   wire ext2 = (op_i == KDY_ALU_ZEXT2) | (op_i == KDY_ALU_SEXT2);
@@ -119,29 +121,32 @@ module kdy_alu_dec (
 
   // Find the body in micro-op numbers, one micro-op per lane-SEW element
   // group. A vl of 256 wraps to 255 here, which is still the last element.
-  assign vl_m1_o = vl_i - 1'b1;
+  wire [7:0] vl_m1 = vl_i - 1'b1;
+  wire [3:0] low_mask = 4'hf >> lsew_o;
 
   always @* begin
     case (lsew_o)
       2'd0: begin
         first_o = vstart_i[7:4];
-        last_o  = vl_m1_o[7:4];
+        last_o  = vl_m1[7:4];
       end
       2'd1: begin
         first_o = vstart_i[6:3];
-        last_o  = vl_m1_o[6:3];
+        last_o  = vl_m1[6:3];
       end
       2'd2: begin
         first_o = vstart_i[5:2];
-        last_o  = vl_m1_o[5:2];
+        last_o  = vl_m1[5:2];
       end
       default: begin
         first_o = vstart_i[4:1];
-        last_o  = vl_m1_o[4:1];
+        last_o  = vl_m1[4:1];
       end
     endcase
   end
 
-  assign low_mask_o = 4'hf >> lsew_o;
+  assign first_low_o = vstart_i[3:0] & low_mask;
+  assign last_low_o = vl_m1[3:0] & low_mask;
+  assign mlast_o = vl_m1[7];
 
 endmodule
