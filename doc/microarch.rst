@@ -99,7 +99,7 @@ Issue bus
      - 3
      - ``KDY_PIPE_*``
    * - OP
-     - 6
+     - 7
      - ``KDY_ALU_*`` for the integer pipe
    * - OPSRC
      - 2
@@ -280,9 +280,36 @@ restarts when the load unit wins the bank or stops asking for it.
 Integer pipe
 ------------
 
-``kdy_alu`` holds the two-entry pipe queue, the micro-op sequencer, one
-operand queue per source, both 64-bit lanes, the mask collector and the
-result register. It walks the body EGs of the head instruction in order. For
+``kdy_alu`` holds the two-entry pipe queue, the micro-op sequencer and
+the execute stage, and instantiates the rest of the pipe:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``kdy_alu_dec``
+     - issue decode into the lane operation, the mode bits
+       (``KDY_ALU_M_*``) and the body in micro-op numbers
+   * - ``kdy_alu_fetch``
+     - operand fetch and queue, one per source (A, B, C)
+   * - ``kdy_alu_widen``
+     - operand widening and the scalar repeat
+   * - ``kdy_alu_lane``
+     - one 64-bit lane
+   * - ``kdy_alu_mask``
+     - mask result collector
+   * - ``kdy_alu_wb``
+     - the rounding stage, the multiplier and divider paths and the write
+       register
+   * - ``kdy_alu_round``
+     - fixed-point rounding and saturation
+   * - ``kdy_alu_narrow``
+     - narrowing assembly
+   * - ``kdy_alu_srcprog``
+     - source progress reports
+
+The pipe walks the body EGs of the head instruction in order. For
 each source it fetches the EG into its operand queue as soon as the check
 port allows it and the bank is granted, so two sources on the same bank
 sequence settle into a one-cycle skew. The lanes take a micro-op when its
