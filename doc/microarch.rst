@@ -338,8 +338,8 @@ sent to the pipe has a non-empty body.
 Widening and narrowing. The lanes always work at the wider SEW (the lane
 SEW). A widening instruction steps through its destination EGs, and each
 narrow source EG feeds two of them, low half first. A narrowing instruction
-steps through the EGs of its wide source (vs2), and ``kdy_alu_narrow``
-holds the low half of each destination EG until the high half arrives, so
+steps through the EGs of its wide source (vs2) and passes the rounding
+stage, after which ``kdy_alu_narrow`` holds the low half of each destination EG until the high half arrives, so
 the destination EG is written once. vs1 of a narrowing instruction is read
 one EG for every two micro-ops, like a widening source. Because a
 destination EG is written only after every source EG that feeds it has been
@@ -357,10 +357,11 @@ which meet at the write register (``kdy_alu_wb``):
      - Operations
      - Cycles from execute to the write register
    * - direct
-     - single-width, widening and mask operations, vnsrl and vnsra
+     - single-width, widening and mask operations
      - 1
    * - rounding stage (``kdy_alu_round``)
-     - saturating and averaging adds, vssrl, vssra, vnclip and vnclipu
+     - saturating and averaging adds, scaling shifts and every narrowing
+       instruction
      - 2
    * - multiplier (``kdy_mul``)
      - every multiply, multiply-add and vsmul

@@ -38,8 +38,8 @@ module kdy_alu_sva (
     input logic [  7:0] x_elem,
     input logic [ 15:0] x_v0_row,
     input logic [  3:0] x_slot_first,
-    input logic [111:0] x_ctl,
-    input logic [111:0] x_slot_ctl,
+    input logic [ 53:0] x_ctl,
+    input logic [ 53:0] x_slot_ctl,
     input logic         x_push,
     input logic         r_load,
     input logic         r_valid,
@@ -48,6 +48,7 @@ module kdy_alu_sva (
     input logic         y_write,
     input logic         y_narrow,
     input logic         y_half,
+    input logic         x_narrow,
     input logic [  7:0] hold_be,
     input logic         mul_valid,
     input logic         mul_tag_valid,
@@ -129,6 +130,8 @@ module kdy_alu_sva (
   // The rounding stage and the direct path never meet at the write register
   a_one_path :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(x_push && r_move));
+  a_direct_wide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !x_narrow);
   a_direct_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !r_valid);
   a_round_room :
@@ -247,7 +250,7 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .x_v0_row(x_v0_row_q),
     .x_slot_first(pq_first_q[x_slot_q]),
     .x_ctl({
-      x_op_q, x_mode_q, x_vxrm_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_scalar_q, x_dst_base_q, x_id_q,
+      x_op_q, x_mode_q, x_vxrm_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_dst_base_q, x_id_q,
       x_end_q, x_first_low_q, x_last_low_q, x_need_a_q, x_need_b_q, x_need_c_q, x_need_v0_q
     }),
     .x_slot_ctl({
@@ -258,7 +261,6 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
       pq_vm_q[x_slot_q],
       pq_sew_q[x_slot_q],
       pq_ext_log_q[x_slot_q],
-      pq_scalar_q[x_slot_q],
       pq_dst_base_q[x_slot_q],
       pq_id_q[x_slot_q],
       pq_last_q[x_slot_q],
@@ -273,10 +275,11 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .r_load(x_go & x_fixp),
     .r_valid(u_wb.r_valid_q),
     .r_move(u_wb.r_move),
-    .y_push(u_wb.y_push),
-    .y_write(u_wb.y_write),
-    .y_narrow(u_wb.y_narrow),
-    .y_half(u_wb.y_half),
+    .y_push(u_wb.u_push),
+    .y_write(u_wb.u_narrow.write_i),
+    .y_narrow(u_wb.u_narrow.narrow_i),
+    .y_half(u_wb.u_narrow.half_i),
+    .x_narrow(x_narrow),
     .hold_be(u_wb.u_narrow.hold_be_q),
     .mul_valid(u_wb.mul_valid),
     .mul_tag_valid(u_wb.mul_tag_valid_q[KDY_MUL_LAT-1]),

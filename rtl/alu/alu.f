@@ -1,5 +1,6 @@
 rtl/alu/kdy_alu_dec.v
 rtl/alu/kdy_alu_fetch.v
+rtl/alu/kdy_alu_repeat.v
 rtl/alu/kdy_alu_widen.v
 rtl/alu/kdy_alu_lane.v
 rtl/alu/kdy_alu_round.v

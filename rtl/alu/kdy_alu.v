@@ -387,7 +387,7 @@ module kdy_alu (
   reg x_vm_q;
   reg [1:0] x_sew_q;
   reg [1:0] x_ext_log_q;
-  reg [63:0] x_scalar_q;
+  reg [DATA_W-1:0] x_brep_q;
   reg [EG_W-1:0] x_dst_base_q;
   reg [ID_W-1:0] x_id_q;
   reg [IDX_W-1:0] x_end_q;
@@ -532,7 +532,6 @@ module kdy_alu (
         x_vm_q        <= iss_vm;
         x_sew_q       <= iss_lsew;
         x_ext_log_q   <= iss_ext_log;
-        x_scalar_q    <= iss_scalar;
         x_dst_base_q  <= iss_dst_base;
         x_id_q        <= seq_iss_id_i;
         x_end_q       <= iss_last;
@@ -546,13 +545,34 @@ module kdy_alu (
         x_vm_q        <= pq_vm_q[x_other];
         x_sew_q       <= pq_sew_q[x_other];
         x_ext_log_q   <= pq_ext_log_q[x_other];
-        x_scalar_q    <= pq_scalar_q[x_other];
         x_dst_base_q  <= pq_dst_base_q[x_other];
         x_id_q        <= pq_id_q[x_other];
         x_end_q       <= pq_last_q[x_other];
         x_first_low_q <= pq_first_low_q[x_other];
         x_last_low_q  <= pq_last_low_q[x_other];
       end
+    end
+  end
+
+  // Repeat the scalar operand when the slot is entered, which keeps the
+  // repeat out of the execute stage
+  wire [63:0] load_scalar = x_from_iss ? iss_scalar : pq_scalar_q[x_other];
+  wire [1:0] load_sew = x_from_iss ? iss_lsew : pq_sew_q[x_other];
+  wire [KDY_ALU_MODE_W-1:0] load_mode = x_from_iss ? iss_mode : pq_mode_q[x_other];
+  wire load_mul = load_mode[KDY_ALU_M_MUL];
+  wire [DATA_W-1:0] load_brep;
+
+  kdy_alu_repeat u_repeat (
+      .scalar_i(load_scalar),
+      .sew_i   (load_sew - {1'b0, load_mode[KDY_ALU_M_WMUL]}),
+      .extend_i(load_mode[KDY_ALU_M_B_HALF] & ~load_mul),
+      .signed_i(load_mode[KDY_ALU_M_B_SIGNED]),
+      .data_o  (load_brep)
+  );
+
+  always @(posedge clk_i) begin
+    if (x_load) begin
+      x_brep_q <= load_brep;
     end
   end
 
@@ -563,7 +583,7 @@ module kdy_alu (
   kdy_alu_widen u_widen (
       .a_i       (a_head),
       .b_i       (b_head),
-      .scalar_i  (x_scalar_q),
+      .scalar_i  (x_brep_q),
       .vv_i      (x_vv_q),
       .sew_i     (x_src_sew),
       .a_log_i   (x_ext_log),

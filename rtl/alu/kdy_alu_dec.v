@@ -74,7 +74,7 @@ module kdy_alu_dec (
                       (op_i == KDY_ALU_WADDW) | (op_i == KDY_ALU_WSUBW);
   wire a_signed = (op_i == KDY_ALU_SEXT2) | (op_i == KDY_ALU_SEXT4) |
                       (op_i == KDY_ALU_SEXT8) | (op_i == KDY_ALU_WADD) | (op_i == KDY_ALU_WSUB);
-  wire fixp = (op_i >= KDY_ALU_SADDU) & (op_i <= KDY_ALU_NCLIP);
+  wire fixp = (op_i >= KDY_ALU_SADDU) & (op_i <= KDY_ALU_NSRA);
   wire clip = (op_i == KDY_ALU_NCLIPU) | (op_i == KDY_ALU_NCLIP);
   wire round_signed = (op_i == KDY_ALU_SADD) | (op_i == KDY_ALU_SSUB) | (op_i == KDY_ALU_NCLIP);
 

@@ -285,62 +285,63 @@ module kdy_alu_wb #(
       .div_data_o  (div_data)
   );
 
-  // Take the micro-op that reaches the write register this cycle. The
-  // execute stage lets only one result class be in flight, so at most one
-  // of these is set.
-  wire y_push = x_push_i | r_move | mul_move | div_move;
-  reg [TAG_W-1:0] y_tag;
-  reg y_last;
-  reg [DATA_W-1:0] y_data;
-  reg y_sat;
+  // Pick the result of the unit that hands one over. The execute stage lets
+  // only one result path hold micro-ops, so at most one of these moves.
+  wire u_push = r_move | mul_move | div_move;
+  reg [TAG_W-1:0] u_tag;
+  reg u_last;
+  reg [DATA_W-1:0] u_data;
+  reg u_sat;
 
   always @* begin
-    y_tag  = x_tag_i;
-    y_last = x_last_i;
-    y_data = x_data_i;
-    y_sat  = 1'b0;
+    u_tag  = div_tag_q;
+    u_last = div_last_q;
+    u_data = div_data;
+    u_sat  = 1'b0;
     if (r_move) begin
-      y_tag  = r_tag_q;
-      y_last = r_last_q;
-      y_data = r_res;
-      y_sat  = r_sat;
+      u_tag  = r_tag_q;
+      u_last = r_last_q;
+      u_data = r_res;
+      u_sat  = r_sat;
     end else if (mul_move) begin
-      y_tag  = mul_tag;
-      y_last = mul_last_q[KDY_MUL_LAT-1];
-      y_data = mul_data;
-      y_sat  = mul_out_sat;
-    end else if (div_move) begin
-      y_tag  = div_tag_q;
-      y_last = div_last_q;
-      y_data = div_data;
+      u_tag  = mul_tag;
+      u_last = mul_last_q[KDY_MUL_LAT-1];
+      u_data = mul_data;
+      u_sat  = mul_out_sat;
     end
   end
 
-  wire y_narrow = y_tag[TAG_W-1];
-  wire y_half = y_tag[TAG_W-2];
-  wire y_write = y_tag[TAG_W-3];
-  wire [1:0] y_sew = y_tag[TAG_W-4-:2];
-  wire [BYTES-1:0] y_be = y_tag[TAG_W-6-:BYTES];
-  wire [EG_W-1:0] y_eg = y_tag[ID_W+PROG_W+:EG_W];
-  wire [ID_W-1:0] y_id = y_tag[PROG_W+:ID_W];
-  wire [PROG_W-1:0] y_prog = y_tag[0+:PROG_W];
-
-  wire [DATA_W-1:0] y_wr_data;
-  wire [BYTES-1:0] y_wr_be;
+  // Assemble narrowing results, which always come from the rounding stage
+  wire [DATA_W-1:0] u_wr_data;
+  wire [ BYTES-1:0] u_wr_be;
 
   kdy_alu_narrow u_narrow (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .push_i  (y_push),
-      .narrow_i(y_narrow),
-      .half_i  (y_half),
-      .write_i (y_write),
-      .sew_i   (y_sew),
-      .data_i  (y_data),
-      .be_i    (y_be),
-      .data_o  (y_wr_data),
-      .be_o    (y_wr_be)
+      .push_i  (u_push),
+      .narrow_i(u_tag[TAG_W-1]),
+      .half_i  (u_tag[TAG_W-2]),
+      .write_i (u_tag[TAG_W-3]),
+      .sew_i   (u_tag[TAG_W-4-:2]),
+      .data_i  (u_data),
+      .be_i    (u_tag[TAG_W-6-:BYTES]),
+      .data_o  (u_wr_data),
+      .be_o    (u_wr_be)
   );
+
+  // Merge with the direct path last, because its result arrives late in the
+  // cycle behind the register-file read
+  wire              y_push = x_push_i | u_push;
+  wire [ TAG_W-1:0] y_tag = x_push_i ? x_tag_i : u_tag;
+  wire              y_last = x_push_i ? x_last_i : u_last;
+  wire              y_sat = ~x_push_i & u_sat;
+  wire [DATA_W-1:0] y_wr_data = x_push_i ? x_data_i : u_wr_data;
+  wire [ BYTES-1:0] y_wr_be = x_push_i ? x_tag_i[TAG_W-6-:BYTES] : u_wr_be;
+
+  wire              y_write = y_tag[TAG_W-3];
+  wire [  EG_W-1:0] y_eg = y_tag[ID_W+PROG_W+:EG_W];
+  wire [  ID_W-1:0] y_id = y_tag[PROG_W+:ID_W];
+  wire [PROG_W-1:0] y_prog = y_tag[0+:PROG_W];
 
   // Write stage
   reg               w_valid_q;

@@ -20,7 +20,7 @@ module kdy_alu_widen (
 
   input wire [KDY_DLEN-1:0] a_i;
   input wire [KDY_DLEN-1:0] b_i;
-  input wire [KDY_ELEN-1:0] scalar_i;
+  input wire [KDY_DLEN-1:0] scalar_i;
   input wire vv_i;
   input wire [1:0] sew_i;
   input wire [1:0] a_log_i;
@@ -109,20 +109,6 @@ module kdy_alu_widen (
     a_o = (a_log_i == 2'd0) ? a_i : extend(a_slice, a_log_i, sew_i, a_signed_i);
   end
 
-  // Extend a narrow scalar before it is repeated over the lane elements
-  reg [63:0] scalar_wide;
-
-  always @* begin
-    scalar_wide = scalar_i;
-    if (b_half_i) begin
-      case (sew_i)
-        2'd1: scalar_wide = {{56{b_signed_i & scalar_i[7]}}, scalar_i[7:0]};
-        2'd2: scalar_wide = {{48{b_signed_i & scalar_i[15]}}, scalar_i[15:0]};
-        default: scalar_wide = {{32{b_signed_i & scalar_i[31]}}, scalar_i[31:0]};
-      endcase
-    end
-  end
-
   // Pick the second operand
   always @* begin
     if (vv_i) begin
@@ -132,12 +118,7 @@ module kdy_alu_widen (
         b_o = b_i;
       end
     end else begin
-      case (sew_i)
-        2'd0: b_o = {16{scalar_wide[7:0]}};
-        2'd1: b_o = {8{scalar_wide[15:0]}};
-        2'd2: b_o = {4{scalar_wide[31:0]}};
-        default: b_o = {2{scalar_wide}};
-      endcase
+      b_o = scalar_i;
     end
   end
 
