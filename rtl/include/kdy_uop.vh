@@ -122,6 +122,11 @@ localparam [6:0] KDY_ALU_DIV     = 7'd81;
 localparam [6:0] KDY_ALU_REMU    = 7'd82;
 localparam [6:0] KDY_ALU_REM     = 7'd83;
 
+// FMA operand modes
+localparam [1:0] KDY_FMA_MADD = 2'd0;
+localparam [1:0] KDY_FMA_MUL  = 2'd1;
+localparam [1:0] KDY_FMA_ADD  = 2'd2;
+
 // Multiplier operations
 localparam KDY_MUL_OP_W = 4;
 localparam [3:0] KDY_MUL_MUL     = 4'd0;
