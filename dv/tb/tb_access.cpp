@@ -508,27 +508,27 @@ void test_segment_chain(Builder& b) {
 }
 
 void test_random_access(Builder& b) {
-  random_program(b, 800, false, true);
+  random_program(b, 800, false, ArithMix::NONE, true);
 }
 
 void test_random_access_xlate(Builder& b) {
   b.map_plain_table();
   b.context = translated();
-  random_program(b, 800, true, true);
+  random_program(b, 800, true, ArithMix::NONE, true);
 }
 
 void test_random_access_errors(Builder& b) {
   b.program.error_rate = 0.1;
   b.map_plain_table();
   b.context = translated();
-  random_program(b, 600, true, true);
+  random_program(b, 600, true, ArithMix::NONE, true);
 }
 
 void test_reset_access(Builder& b) {
   b.program.resets = 4;
   b.map_plain_table();
   b.context = translated();
-  random_program(b, 600, true, true);
+  random_program(b, 600, true, ArithMix::NONE, true);
 }
 
 }  // namespace

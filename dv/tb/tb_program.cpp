@@ -456,12 +456,17 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 
 }  // namespace
 
-void random_program(Builder& builder, unsigned length, bool translate, bool every_mode) {
+void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix,
+                    bool every_mode) {
   GeneratorState state;
+  ArithState arith_state;
+  arith_state.permutes = mix == ArithMix::ALL;
   builder.set(state.sew, state.lmul_code, 256);
   for (unsigned index = 0; index < length; ++index) {
     unsigned roll = static_cast<unsigned>(builder.pick(100));
-    if (roll < 8) {
+    if (mix != ArithMix::NONE && roll >= 18 && roll < 80) {
+      random_arith(builder, state.sew, state.lmul_code, arith_state);
+    } else if (roll < 8) {
       random_vset(builder, state);
     } else if (roll < 14) {
       random_csr(builder);
@@ -569,7 +574,7 @@ void test_illegal(Builder& b) {
 
   // Reserved and unimplemented encodings
   b.emit(enc::op(0x01, false, 4, 6, enc::OPIVV, 2));
-  b.emit(enc::op(0x25, false, 4, 6, enc::OPMVV, 2));
+  b.emit(enc::op(0x11, false, 4, 6, enc::OPMVV, 2));
   b.emit(enc::op(0x0B, false, 4, 6, enc::OPFVV, 2));
   b.emit(enc::load(0, false, 0, false, 12, 1, 2), PLAIN_BASE);
 
@@ -1492,7 +1497,8 @@ void test_random_errors(Builder& b) {
 }  // namespace
 
 const std::map<std::string, TestBuilder>& tests() {
-  static std::map<std::string, TestBuilder> table = {
+  static const std::map<std::string, TestBuilder> table = [] {
+    std::map<std::string, TestBuilder> entries = {
       {"vset", test_vset},
       {"csr", test_csr},
       {"illegal", test_illegal},
@@ -1535,12 +1541,11 @@ const std::map<std::string, TestBuilder>& tests() {
       {"fp_age", test_fp_age},
       {"random_fp", [](Builder& b) { random_fp(b, 800, false); }},
       {"random_fp_red", [](Builder& b) { random_fp(b, 600, true); }},
-  };
-  static bool extended = false;
-  if (!extended) {
-    add_access_tests(table);
-    extended = true;
-  }
+    };
+    add_access_tests(entries);
+    add_arith_tests(entries);
+    return entries;
+  }();
   return table;
 }
 

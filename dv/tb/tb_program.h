@@ -57,6 +57,8 @@ struct Timeline {
   std::map<size_t, uint64_t> wanted;
   std::map<size_t, uint64_t> dispatch;
   std::map<size_t, uint64_t> first_write;
+  std::map<size_t, uint64_t> last_write;
+  std::map<size_t, uint64_t> write_count;
   std::map<size_t, uint64_t> response;
   std::map<size_t, uint64_t> last_read_beat;
   std::map<size_t, uint64_t> last_write_response;
@@ -196,7 +198,19 @@ class Builder {
 
 using TestBuilder = std::function<void(Builder&)>;
 const std::map<std::string, TestBuilder>& tests();
-void random_program(Builder& builder, unsigned length, bool translate, bool every_mode = false);
+// Mixes of the generated programs
+enum class ArithMix { NONE, INTEGER_PIPE, ALL };
+void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix = ArithMix::NONE,
+                    bool every_mode = false);
+
+// Fixed point, multiply, divide, reductions and permutes
+struct ArithState {
+  unsigned recent = 8;
+  bool permutes = true;
+};
+void random_arith(Builder& builder, unsigned sew, unsigned lmul_code, ArithState& state);
+void add_arith_tests(std::map<std::string, TestBuilder>& table);
+
 void random_access(Builder& builder, unsigned sew, unsigned lmul_code, bool translate);
 void add_access_tests(std::map<std::string, TestBuilder>& table);
 

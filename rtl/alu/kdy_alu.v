@@ -80,84 +80,87 @@ module kdy_alu (
   localparam OPQ_DEPTH = 3;
 
   // Decode the issued instruction
-  wire [5:0] iss_op = dsp_iss_bus_i[KDY_ISS_OP+:KDY_ISS_OP_W];
+  wire [6:0] iss_op = dsp_iss_bus_i[KDY_ISS_OP+:KDY_ISS_OP_W];
   wire [1:0] iss_opsrc = dsp_iss_bus_i[KDY_ISS_OPSRC+:KDY_ISS_OPSRC_W];
   wire iss_vm = dsp_iss_bus_i[KDY_ISS_VM];
   wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
   wire [7:0] iss_vl = dsp_iss_bus_i[KDY_ISS_VL+:8];
   wire [KDY_VSTART_W-1:0] iss_vstart = dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
+  wire [1:0] iss_vxrm = dsp_iss_bus_i[KDY_ISS_VXRM+:2];
   wire [63:0] iss_scalar = dsp_iss_bus_i[KDY_ISS_SCALAR+:64];
   wire [EG_W-1:0] iss_dst_base = dsp_iss_bus_i[KDY_ISS_DST_BASE+:EG_W];
   wire [EG_W-1:0] iss_s1_base = dsp_iss_bus_i[KDY_ISS_S1_BASE+:EG_W];
   wire [EG_W-1:0] iss_s2_base = dsp_iss_bus_i[KDY_ISS_S2_BASE+:EG_W];
 
-  wire iss_ext2 = (iss_op == KDY_ALU_ZEXT2) | (iss_op == KDY_ALU_SEXT2);
-  wire iss_ext4 = (iss_op == KDY_ALU_ZEXT4) | (iss_op == KDY_ALU_SEXT4);
-  wire iss_ext8 = (iss_op == KDY_ALU_ZEXT8) | (iss_op == KDY_ALU_SEXT8);
-  wire [1:0] iss_ext_log = iss_ext8 ? 2'd3 : iss_ext4 ? 2'd2 : iss_ext2 ? 2'd1 : 2'd0;
-  wire iss_mask_dst = (iss_op == KDY_ALU_MADC) | (iss_op == KDY_ALU_MSBC) |
-                      ((iss_op >= KDY_ALU_MSEQ) & (iss_op <= KDY_ALU_MSGT));
-  wire iss_move = (iss_op == KDY_ALU_MV) | ((iss_op == KDY_ALU_MERGE) & iss_vm);
-  wire iss_vv = (iss_opsrc == KDY_OPSRC_VV);
-  wire iss_need_a = ~iss_move;
-  wire iss_need_b = iss_vv & (iss_ext_log == 2'd0);
+  wire [6:0] iss_lop;
+  wire [KDY_ALU_MODE_W-1:0] iss_mode;
+  wire [1:0] iss_lsew;
+  wire [1:0] iss_ext_log;
+  wire iss_b_half;
+  wire iss_csrc;
+  wire iss_mask_dst;
+  wire iss_vv;
+  wire iss_need_a;
+  wire iss_need_b;
+  wire [IDX_W-1:0] iss_first;
+  wire [IDX_W-1:0] iss_last;
+  wire [3:0] iss_first_low;
+  wire [3:0] iss_last_low;
+  wire iss_mlast;
 
-  // Body in micro-op numbers, one micro-op per SEW element group
-  reg [IDX_W-1:0] iss_first;
-  reg [IDX_W-1:0] iss_last;
-
-  // A vl of 256 wraps to 255 here, which is still the last element
-  wire [7:0] iss_vl_m1 = iss_vl - 1'b1;
-
-  always @* begin
-    case (iss_sew)
-      2'd0: begin
-        iss_first = iss_vstart[7:4];
-        iss_last  = iss_vl_m1[7:4];
-      end
-      2'd1: begin
-        iss_first = iss_vstart[6:3];
-        iss_last  = iss_vl_m1[6:3];
-      end
-      2'd2: begin
-        iss_first = iss_vstart[5:2];
-        iss_last  = iss_vl_m1[5:2];
-      end
-      default: begin
-        iss_first = iss_vstart[4:1];
-        iss_last  = iss_vl_m1[4:1];
-      end
-    endcase
-  end
-
-  wire [      3:0] iss_low_mask = 4'hf >> iss_sew;
+  kdy_alu_dec u_dec (
+      .op_i       (iss_op),
+      .opsrc_i    (iss_opsrc),
+      .vm_i       (iss_vm),
+      .sew_i      (iss_sew),
+      .vl_i       (iss_vl),
+      .vstart_i   (iss_vstart),
+      .lop_o      (iss_lop),
+      .mode_o     (iss_mode),
+      .lsew_o     (iss_lsew),
+      .ext_log_o  (iss_ext_log),
+      .b_half_o   (iss_b_half),
+      .csrc_o     (iss_csrc),
+      .mask_dst_o (iss_mask_dst),
+      .vv_o       (iss_vv),
+      .need_a_o   (iss_need_a),
+      .need_b_o   (iss_need_b),
+      .first_o    (iss_first),
+      .last_o     (iss_last),
+      .first_low_o(iss_first_low),
+      .last_low_o (iss_last_low),
+      .mlast_o    (iss_mlast)
+  );
 
   // Pipe queue
-  reg  [      1:0] pq_valid_q;
-  reg              pq_head_q;
-  reg              pq_tail_q;
-  reg  [ ID_W-1:0] pq_id_q                        [0:1];
-  reg  [      5:0] pq_op_q                        [0:1];
-  reg              pq_vv_q                        [0:1];
-  reg              pq_vm_q                        [0:1];
-  reg  [      1:0] pq_sew_q                       [0:1];
-  reg  [      1:0] pq_ext_log_q                   [0:1];
-  reg  [     63:0] pq_scalar_q                    [0:1];
-  reg  [ EG_W-1:0] pq_dst_base_q                  [0:1];
-  reg  [ EG_W-1:0] pq_s1_base_q                   [0:1];
-  reg  [ EG_W-1:0] pq_s2_base_q                   [0:1];
-  reg  [IDX_W-1:0] pq_first_q                     [0:1];
-  reg  [IDX_W-1:0] pq_last_q                      [0:1];
-  reg  [      3:0] pq_first_low_q                 [0:1];
-  reg  [      3:0] pq_last_low_q                  [0:1];
-  reg              pq_mfirst_q                    [0:1];
-  reg              pq_mlast_q                     [0:1];
-  reg  [      1:0] pq_need_a_q;
-  reg  [      1:0] pq_need_b_q;
-  reg  [      1:0] pq_need_c_q;
-  reg  [      1:0] pq_need_v0_q;
+  reg  [               1:0] pq_valid_q;
+  reg                       pq_head_q;
+  reg                       pq_tail_q;
+  reg  [          ID_W-1:0] pq_id_q       [0:1];
+  reg  [               6:0] pq_op_q       [0:1];
+  reg  [KDY_ALU_MODE_W-1:0] pq_mode_q     [0:1];
+  reg  [               1:0] pq_vxrm_q     [0:1];
+  reg                       pq_vv_q       [0:1];
+  reg                       pq_vm_q       [0:1];
+  reg  [               1:0] pq_sew_q      [0:1];
+  reg  [               1:0] pq_ext_log_q  [0:1];
+  reg  [              63:0] pq_scalar_q   [0:1];
+  reg  [          EG_W-1:0] pq_dst_base_q [0:1];
+  reg  [          EG_W-1:0] pq_s1_base_q  [0:1];
+  reg  [          EG_W-1:0] pq_s2_base_q  [0:1];
+  reg  [         IDX_W-1:0] pq_first_q    [0:1];
+  reg  [         IDX_W-1:0] pq_last_q     [0:1];
+  reg  [               3:0] pq_first_low_q[0:1];
+  reg  [               3:0] pq_last_low_q [0:1];
+  reg                       pq_mfirst_q   [0:1];
+  reg                       pq_mlast_q    [0:1];
+  reg  [               1:0] pq_need_a_q;
+  reg  [               1:0] pq_need_b_q;
+  reg  [               1:0] pq_need_c_q;
+  reg  [               1:0] pq_need_cf_q;
+  reg  [               1:0] pq_need_v0_q;
 
-  wire             done_fire;
+  wire                      done_fire;
 
   assign alu_room_o = ~(pq_valid_q[0] & pq_valid_q[1]);
   assign alu_idle_o = ~(pq_valid_q[0] | pq_valid_q[1]);
@@ -171,6 +174,7 @@ module kdy_alu (
       pq_need_a_q  <= 2'b00;
       pq_need_b_q  <= 2'b00;
       pq_need_c_q  <= 2'b00;
+      pq_need_cf_q <= 2'b00;
       pq_need_v0_q <= 2'b00;
     end else begin
       if (done_fire) begin
@@ -183,6 +187,7 @@ module kdy_alu (
         pq_need_a_q[pq_tail_q]  <= iss_need_a;
         pq_need_b_q[pq_tail_q]  <= iss_need_b;
         pq_need_c_q[pq_tail_q]  <= iss_mask_dst;
+        pq_need_cf_q[pq_tail_q] <= iss_mask_dst | iss_csrc;
         pq_need_v0_q[pq_tail_q] <= ~iss_vm;
       end
     end
@@ -192,10 +197,12 @@ module kdy_alu (
   always @(posedge clk_i) begin
     if (seq_alu_valid_i) begin
       pq_id_q[pq_tail_q]        <= seq_iss_id_i;
-      pq_op_q[pq_tail_q]        <= iss_op;
+      pq_op_q[pq_tail_q]        <= iss_lop;
+      pq_mode_q[pq_tail_q]      <= iss_mode;
+      pq_vxrm_q[pq_tail_q]      <= iss_vxrm;
       pq_vv_q[pq_tail_q]        <= iss_vv;
       pq_vm_q[pq_tail_q]        <= iss_vm;
-      pq_sew_q[pq_tail_q]       <= iss_sew;
+      pq_sew_q[pq_tail_q]       <= iss_lsew;
       pq_ext_log_q[pq_tail_q]   <= iss_ext_log;
       pq_scalar_q[pq_tail_q]    <= iss_scalar;
       pq_dst_base_q[pq_tail_q]  <= iss_dst_base;
@@ -203,10 +210,10 @@ module kdy_alu (
       pq_s2_base_q[pq_tail_q]   <= iss_s2_base;
       pq_first_q[pq_tail_q]     <= iss_first;
       pq_last_q[pq_tail_q]      <= iss_last;
-      pq_first_low_q[pq_tail_q] <= iss_vstart[3:0] & iss_low_mask;
-      pq_last_low_q[pq_tail_q]  <= iss_vl_m1[3:0] & iss_low_mask;
+      pq_first_low_q[pq_tail_q] <= iss_first_low;
+      pq_last_low_q[pq_tail_q]  <= iss_last_low;
       pq_mfirst_q[pq_tail_q]    <= iss_vstart[7];
-      pq_mlast_q[pq_tail_q]     <= iss_vl_m1[7];
+      pq_mlast_q[pq_tail_q]     <= iss_mlast;
     end
   end
 
@@ -216,10 +223,20 @@ module kdy_alu (
   wire [2*EG_W-1:0] c_base = {pq_dst_base_q[1], pq_dst_base_q[0]};
   wire [2*IDX_W-1:0] a_first = {pq_first_q[1] >> pq_ext_log_q[1], pq_first_q[0] >> pq_ext_log_q[0]};
   wire [2*IDX_W-1:0] a_last = {pq_last_q[1] >> pq_ext_log_q[1], pq_last_q[0] >> pq_ext_log_q[0]};
-  wire [2*IDX_W-1:0] b_first = {pq_first_q[1], pq_first_q[0]};
-  wire [2*IDX_W-1:0] b_last = {pq_last_q[1], pq_last_q[0]};
-  wire [2*IDX_W-1:0] c_first = {3'd0, pq_mfirst_q[1], 3'd0, pq_mfirst_q[0]};
-  wire [2*IDX_W-1:0] c_last = {3'd0, pq_mlast_q[1], 3'd0, pq_mlast_q[0]};
+  wire [2*IDX_W-1:0] b_first = {
+    pq_first_q[1] >> pq_mode_q[1][KDY_ALU_M_B_HALF], pq_first_q[0] >> pq_mode_q[0][KDY_ALU_M_B_HALF]
+  };
+  wire [2*IDX_W-1:0] b_last = {
+    pq_last_q[1] >> pq_mode_q[1][KDY_ALU_M_B_HALF], pq_last_q[0] >> pq_mode_q[0][KDY_ALU_M_B_HALF]
+  };
+  wire [2*IDX_W-1:0] c_first = {
+    pq_need_c_q[1] ? {3'd0, pq_mfirst_q[1]} : pq_first_q[1],
+    pq_need_c_q[0] ? {3'd0, pq_mfirst_q[0]} : pq_first_q[0]
+  };
+  wire [2*IDX_W-1:0] c_last = {
+    pq_need_c_q[1] ? {3'd0, pq_mlast_q[1]} : pq_last_q[1],
+    pq_need_c_q[0] ? {3'd0, pq_mlast_q[0]} : pq_last_q[0]
+  };
   wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
 
   wire a_head_valid;
@@ -286,7 +303,7 @@ module kdy_alu (
       .enq_valid_i (seq_alu_valid_i),
       .enq_slot_i  (pq_tail_q),
       .enq_base_i  (iss_s1_base),
-      .enq_first_i (iss_first),
+      .enq_first_i (iss_first >> iss_b_half),
       .slot_valid_i(pq_valid_q),
       .slot_need_i (pq_need_b_q),
       .slot_base_i (b_base),
@@ -309,11 +326,11 @@ module kdy_alu (
       .prog_o      (fetch_prog[1*PROG_W+:PROG_W])
   );
 
-  // Old mask destination, one EG at a time
+  // Old destination of mask results and multiply-adds
   kdy_alu_fetch #(
-      .DEPTH (1),
-      .PTR_W (1),
-      .CNT_W (1),
+      .DEPTH (OPQ_DEPTH),
+      .PTR_W (2),
+      .CNT_W (2),
       .IDX_W (IDX_W),
       .EG_W  (EG_W),
       .ID_W  (ID_W),
@@ -324,9 +341,9 @@ module kdy_alu (
       .enq_valid_i (seq_alu_valid_i),
       .enq_slot_i  (pq_tail_q),
       .enq_base_i  (iss_dst_base),
-      .enq_first_i ({3'd0, iss_vstart[7]}),
+      .enq_first_i (iss_mask_dst ? {3'd0, iss_vstart[7]} : iss_first),
       .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_c_q),
+      .slot_need_i (pq_need_cf_q),
       .slot_base_i (c_base),
       .slot_first_i(c_first),
       .slot_last_i (c_last),
@@ -363,12 +380,14 @@ module kdy_alu (
   reg x_need_b_q;
   reg x_need_c_q;
   reg x_need_v0_q;
-  reg [5:0] x_op_q;
+  reg [6:0] x_op_q;
+  reg [KDY_ALU_MODE_W-1:0] x_mode_q;
+  reg [1:0] x_vxrm_q;
   reg x_vv_q;
   reg x_vm_q;
   reg [1:0] x_sew_q;
   reg [1:0] x_ext_log_q;
-  reg [63:0] x_scalar_q;
+  reg [DATA_W-1:0] x_brep_q;
   reg [EG_W-1:0] x_dst_base_q;
   reg [ID_W-1:0] x_id_q;
   reg [IDX_W-1:0] x_end_q;
@@ -378,7 +397,14 @@ module kdy_alu (
   // A slot is stepped again only after its last write retired it, because
   // every micro-op waits for the write register to free
   wire x_live = pq_valid_q[x_slot_q];
-  wire [5:0] x_op = x_op_q;
+  wire [6:0] x_op = x_op_q;
+  wire x_b_half = x_mode_q[KDY_ALU_M_B_HALF];
+  wire x_narrow = x_mode_q[KDY_ALU_M_NARROW];
+  wire x_fixp = x_mode_q[KDY_ALU_M_FIXP];
+  wire x_mul = x_mode_q[KDY_ALU_M_MUL];
+  wire x_div = x_mode_q[KDY_ALU_M_DIV];
+  wire x_csrc = x_mode_q[KDY_ALU_M_CSRC];
+  wire [1:0] x_src_sew = x_sew_q - {1'b0, x_mode_q[KDY_ALU_M_WMUL]};
   wire [1:0] x_sew = x_sew_q;
   wire x_vm = x_vm_q;
   wire [1:0] x_ext_log = x_ext_log_q;
@@ -397,17 +423,40 @@ module kdy_alu (
                                 (x_op == KDY_ALU_MADC) | (x_op == KDY_ALU_MSBC) |
                                 (x_op == KDY_ALU_MERGE);
 
+  // Fixed-point micro-ops pass the rounding stage, and products and quotients
+  // their own units. A micro-op enters its path only when no other path holds
+  // a result, so writes leave in micro-op order.
   wire w_free;
+  wire r_busy;
+  wire mul_busy;
+  wire mul_ready;
+  wire div_busy;
+  wire div_ready;
+  reg x_out_free;
+
+  always @* begin
+    if (x_fixp) begin
+      x_out_free = (~r_busy | w_free) & ~mul_busy & ~div_busy;
+    end else if (x_mul) begin
+      x_out_free = mul_ready & ~r_busy & ~div_busy;
+    end else if (x_div) begin
+      x_out_free = div_ready & ~div_busy & ~r_busy & ~mul_busy;
+    end else begin
+      x_out_free = w_free & ~r_busy & ~mul_busy & ~div_busy;
+    end
+  end
+
   wire             x_go = x_live &
                           (~x_need_a | a_head_valid) &
                           (~x_need_b | b_head_valid) &
                           (~x_need_v0 | alu_chk_ok_i[KDY_SB_ALU_V0]) &
                           (~x_mask_end | c_head_valid) &
-                          w_free;
+                          (~x_csrc | c_head_valid) &
+                          x_out_free;
 
   assign a_pop = x_go & x_need_a & (x_last | (x_part == x_ext_mask));
-  assign b_pop = x_go & x_need_b;
-  assign c_pop = x_go & x_mask_end;
+  assign b_pop = x_go & x_need_b & (~x_b_half | x_last | x_idx[0]);
+  assign c_pop = x_go & (x_mask_end | x_csrc);
 
   // Check v0 before reading its mask bits
   assign alu_chk_valid_o[KDY_SB_ALU_V0] = x_live & x_need_v0;
@@ -421,7 +470,7 @@ module kdy_alu (
   wire x_fill_other = seq_alu_valid_i & (pq_tail_q == x_other);
 
   // Compute the element numbers of a new slot and of the next micro-op
-  wire [2:0] iss_epe_log = 3'd4 - {1'b0, iss_sew};
+  wire [2:0] iss_epe_log = 3'd4 - {1'b0, iss_lsew};
   wire [2:0] other_epe_log = 3'd4 - {1'b0, pq_sew_q[x_other]};
   wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew};
   wire [7:0] iss_elem = {4'd0, iss_first} << iss_epe_log;
@@ -461,8 +510,8 @@ module kdy_alu (
         x_need_c_q  <= iss_mask_dst;
         x_need_v0_q <= ~iss_vm;
       end else if (x_go) begin
-        x_idx_q   <= x_idx_q + 1'b1;
-        x_elem_q  <= x_elem_step;
+        x_idx_q <= x_idx_q + 1'b1;
+        x_elem_q <= x_elem_step;
         x_v0_row_q <= 16'd1 << x_elem_step[7:4];
         x_first_q <= 1'b0;
       end
@@ -476,24 +525,26 @@ module kdy_alu (
   always @(posedge clk_i) begin
     if (x_load) begin
       if (x_from_iss) begin
-        x_op_q        <= iss_op;
+        x_op_q        <= iss_lop;
+        x_mode_q      <= iss_mode;
+        x_vxrm_q      <= iss_vxrm;
         x_vv_q        <= iss_vv;
         x_vm_q        <= iss_vm;
-        x_sew_q       <= iss_sew;
+        x_sew_q       <= iss_lsew;
         x_ext_log_q   <= iss_ext_log;
-        x_scalar_q    <= iss_scalar;
         x_dst_base_q  <= iss_dst_base;
         x_id_q        <= seq_iss_id_i;
         x_end_q       <= iss_last;
-        x_first_low_q <= iss_vstart[3:0] & iss_low_mask;
-        x_last_low_q  <= iss_vl_m1[3:0] & iss_low_mask;
+        x_first_low_q <= iss_first_low;
+        x_last_low_q  <= iss_last_low;
       end else begin
         x_op_q        <= pq_op_q[x_other];
+        x_mode_q      <= pq_mode_q[x_other];
+        x_vxrm_q      <= pq_vxrm_q[x_other];
         x_vv_q        <= pq_vv_q[x_other];
         x_vm_q        <= pq_vm_q[x_other];
         x_sew_q       <= pq_sew_q[x_other];
         x_ext_log_q   <= pq_ext_log_q[x_other];
-        x_scalar_q    <= pq_scalar_q[x_other];
         x_dst_base_q  <= pq_dst_base_q[x_other];
         x_id_q        <= pq_id_q[x_other];
         x_end_q       <= pq_last_q[x_other];
@@ -503,89 +554,47 @@ module kdy_alu (
     end
   end
 
-  // Widen the source part for vzext and vsext
-  reg [63:0] ext_bits;
-  reg [127:0] ext_a;
-  wire ext_signed = (x_op == KDY_ALU_SEXT2) | (x_op == KDY_ALU_SEXT4) | (x_op == KDY_ALU_SEXT8);
-  integer lane;
-  integer elem;
+  // Repeat the scalar operand when the slot is entered, which keeps the
+  // repeat out of the execute stage
+  wire [63:0] load_scalar = x_from_iss ? iss_scalar : pq_scalar_q[x_other];
+  wire [1:0] load_sew = x_from_iss ? iss_lsew : pq_sew_q[x_other];
+  wire [KDY_ALU_MODE_W-1:0] load_mode = x_from_iss ? iss_mode : pq_mode_q[x_other];
+  wire load_mul = load_mode[KDY_ALU_M_MUL];
+  wire [DATA_W-1:0] load_brep;
 
-  always @* begin
-    case (x_ext_log)
-      2'd1: ext_bits = x_part[0] ? a_head[127:64] : a_head[63:0];
-      2'd2: ext_bits = {32'd0, a_head[32*x_part[1:0]+:32]};
-      default: ext_bits = {48'd0, a_head[16*x_part[2:0]+:16]};
-    endcase
-    ext_a = 128'd0;
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      case ({
-        x_ext_log, x_sew
-      })
-        {
-          2'd1, 2'd1
-        } : begin
-          for (elem = 0; elem < 4; elem = elem + 1) begin
-            ext_a[64*lane+16*elem+:16] = {
-              {8{ext_signed & ext_bits[32*lane+8*elem+7]}}, ext_bits[32*lane+8*elem+:8]
-            };
-          end
-        end
-        {
-          2'd1, 2'd2
-        } : begin
-          for (elem = 0; elem < 2; elem = elem + 1) begin
-            ext_a[64*lane+32*elem+:32] = {
-              {16{ext_signed & ext_bits[32*lane+16*elem+15]}}, ext_bits[32*lane+16*elem+:16]
-            };
-          end
-        end
-        {
-          2'd1, 2'd3
-        } : begin
-          ext_a[64*lane+:64] = {{32{ext_signed & ext_bits[32*lane+31]}}, ext_bits[32*lane+:32]};
-        end
-        {
-          2'd2, 2'd2
-        } : begin
-          for (elem = 0; elem < 2; elem = elem + 1) begin
-            ext_a[64*lane+32*elem+:32] = {
-              {24{ext_signed & ext_bits[16*lane+8*elem+7]}}, ext_bits[16*lane+8*elem+:8]
-            };
-          end
-        end
-        {
-          2'd2, 2'd3
-        } : begin
-          ext_a[64*lane+:64] = {{48{ext_signed & ext_bits[16*lane+15]}}, ext_bits[16*lane+:16]};
-        end
-        {
-          2'd3, 2'd3
-        } : begin
-          ext_a[64*lane+:64] = {{56{ext_signed & ext_bits[8*lane+7]}}, ext_bits[8*lane+:8]};
-        end
-        default: ext_a[64*lane+:64] = 64'd0;
-      endcase
+  kdy_alu_repeat u_repeat (
+      .scalar_i(load_scalar),
+      .sew_i   (load_sew - {1'b0, load_mode[KDY_ALU_M_WMUL]}),
+      .extend_i(load_mode[KDY_ALU_M_B_HALF] & ~load_mul),
+      .signed_i(load_mode[KDY_ALU_M_B_SIGNED]),
+      .data_o  (load_brep)
+  );
+
+  always @(posedge clk_i) begin
+    if (x_load) begin
+      x_brep_q <= load_brep;
     end
   end
 
   // Pick the operands
-  reg  [127:0] x_a;
-  reg  [127:0] x_b;
-  wire [ 63:0] x_scalar = x_scalar_q;
+  wire [127:0] x_a;
+  wire [127:0] x_b;
 
-  always @* begin
-    x_a = (x_ext_log != 2'd0) ? ext_a : a_head;
-    if (x_vv_q) begin
-      x_b = b_head;
-    end else begin
-      case (x_sew)
-        2'd0: x_b = {16{x_scalar[7:0]}};
-        2'd1: x_b = {8{x_scalar[15:0]}};
-        2'd2: x_b = {4{x_scalar[31:0]}};
-        default: x_b = {2{x_scalar}};
-      endcase
-    end
-  end
+  kdy_alu_widen u_widen (
+      .a_i       (a_head),
+      .b_i       (b_head),
+      .scalar_i  (x_brep_q),
+      .vv_i      (x_vv_q),
+      .sew_i     (x_src_sew),
+      .a_log_i   (x_ext_log),
+      .a_signed_i(x_mode_q[KDY_ALU_M_A_SIGNED]),
+      .a_part_i  (x_part[2:0]),
+      .b_half_i  (x_b_half & ~x_mul),
+      .b_signed_i(x_mode_q[KDY_ALU_M_B_SIGNED]),
+      .b_part_i  (x_idx[0]),
+      .a_o       (x_a),
+      .b_o       (x_b)
+  );
 
   // Take the mask bits of this micro-op
   reg [15:0] v0_chunk;
@@ -599,6 +608,7 @@ module kdy_alu (
   end
 
   wire [15:0] v0_bits = v0_chunk >> x_elem[3:0];
+  integer elem;
   reg [15:0] x_active;
   reg [15:0] x_body;
   reg [15:0] x_span;
@@ -627,6 +637,9 @@ module kdy_alu (
   // Lanes
   wire [127:0] lane_res;
   wire [ 15:0] lane_flag;
+  wire [ 15:0] lane_inc;
+  wire [ 15:0] lane_sat_hi;
+  wire [ 15:0] lane_sat_lo;
 
   genvar lane_gen;
   generate
@@ -635,11 +648,15 @@ module kdy_alu (
           .op_i     (x_op),
           .sew_i    (x_sew),
           .vm_i     (x_vm),
+          .vxrm_i   (x_vxrm_q),
           .a_i      (x_a[64*lane_gen+:64]),
           .b_i      (x_b[64*lane_gen+:64]),
           .v0_byte_i(byte_v0[8*lane_gen+:8]),
           .res_o    (lane_res[64*lane_gen+:64]),
-          .flag_o   (lane_flag[8*lane_gen+:8])
+          .flag_o   (lane_flag[8*lane_gen+:8]),
+          .inc_o    (lane_inc[8*lane_gen+:8]),
+          .sat_hi_o (lane_sat_hi[8*lane_gen+:8]),
+          .sat_lo_o (lane_sat_lo[8*lane_gen+:8])
       );
     end
   endgenerate
@@ -674,136 +691,137 @@ module kdy_alu (
       .be_o    (mask_be)
   );
 
-  // Byte enables of element results
-  reg [15:0] elem_be;
+  // Byte enables of element results, in lane and in narrow layout
+  reg  [15:0] elem_be;
+  reg  [ 7:0] narrow_be;
+  wire [ 1:0] x_narrow_sew = x_sew - 2'd1;
 
   always @* begin
     for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
       elem_be[byte_idx] = x_active[byte_idx[3:0]>>x_sew];
     end
-  end
-
-  // Write stage
-  reg               w_valid_q;
-  reg  [  EG_W-1:0] w_eg_q;
-  reg  [DATA_W-1:0] w_data_q;
-  reg  [      15:0] w_be_q;
-  reg  [  ID_W-1:0] w_id_q;
-  reg               w_last_q;
-  reg  [PROG_W-1:0] w_prog_q;
-
-  wire              w_fire = alu_wr_req_o & alu_wr_gnt_i;
-  wire              x_push = x_go & (~x_need_c | x_mask_end);
-  wire [ IDX_W-1:0] x_dst_idx = x_need_c ? {3'd0, x_elem[7]} : x_idx;
-
-  assign w_free = ~w_valid_q | w_fire;
-  assign done_fire = w_fire & w_last_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-    end else if (x_push) begin
-      w_valid_q <= 1'b1;
-    end else if (w_fire) begin
-      w_valid_q <= 1'b0;
+    for (byte_idx = 0; byte_idx < 8; byte_idx = byte_idx + 1) begin
+      narrow_be[byte_idx] = x_active[byte_idx[3:0]>>x_narrow_sew];
     end
   end
 
-  always @(posedge clk_i) begin
-    if (x_push) begin
-      w_eg_q   <= x_dst_base_q + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx};
-      w_data_q <= x_need_c ? mask_data : lane_res;
-      w_be_q   <= x_need_c ? mask_be : elem_be;
-      w_id_q   <= x_id_q;
-      w_last_q <= x_last;
-      w_prog_q <= {1'b0, x_dst_idx} + 1'b1;
-    end
-  end
+  // Describe the micro-op leaving execute
+  wire [IDX_W-1:0] x_dst_idx = x_need_c ? {3'd0, x_elem[7]} : x_narrow ? (x_idx >> 1) : x_idx;
+  wire x_write = ~x_narrow | x_idx[0] | x_last;
+  wire [15:0] x_be = x_need_c ? mask_be : x_narrow ? {8'd0, narrow_be} : elem_be;
+  wire [DATA_W-1:0] x_data = x_need_c ? mask_data : lane_res;
 
-  assign alu_chk_valid_o[KDY_SB_ALU_W]         = w_valid_q;
-  assign alu_chk_id_o[KDY_SB_ALU_W*ID_W+:ID_W] = w_id_q;
-  assign alu_chk_eg_o[KDY_SB_ALU_W*EG_W+:EG_W] = w_eg_q;
+  localparam TAG_W = 3 + 2 + 16 + EG_W + ID_W + PROG_W;
+  wire [TAG_W-1:0] x_tag = {
+    x_narrow,
+    x_idx[0],
+    x_write,
+    x_sew,
+    x_be,
+    x_dst_base_q + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx},
+    x_id_q,
+    {1'b0, x_dst_idx} + 1'b1
+  };
+
+  // Result paths and write stage
+  wire x_direct = ~x_fixp & ~x_mul & ~x_div;
+  wire x_push = x_go & x_direct & (~x_need_c | x_mask_end);
+  wire w_valid;
+  wire [ID_W-1:0] w_id;
+  wire w_last;
+  wire [PROG_W-1:0] w_prog;
+  wire w_vxsat;
+  wire w_fire;
+
+  kdy_alu_wb #(
+      .TAG_W(TAG_W)
+  ) u_wb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .x_tag_i     (x_tag),
+      .x_last_i    (x_last),
+      .x_push_i    (x_push),
+      .x_data_i    (x_data),
+      .r_load_i    (x_go & x_fixp),
+      .r_val_i     (lane_res),
+      .r_inc_i     (lane_inc),
+      .r_sat_hi_i  (lane_sat_hi),
+      .r_sat_lo_i  (lane_sat_lo),
+      .r_act_i     (elem_be),
+      .r_sew_i     (x_sew),
+      .r_signed_i  (x_mode_q[KDY_ALU_M_RSIGNED]),
+      .r_clip_i    (x_mode_q[KDY_ALU_M_CLIP]),
+      .mul_load_i  (x_go & x_mul),
+      .mul_op_i    (x_op[KDY_MUL_OP_W-1:0]),
+      .mul_sew_i   (x_src_sew),
+      .mul_vxrm_i  (x_vxrm_q),
+      .mul_half_i  (x_idx[0]),
+      .mul_a_i     (a_head),
+      .mul_b_i     (x_b),
+      .mul_c_i     (c_head),
+      .div_load_i  (x_go & x_div),
+      .div_sew_i   (x_sew),
+      .div_signed_i(x_mode_q[KDY_ALU_M_DSIGNED]),
+      .div_rem_i   (x_mode_q[KDY_ALU_M_REM]),
+      .div_active_i(elem_be),
+      .div_a_i     (a_head),
+      .div_b_i     (x_b),
+      .w_free_o    (w_free),
+      .r_busy_o    (r_busy),
+      .mul_busy_o  (mul_busy),
+      .mul_ready_o (mul_ready),
+      .div_busy_o  (div_busy),
+      .div_ready_o (div_ready),
+      .chk_ok_i    (alu_chk_ok_i[KDY_SB_ALU_W]),
+      .wr_req_o    (alu_wr_req_o),
+      .wr_eg_o     (alu_wr_eg_o),
+      .wr_data_o   (alu_wr_data_o),
+      .wr_be_o     (alu_wr_be_o),
+      .wr_gnt_i    (alu_wr_gnt_i),
+      .w_valid_o   (w_valid),
+      .w_id_o      (w_id),
+      .w_last_o    (w_last),
+      .w_prog_o    (w_prog),
+      .w_vxsat_o   (w_vxsat),
+      .w_fire_o    (w_fire)
+  );
+
+  assign done_fire                             = w_fire & w_last;
+
+  assign alu_chk_valid_o[KDY_SB_ALU_W]         = w_valid;
+  assign alu_chk_id_o[KDY_SB_ALU_W*ID_W+:ID_W] = w_id;
+  assign alu_chk_eg_o[KDY_SB_ALU_W*EG_W+:EG_W] = alu_wr_eg_o;
   assign alu_chk_write_o                       = 5'b10000;
 
-  assign alu_wr_req_o                          = w_valid_q & alu_chk_ok_i[KDY_SB_ALU_W];
-  assign alu_wr_eg_o                           = w_eg_q;
-  assign alu_wr_data_o                         = w_data_q;
-  assign alu_wr_be_o                           = w_be_q;
-
   // Done replaces the progress update of the final write
-  assign alu_dst_upd_valid_o                   = w_fire & ~w_last_q;
-  assign alu_dst_upd_id_o                      = w_id_q;
-  assign alu_dst_upd_prog_o                    = w_prog_q;
+  assign alu_dst_upd_valid_o                   = w_fire & ~w_last;
+  assign alu_dst_upd_id_o                      = w_id;
+  assign alu_dst_upd_prog_o                    = w_prog;
   assign alu_done_valid_o                      = done_fire;
-  assign alu_done_id_o                         = w_id_q;
-  assign alu_done_vxsat_o                      = 1'b0;
+  assign alu_done_id_o                         = w_id;
+  assign alu_done_vxsat_o                      = w_vxsat;
 
-  // Source progress, held per slot until the update port takes it
-  reg [PROG_W-1:0] src_prog_q[0:1][0:KDY_SRCS-1];
-  reg [KDY_SRCS-1:0] src_dirty_q[0:1];
-
-  // Only e8 finishes with v0 EG 0 before its last micro-op
+  // Source progress. Only e8 finishes with v0 EG 0 before its last micro-op.
   wire [PROG_W-1:0] v0_prog = {{(PROG_W - 1) {1'b0}}, (x_sew == 2'd0) & (x_idx >= 4'd7)};
   wire v0_prog_set = x_go & x_need_v0 & ~x_last & (v0_prog != {PROG_W{1'b0}});
 
-  wire src_sel = (|src_dirty_q[pq_head_q]) ? pq_head_q : ~pq_head_q;
-  wire src_blocked = done_fire & (src_sel == pq_head_q);
-  wire [KDY_SRCS-1:0] src_send = src_blocked ? {KDY_SRCS{1'b0}} : src_dirty_q[src_sel];
-
-  integer src;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_dirty_q[0] <= {KDY_SRCS{1'b0}};
-      src_dirty_q[1] <= {KDY_SRCS{1'b0}};
-    end else begin
-      src_dirty_q[src_sel] <= src_dirty_q[src_sel] & ~src_send;
-      if (fetch_prog_valid[0]) begin
-        src_dirty_q[fetch_prog_slot[0]][KDY_SRC_S2] <= 1'b1;
-      end
-      if (fetch_prog_valid[1]) begin
-        src_dirty_q[fetch_prog_slot[1]][KDY_SRC_S1] <= 1'b1;
-      end
-      if (fetch_prog_valid[2]) begin
-        src_dirty_q[fetch_prog_slot[2]][KDY_SRC_S3] <= 1'b1;
-      end
-      if (v0_prog_set) begin
-        src_dirty_q[x_slot_q][KDY_SRC_V0] <= 1'b1;
-      end
-      if (done_fire) begin
-        src_dirty_q[pq_head_q] <= {KDY_SRCS{1'b0}};
-      end
-      if (seq_alu_valid_i) begin
-        src_dirty_q[pq_tail_q] <= {KDY_SRCS{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (fetch_prog_valid[0]) begin
-      src_prog_q[fetch_prog_slot[0]][KDY_SRC_S2] <= fetch_prog[0*PROG_W+:PROG_W];
-    end
-    if (fetch_prog_valid[1]) begin
-      src_prog_q[fetch_prog_slot[1]][KDY_SRC_S1] <= fetch_prog[1*PROG_W+:PROG_W];
-    end
-    if (fetch_prog_valid[2]) begin
-      src_prog_q[fetch_prog_slot[2]][KDY_SRC_S3] <= fetch_prog[2*PROG_W+:PROG_W];
-    end
-    if (v0_prog_set) begin
-      src_prog_q[x_slot_q][KDY_SRC_V0] <= v0_prog;
-    end
-  end
-
-  reg [KDY_SRCS*PROG_W-1:0] src_prog_out;
-
-  always @* begin
-    for (src = 0; src < KDY_SRCS; src = src + 1) begin
-      src_prog_out[src*PROG_W+:PROG_W] = src_prog_q[src_sel][src];
-    end
-  end
-
-  assign alu_src_upd_valid_o = src_send;
-  assign alu_src_upd_id_o    = pq_id_q[src_sel];
-  assign alu_src_upd_prog_o  = src_prog_out;
+  kdy_alu_srcprog u_srcprog (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fetch_valid_i(fetch_prog_valid),
+      .fetch_slot_i (fetch_prog_slot),
+      .fetch_prog_i (fetch_prog),
+      .v0_set_i     (v0_prog_set),
+      .v0_slot_i    (x_slot_q),
+      .v0_prog_i    (v0_prog),
+      .head_i       (pq_head_q),
+      .tail_i       (pq_tail_q),
+      .enq_i        (seq_alu_valid_i),
+      .done_i       (done_fire),
+      .slot_id_i    (slot_id),
+      .upd_valid_o  (alu_src_upd_valid_o),
+      .upd_id_o     (alu_src_upd_id_o),
+      .upd_prog_o   (alu_src_upd_prog_o)
+  );
 
 endmodule

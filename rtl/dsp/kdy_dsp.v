@@ -201,7 +201,8 @@ module kdy_dsp (
   wire        dec_csr;
   wire        dec_sfence;
   wire        dec_segment;
-  wire [ 5:0] dec_op;
+  wire [ 6:0] dec_op;
+  wire        dec_vd_src;
   wire [ 1:0] dec_opsrc;
   wire        dec_uimm;
   wire        dec_v0_v;
@@ -236,6 +237,7 @@ module kdy_dsp (
       .dec_sfence_o    (dec_sfence),
       .dec_segment_o   (dec_segment),
       .dec_op_o        (dec_op),
+      .dec_vd_src_o    (dec_vd_src),
       .dec_opsrc_o     (dec_opsrc),
       .dec_uimm_o      (dec_uimm),
       .dec_v0_v_o      (dec_v0_v),
@@ -297,6 +299,7 @@ module kdy_dsp (
       .chk_vd_kind_i    (dec_vd_kind),
       .chk_vd_aux_i     (dec_vd_aux),
       .chk_vd_dst_i     (dec_vd_dst),
+      .chk_vd_src_i     (dec_vd_src),
       .chk_vs1_kind_i   (dec_vs1_kind),
       .chk_vs1_aux_i    (dec_vs1_aux),
       .chk_vs2_kind_i   (dec_vs2_kind),
