@@ -393,15 +393,10 @@ void test_illegal() {
   expect_illegal(vmem(false, 0, 0, 0, 1, 0x0b, 10, 5, 8), "reserved", "vlm with EEW 16");
   expect_illegal(vmem(true, 1, 0, 0, 1, 0x08, 10, 5, 8), "reserved", "vs2r with EEW 16");
 
-  // Name the classes that are not built yet
+  // Name the reserved and out-of-range encodings
   expect_illegal(opv(0x00, 1, 2, 4, 1, 8), "FP operand EEW", "vfadd.vv at e8");
-  expect_illegal(opv(0x0e, 1, 2, 4, 5, 8), "floating point", "vfslide1up.vf");
+  expect_illegal(opv(0x0e, 1, 2, 4, 5, 8), "FP width", "vfslide1up.vf at e8");
   expect_illegal(opv(0x12, 1, 2, 1, kOpm, 8), "reserved", "vxunary0 vs1 1");
-  expect_illegal(opv(0x0c, 1, 2, 4, kOpi, 8), "gather and slide", "vrgather.vv");
-  expect_illegal(opv(0x0e, 1, 2, 4, kOpiX, 8), "gather and slide", "vslideup.vx");
-  expect_illegal(opv(0x27, 1, 2, 0, kOpiImm, 8),
-                 "fixed point, narrowing and whole-register move", "vmv1r.v");
-  expect_illegal(opv(0x30, 1, 2, 4, kOpi, 8), "widening integer reduction", "vwredsumu");
   expect_illegal(vmem(false, 1, 0, 0, 1, 0x0b, 10, 0, 8), "reserved", "vlm with nf 1");
   expect_illegal(vmem(false, 0, 1, 2, 1, 5, 10, 0, 8), "reserved", "vlse8 with mew");
 
