@@ -9,6 +9,7 @@
 #include "Vkdy_vpu__Dpi.h"
 #include "svdpi.h"
 #include "tb_env.h"
+#include "tb_golden.h"
 #include "verilated.h"
 #include "verilated_vcd_c.h"
 
@@ -48,6 +49,8 @@ struct Options {
   bool trace = false;
   bool verbose = false;
   uint64_t watchdog = 400000;
+  std::string golden;
+  std::string golden_result;
 };
 
 struct PendingResponse {
@@ -102,6 +105,8 @@ class Bench {
         walker_(top_, table_, random_, options.fixed) {
     slave_memory_.set_fill_seed(options.seed);
     model_memory_.set_fill_seed(options.seed);
+    golden_fill(slave_memory_);
+    golden_fill(model_memory_);
     for (const Mapping& mapping : program_.table) apply(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
@@ -223,6 +228,7 @@ void Bench::register_write(int eg, const svBitVecVal* data, const svBitVecVal* e
   size_t index = queue_entry.index;
   queue.pop_front();
   ++writes_checked_;
+  if (!queue_entry.prologue) golden_write(index, eg, be, seen);
   if (!queue_entry.prologue) timeline_.first_write.emplace(index, cycle);
   // A mask result may leave out bytes whose bits are all inactive
   bool enables_match = expected.be == be;
@@ -474,6 +480,7 @@ void Bench::accept_response() {
   if (pending.memory) --memory_pending_;
   ++responses_checked_;
   if (!pending.prologue) timeline_.response.emplace(pending.index, cycle);
+  if (!pending.prologue) golden_response(pending.index, seen);
   const kdy::Response& want = pending.rsp;
   if (options_.verbose)
     std::printf("[tb] cycle %llu: response kind %u to insn 0x%08x\n", static_cast<unsigned long long>(cycle),
@@ -739,6 +746,7 @@ int Bench::run() {
   if (walker_.walks() < static_cast<size_t>(program_.min_walks)) fail("only %zu walks were made", walker_.walks());
   if (!vrf_scope_) fail("the register-file monitor is not bound");
   if (program_.measure) measure();
+  if (!golden_finish(slave_memory_)) fail("the golden results were not written");
   if (trace_) trace_->close();
 
   std::printf("[tb] %zu responses, %zu register writes (%zu more with no byte enabled), %zu traps, %zu kills, %zu walks, %zu bus errors, "
@@ -779,6 +787,10 @@ Options parse(int argc, char** argv) {
       options.trace = true;
     } else if (argument == "--cycles") {
       options.watchdog = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (argument == "--golden") {
+      options.golden = value();
+    } else if (argument == "--golden-result") {
+      options.golden_result = value();
     } else if (argument == "--list") {
       for (const auto& entry : tests()) std::printf("%s\n", entry.first.c_str());
       std::exit(0);
@@ -805,8 +817,9 @@ extern "C" void kdy_tb_vrf_write(int eg, const svBitVecVal* data, const svBitVec
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   tb::Options options = tb::parse(argc, argv);
+  if (!options.golden.empty()) options.test = "golden";
   auto entry = tb::tests().find(options.test);
-  if (entry == tb::tests().end()) {
+  if (options.golden.empty() && entry == tb::tests().end()) {
     std::fprintf(stderr, "unknown test '%s' (--list shows the tests)\n", options.test.c_str());
     return 2;
   }
@@ -815,7 +828,10 @@ int main(int argc, char** argv) {
   tb::Random random(options.seed);
   tb::Builder builder(random);
   builder.init_registers();
-  entry->second(builder);
+  if (options.golden.empty())
+    entry->second(builder);
+  else
+    tb::golden_load(builder, options.golden, options.golden_result.empty() ? "golden.result" : options.golden_result);
 
   // Measure targets only against the fixed-latency memory
   if (builder.program.fixed_memory) options.fixed = true;
