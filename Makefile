@@ -15,7 +15,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim golden golden-full
 
 all: lint test elab
 
@@ -59,6 +59,7 @@ elab: $(BUILD)/$(TOP).flat.f
 test:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -j5 unit-tests model-test top-tests unit-tests-sim top-tests-sim
+	@$(MAKE) --no-print-directory golden
 	@echo "test: PASS"
 
 unit-tests:
@@ -91,6 +92,14 @@ unit-tests-sim:
 
 top-tests-sim:
 	$(SIM_TOP_TESTS)
+
+# Generated programs on the ISA simulator and the design; the CI set reuses
+# the harness that top-tests built
+golden:
+	dv/golden/run.py $(BUILD)/golden --harness $(BUILD)/tb --set ci
+
+golden-full:
+	dv/golden/run.py $(BUILD)/golden-full --harness $(BUILD)/tb --set full
 
 # Whole-design synthesis and timing at the slow corner (outside CI)
 synth:

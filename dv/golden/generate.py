@@ -1,0 +1,457 @@
+#!/usr/bin/env python3
+# Golden program generator
+
+import argparse
+import random
+import sys
+from fractions import Fraction
+
+VLEN = 256
+DATA_BASE = 0x80020000
+DATA_SIZE = 0x10000
+INIT_BYTES = 32 * VLEN // 8
+BUFFER_BASE = DATA_BASE + INIT_BYTES
+BUFFER_END = DATA_BASE + DATA_SIZE
+CHECK_EVERY = 16
+
+SEWS = (8, 16, 32, 64)
+LMULS = {
+    Fraction(1, 8): "mf8",
+    Fraction(1, 4): "mf4",
+    Fraction(1, 2): "mf2",
+    Fraction(1): "m1",
+    Fraction(2): "m2",
+    Fraction(4): "m4",
+    Fraction(8): "m8",
+}
+LMUL_CODES = {
+    Fraction(1): 0,
+    Fraction(2): 1,
+    Fraction(4): 2,
+    Fraction(8): 3,
+    Fraction(1, 8): 5,
+    Fraction(1, 4): 6,
+    Fraction(1, 2): 7,
+}
+SEW_CODES = {8: 0, 16: 1, 32: 2, 64: 3}
+
+# Integer operations and the forms each takes
+INTEGER_OPS = {
+    "vadd": "vv vx vi",
+    "vsub": "vv vx",
+    "vrsub": "vx vi",
+    "vand": "vv vx vi",
+    "vor": "vv vx vi",
+    "vxor": "vv vx vi",
+    "vsll": "vv vx vu",
+    "vsrl": "vv vx vu",
+    "vsra": "vv vx vu",
+    "vminu": "vv vx",
+    "vmin": "vv vx",
+    "vmaxu": "vv vx",
+    "vmax": "vv vx",
+}
+COMPARE_OPS = {
+    "vmseq": "vv vx vi",
+    "vmsne": "vv vx vi",
+    "vmsltu": "vv vx",
+    "vmslt": "vv vx",
+    "vmsleu": "vv vx vi",
+    "vmsle": "vv vx vi",
+    "vmsgtu": "vx vi",
+    "vmsgt": "vx vi",
+}
+
+
+def legal(sew, lmul):
+    return lmul >= 1 or sew <= lmul * 64
+
+
+def legal_pairs():
+    return [(sew, lmul) for lmul in LMULS for sew in SEWS if legal(sew, lmul)]
+
+
+class Generator:
+    def __init__(self, seed):
+        self.random = random.Random(seed)
+        self.lines = []
+        self.sew = 8
+        self.lmul = Fraction(1)
+        self.vl = 0
+        self.vstart = 0
+        self.since_check = 0
+        self.want_masked = None
+        self.eew_turn = None
+
+    def emit(self, text):
+        self.lines.append("  " + text)
+
+    def vlmax(self, sew=None, lmul=None):
+        return int(VLEN * (lmul or self.lmul) / (sew or self.sew))
+
+    def vtype_text(self, sew, lmul, tail=None, mask=None):
+        rng = self.random
+        tail = tail if tail is not None else rng.choice(("ta", "tu"))
+        mask = mask if mask is not None else rng.choice(("ma", "mu"))
+        return f"e{sew}, {LMULS[lmul]}, {tail}, {mask}"
+
+    def vtype_value(self, sew, lmul, tail, mask):
+        return SEW_CODES[sew] << 3 | LMUL_CODES[lmul] | tail << 6 | mask << 7
+
+    # Set SEW, LMUL and vl, with AVL picked from the interesting values
+    def configure(self, sew, lmul, avl=None):
+        vlmax = self.vlmax(sew, lmul)
+        if avl is None:
+            avl = self.pick_vl(vlmax)
+        self.emit(f"li t0, {avl}")
+        self.emit(f"vsetvli t1, t0, {self.vtype_text(sew, lmul)}")
+        self.sew, self.lmul, self.vl = sew, lmul, min(avl, vlmax)
+        self.vstart = 0
+
+    def pick_vl(self, vlmax):
+        rng = self.random
+        return rng.choice((0, 1, vlmax - 1, vlmax, vlmax + rng.randrange(1, 9), rng.randrange(0, vlmax + 1)))
+
+    def random_config(self):
+        sew, lmul = self.random.choice(legal_pairs())
+        self.configure(sew, lmul)
+
+    # Pick an aligned register group that avoids the listed registers
+    def group(self, emul, avoid=(), mask_register=False):
+        size = max(1, int(emul))
+        first = 0 if mask_register else size if size > 1 else 1
+        choices = []
+        for base in range(first, 32, size):
+            span = set(range(base, base + size))
+            if not span & set(avoid):
+                choices.append(base)
+        return self.random.choice(choices)
+
+    def span(self, base, emul):
+        return list(range(base, base + max(1, int(emul))))
+
+    def scalar(self, register="a1"):
+        rng = self.random
+        value = rng.choice((0, 1, -1, rng.getrandbits(64), rng.randrange(-300, 300), 1 << (self.sew - 1)))
+        self.emit(f"li {register}, {value if value < 1 << 63 else value - (1 << 64)}")
+        return register
+
+    def masked(self):
+        if self.want_masked is not None:
+            return self.want_masked
+        return self.random.random() < 0.5
+
+    # Take the EEWs in turn during a sweep, at random otherwise
+    def pick_eew(self, eews):
+        if self.eew_turn is None:
+            return self.random.choice(eews)
+        self.eew_turn += 1
+        return eews[self.eew_turn % len(eews)]
+
+    def mask_suffix(self, masked):
+        return ", v0.t" if masked else ""
+
+    # Occasionally start the next instruction at a nonzero vstart
+    def maybe_vstart(self):
+        if self.vl > 1 and self.random.random() < 0.08:
+            start = self.random.randrange(1, self.vl)
+            self.emit(f"csrwi vstart, {min(start, 31)}")
+
+    def address(self, eew, size):
+        span = BUFFER_END - BUFFER_BASE - size
+        offset = self.random.randrange(0, span) & ~(eew // 8 - 1)
+        return BUFFER_BASE + offset
+
+    def checkpoint(self):
+        reads = (("a2", "vl"), ("a3", "vtype"), ("a4", "vstart"), ("a5", "vxsat"), ("a6", "fflags"), ("a7", "vlenb"))
+        for register, name in reads:
+            self.emit(f"csrr {register}, {name}")
+        self.since_check = 0
+
+    def step(self):
+        self.since_check += 1
+        if self.since_check >= CHECK_EVERY:
+            self.checkpoint()
+
+
+# Instruction classes
+
+
+def config_class(g):
+    rng = g.random
+    sew, lmul = rng.choice(legal_pairs())
+    tail, mask = rng.randrange(2), rng.randrange(2)
+    vlmax = g.vlmax(sew, lmul)
+    avl = g.pick_vl(vlmax)
+    form = rng.choice(("vsetvli", "vsetivli", "vsetvl", "vlmax", "illegal"))
+    policy = f"e{sew}, {LMULS[lmul]}, {'ta' if tail else 'tu'}, {'ma' if mask else 'mu'}"
+    if form == "vsetvli":
+        g.emit(f"li t0, {avl}")
+        g.emit(f"vsetvli t1, t0, {policy}")
+    elif form == "vsetivli":
+        avl = min(avl, 31)
+        g.emit(f"vsetivli t1, {avl}, {policy}")
+    elif form == "vsetvl":
+        g.emit(f"li t0, {avl}")
+        g.emit(f"li t2, {g.vtype_value(sew, lmul, tail, mask)}")
+        g.emit("vsetvl t1, t0, t2")
+    elif form == "vlmax":
+        avl = vlmax
+        g.emit(f"vsetvli t1, x0, {policy}")
+    else:
+        bad = rng.choice(((1 << 8) | 0, 4, 4 << 3, (3 << 3) | 5, (2 << 3) | 6))
+        g.emit(f"li t0, {avl}")
+        g.emit(f"li t2, {bad}")
+        g.emit("vsetvl t1, t0, t2")
+        g.emit("csrr a3, vtype")
+        g.emit("csrr a2, vl")
+        g.random_config()
+        return
+    g.sew, g.lmul, g.vl, g.vstart = sew, lmul, min(avl, vlmax), 0
+
+
+def integer_class(g):
+    rng = g.random
+    kind = rng.choice(("arith", "arith", "arith", "compare", "merge", "move", "carry", "extend"))
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    emul = g.lmul
+    if kind == "arith":
+        op = rng.choice(list(INTEGER_OPS))
+        form = rng.choice(INTEGER_OPS[op].split())
+        vd = g.group(emul)
+        vs2 = g.group(emul)
+        if form == "vv":
+            g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(emul)}{suffix}")
+        elif form == "vx":
+            g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+        elif form == "vi":
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(-16, 16)}{suffix}")
+        else:
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(0, 32)}{suffix}")
+    elif kind == "compare":
+        op = rng.choice(list(COMPARE_OPS))
+        form = rng.choice(COMPARE_OPS[op].split())
+        vs2 = g.group(emul)
+        vd = g.group(1, avoid=g.span(vs2, emul), mask_register=not masked)
+        if form == "vv":
+            vs1 = g.group(emul)
+            vd = g.group(1, avoid=g.span(vs2, emul) + g.span(vs1, emul), mask_register=not masked)
+            g.emit(f"{op}.vv v{vd}, v{vs2}, v{vs1}{suffix}")
+        elif form == "vx":
+            g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+        else:
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(-16, 16)}{suffix}")
+    elif kind == "merge":
+        vd, vs2 = g.group(emul), g.group(emul)
+        form = rng.choice(("vvm", "vxm", "vim"))
+        operand = f"v{g.group(emul)}" if form == "vvm" else g.scalar() if form == "vxm" else rng.randrange(-16, 16)
+        g.emit(f"vmerge.{form} v{vd}, v{vs2}, {operand}, v0")
+    elif kind == "move":
+        vd = g.group(emul)
+        form = rng.choice(("v", "x", "i"))
+        operand = f"v{g.group(emul)}" if form == "v" else g.scalar() if form == "x" else rng.randrange(-16, 16)
+        g.emit(f"vmv.v.{form} v{vd}, {operand}")
+    elif kind == "carry":
+        op = rng.choice(("vadc", "vsbc", "vmadc", "vmsbc"))
+        carry = rng.random() < 0.7
+        forms = ("vv", "vx") + (("vi",) if op in ("vadc", "vmadc") else ())
+        form = rng.choice(forms)
+        vs2 = g.group(emul)
+        vs1 = g.group(emul)
+        if form == "vv":
+            operand = f"v{vs1}"
+        elif form == "vx":
+            operand = g.scalar()
+        else:
+            operand = rng.randrange(-16, 16)
+        if op in ("vadc", "vsbc"):
+            vd = g.group(emul)
+            g.emit(f"{op}.{form}m v{vd}, v{vs2}, {operand}, v0")
+        else:
+            sources = g.span(vs2, emul) + (g.span(vs1, emul) if form == "vv" else [])
+            vd = g.group(1, avoid=sources, mask_register=True)
+            if carry:
+                g.emit(f"{op}.{form}m v{vd}, v{vs2}, {operand}, v0")
+            else:
+                g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}")
+    else:
+        factors = [f for f in (2, 4, 8) if g.sew // f >= 8 and g.lmul / f >= Fraction(1, 8)]
+        if not factors:
+            g.emit(f"vadd.vv v{g.group(emul)}, v{g.group(emul)}, v{g.group(emul)}{suffix}")
+            return
+        factor = rng.choice(factors)
+        vd = g.group(emul)
+        vs2 = g.group(emul / factor, avoid=g.span(vd, emul))
+        g.emit(f"{rng.choice(('vzext', 'vsext'))}.vf{factor} v{vd}, v{vs2}{suffix}")
+
+
+def memory_emul(g, eew):
+    return Fraction(eew, g.sew) * g.lmul
+
+
+def memory_eews(g):
+    return [eew for eew in SEWS if Fraction(1, 8) <= memory_emul(g, eew) <= 8]
+
+
+def unit_stride_class(g, fault_first=False):
+    rng = g.random
+    eew = g.pick_eew(memory_eews(g))
+    emul = memory_emul(g, eew)
+    masked = g.masked()
+    size = g.vlmax() * eew // 8
+    base = g.address(eew, size)
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    if fault_first:
+        g.emit(f"vle{eew}ff.v v{g.group(emul)}, (a0){g.mask_suffix(masked)}")
+        g.emit("csrr a2, vl")
+    elif rng.random() < 0.5:
+        g.emit(f"vle{eew}.v v{g.group(emul)}, (a0){g.mask_suffix(masked)}")
+    else:
+        g.emit(f"vse{eew}.v v{g.group(emul, mask_register=not masked)}, (a0){g.mask_suffix(masked)}")
+
+
+def fault_first_class(g):
+    unit_stride_class(g, fault_first=True)
+
+
+def whole_register_class(g):
+    rng = g.random
+    registers = rng.choice((1, 2, 4, 8))
+    eew = g.pick_eew(SEWS)
+    base = g.address(eew, registers * VLEN // 8)
+    g.emit(f"li a0, {base}")
+    register = rng.randrange(0, 32, registers)
+    if rng.random() < 0.5:
+        g.emit(f"vl{registers}re{eew}.v v{register}, (a0)")
+    else:
+        g.emit(f"vs{registers}r.v v{register}, (a0)")
+
+
+def mask_memory_class(g):
+    rng = g.random
+    base = g.address(8, VLEN // 8)
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    register = rng.randrange(0, 32)
+    if rng.random() < 0.5:
+        g.emit(f"vlm.v v{register}, (a0)")
+    else:
+        g.emit(f"vsm.v v{register}, (a0)")
+
+
+# Classes the design executes today; a new class joins with one line
+CLASSES = {
+    "config": config_class,
+    "integer": integer_class,
+    "unit_stride": unit_stride_class,
+    "fault_first": fault_first_class,
+    "whole_register": whole_register_class,
+    "mask_memory": mask_memory_class,
+}
+
+
+def prologue(g):
+    g.lines += [
+        "  .section .text.init",
+        "  .globl _start",
+        "_start:",
+    ]
+    g.emit("li t0, (1 << 9) | (1 << 13)")
+    g.emit("csrs mstatus, t0")
+    g.emit("la t0, trap")
+    g.emit("csrw mtvec, t0")
+    g.emit(f"li t0, {DATA_BASE}")
+    for register in range(0, 32, 8):
+        g.emit(f"vl8re8.v v{register}, (t0)")
+        g.emit(f"addi t0, t0, {8 * VLEN // 8}")
+    g.configure(8, Fraction(1), VLEN // 8)
+
+
+def epilogue(g, data_random):
+    g.checkpoint()
+    g.emit("li t0, 1")
+    g.emit("la t1, tohost")
+    g.emit("sd t0, 0(t1)")
+    g.lines += [
+        "1:",
+        "  j 1b",
+        "",
+        "  .align 2",
+        "trap:",
+        "  li t0, 3",
+        "  la t1, tohost",
+        "  sd t0, 0(t1)",
+        "2:",
+        "  j 2b",
+        "",
+        '  .section .tohost, "aw"',
+        "  .align 6",
+        "  .globl tohost",
+        "tohost: .dword 0",
+        "  .globl fromhost",
+        "fromhost: .dword 0",
+        "",
+        "  .data",
+        "data:",
+    ]
+    content = bytes(data_random.getrandbits(8) for _ in range(DATA_SIZE))
+    for offset in range(0, DATA_SIZE, 32):
+        g.lines.append("  .byte " + ", ".join(f"0x{b:02x}" for b in content[offset:offset + 32]))
+
+
+# Walk every legal SEW and LMUL, five vl values and both mask settings
+def sweep(g, classes):
+    g.eew_turn = 0
+    for name in classes:
+        for sew, lmul in legal_pairs():
+            vlmax = g.vlmax(sew, lmul)
+            for avl in sorted({0, 1, vlmax // 2 + 1, vlmax - 1, vlmax}):
+                g.configure(sew, lmul, avl)
+                g.step()
+                for masked in (False, True):
+                    g.want_masked = masked
+                    CLASSES[name](g)
+                    g.step()
+    g.want_masked = None
+
+
+def mix(g, classes, length):
+    g.random_config()
+    for _ in range(length):
+        name = g.random.choice(classes)
+        if name != "config" and g.random.random() < 0.1:
+            g.random_config()
+        CLASSES[name](g)
+        g.step()
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a generated vector program as assembly.")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--mode", choices=("sweep", "mix"), default="mix")
+    parser.add_argument("--classes", default=",".join(CLASSES))
+    parser.add_argument("--length", type=int, default=300)
+    parser.add_argument("--output", required=True)
+    arguments = parser.parse_args()
+
+    classes = arguments.classes.split(",")
+    unknown = [name for name in classes if name not in CLASSES]
+    if unknown:
+        sys.exit(f"generate: unknown class {', '.join(unknown)}")
+
+    g = Generator(arguments.seed)
+    prologue(g)
+    if arguments.mode == "sweep":
+        sweep(g, classes)
+    else:
+        mix(g, classes, arguments.length)
+    epilogue(g, random.Random(arguments.seed ^ 0x5EED))
+
+    with open(arguments.output, "w") as output:
+        output.write("\n".join(g.lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
