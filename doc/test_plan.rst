@@ -10,6 +10,11 @@ buffer and the instruction decoder also have testbenches of their own in
 simulation. ``dv/tb/README.rst`` lists the top-level tests and what each one
 covers, and ``make test`` runs all of them.
 
+Generated programs are also run on Spike and replayed through the harness,
+and every register write, the vector CSRs, the flags and the final memory
+are compared with Spike's (``dv/golden/README.rst``). Each instruction class
+joins that sweep in the landing that builds it.
+
 Planned cases
 -------------
 
