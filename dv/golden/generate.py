@@ -219,10 +219,10 @@ def integer_class(g):
     if kind == "arith":
         op = rng.choice(list(INTEGER_OPS))
         form = rng.choice(INTEGER_OPS[op].split())
-        vd = g.group(emul)
-        vs2 = g.group(emul)
+        vd = g.group(emul, mask_register=not masked)
+        vs2 = g.group(emul, mask_register=True)
         if form == "vv":
-            g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(emul)}{suffix}")
+            g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(emul, mask_register=True)}{suffix}")
         elif form == "vx":
             g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
         elif form == "vi":
@@ -248,7 +248,7 @@ def integer_class(g):
         operand = f"v{g.group(emul)}" if form == "vvm" else g.scalar() if form == "vxm" else rng.randrange(-16, 16)
         g.emit(f"vmerge.{form} v{vd}, v{vs2}, {operand}, v0")
     elif kind == "move":
-        vd = g.group(emul)
+        vd = g.group(emul, mask_register=True)
         form = rng.choice(("v", "x", "i"))
         operand = f"v{g.group(emul)}" if form == "v" else g.scalar() if form == "x" else rng.randrange(-16, 16)
         g.emit(f"vmv.v.{form} v{vd}, {operand}")
@@ -307,7 +307,7 @@ def unit_stride_class(g, fault_first=False):
         g.emit(f"vle{eew}ff.v v{g.group(emul)}, (a0){g.mask_suffix(masked)}")
         g.emit("csrr a2, vl")
     elif rng.random() < 0.5:
-        g.emit(f"vle{eew}.v v{g.group(emul)}, (a0){g.mask_suffix(masked)}")
+        g.emit(f"vle{eew}.v v{g.group(emul, mask_register=not masked)}, (a0){g.mask_suffix(masked)}")
     else:
         g.emit(f"vse{eew}.v v{g.group(emul, mask_register=not masked)}, (a0){g.mask_suffix(masked)}")
 

@@ -301,7 +301,7 @@ def main():
     parser.add_argument("--harness", help="build folder of the harness (default: BUILD/tb)")
     parser.add_argument("--set", choices=("ci", "full"), default="ci")
     parser.add_argument("names", nargs="*", help="programs to run (default: the whole set)")
-    arguments = parser.parse_args()
+    arguments = parser.parse_intermixed_args()
 
     simulator = check_tools()
     build = os.path.abspath(arguments.build)
@@ -351,6 +351,11 @@ def main():
     failures = 0
     for name, *_ in programs:
         problems = compare(name, expected[name], os.path.join(folder, name + ".result"))
+        log = os.path.join(harness_folder, "logs", name + ".log")
+        checked = os.path.exists(log) and "[tb] PASS" in open(log, errors="replace").read()
+        if not checked and not problems:
+            print(f"golden: {name} matches the ISA simulator, but the harness failed against the reference model "
+                  f"(see {log})")
         if problems:
             failures += 1
             print(f"golden: FAIL {name}, {len(problems)} differences")
