@@ -10,7 +10,10 @@ VLEN = 256
 DATA_BASE = 0x80020000
 DATA_SIZE = 0x10000
 INIT_BYTES = 32 * VLEN // 8
-BUFFER_BASE = DATA_BASE + INIT_BYTES
+INDEX_BASE = DATA_BASE + INIT_BYTES
+INDEX_BYTES = 8 * VLEN // 8
+INDEX_SPAN = 0x8000
+BUFFER_BASE = INDEX_BASE + 4 * INDEX_BYTES
 BUFFER_END = DATA_BASE + DATA_SIZE
 CHECK_EVERY = 16
 
@@ -316,6 +319,114 @@ def fault_first_class(g):
     unit_stride_class(g, fault_first=True)
 
 
+def index_eews(g):
+    return [eew for eew in SEWS if Fraction(1, 8) <= memory_emul(g, eew) <= 8]
+
+
+# Pick a destination of fields registers of EMUL each, clear of the listed ones
+def field_group(g, emul, fields, avoid=(), allow_v0=False):
+    size = max(1, int(emul))
+    choices = []
+    for base in range(0 if allow_v0 else size, 32 - fields * size + 1, size):
+        span = set(range(base, base + fields * size))
+        if not span & set(avoid):
+            choices.append(base)
+    return g.random.choice(choices) if choices else None
+
+
+# Load an index vector from its table, leaving it in a group of its own
+def index_vector(g, index_eew, avoid=()):
+    emul = memory_emul(g, index_eew)
+    register = g.group(emul, avoid=avoid)
+    table = INDEX_BASE + SEWS.index(index_eew) * INDEX_BYTES
+    g.emit(f"li a2, {table}")
+    g.emit(f"vle{index_eew}.v v{register}, (a2)")
+    return register, emul
+
+
+def strided_class(g):
+    rng = g.random
+    eew = g.pick_eew(memory_eews(g))
+    emul = memory_emul(g, eew)
+    masked = g.masked()
+    width = eew // 8
+    stride = rng.choice((0, width, 2 * width, -width, width * rng.randrange(-24, 25), None))
+    reach = abs(stride or 0) * max(g.vlmax(), 1) + width
+    base = g.address(eew, reach)
+    if stride is not None and stride < 0:
+        base += reach - width
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    operand = "x0"
+    if stride is not None:
+        g.emit(f"li a1, {stride}")
+        operand = "a1"
+    if rng.random() < 0.5:
+        g.emit(f"vlse{eew}.v v{g.group(emul, mask_register=not masked)}, (a0), {operand}{g.mask_suffix(masked)}")
+    else:
+        g.emit(f"vsse{eew}.v v{g.group(emul)}, (a0), {operand}{g.mask_suffix(masked)}")
+
+
+def indexed_class(g):
+    rng = g.random
+    index_eew = g.pick_eew(index_eews(g))
+    masked = g.masked()
+    index, index_emul = index_vector(g, index_eew)
+    base = g.address(64, INDEX_SPAN + 8)
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    order = rng.choice(("u", "o"))
+    suffix = g.mask_suffix(masked)
+    if rng.random() < 0.5:
+        vd = g.group(g.lmul, avoid=g.span(index, index_emul), mask_register=not masked)
+        g.emit(f"vl{order}xei{index_eew}.v v{vd}, (a0), v{index}{suffix}")
+    else:
+        g.emit(f"vs{order}xei{index_eew}.v v{g.group(g.lmul)}, (a0), v{index}{suffix}")
+
+
+def segment_class(g):
+    rng = g.random
+    mode = rng.choice(("unit", "unit", "first", "strided", "indexed"))
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    load = mode == "first" or rng.random() < 0.5
+    eews = [eew for eew in memory_eews(g) if memory_emul(g, eew) <= 4]
+    if g.lmul > 4:
+        mode = "unit"
+    if not eews:
+        return
+    if mode == "indexed":
+        index_eew = g.pick_eew(index_eews(g))
+        emul, width = g.lmul, g.sew // 8
+    else:
+        eew = g.pick_eew(eews)
+        emul, width = memory_emul(g, eew), eew // 8
+    fields = rng.choice([n for n in range(2, 9) if n * max(emul, 1) <= 8])
+    avoid = ()
+    if mode == "indexed":
+        index, index_emul = index_vector(g, index_eew)
+        avoid = g.span(index, index_emul)
+    register = field_group(g, emul, fields, avoid=avoid, allow_v0=not (masked and load))
+    if register is None:
+        return
+    stride = fields * width * rng.choice((1, 1, 2, 0)) if mode == "strided" else fields * width
+    reach = INDEX_SPAN + fields * width if mode == "indexed" else stride * max(g.vlmax(), 1) + fields * width
+    g.maybe_vstart()
+    g.emit(f"li a0, {g.address(width * 8, reach)}")
+    kind = "l" if load else "s"
+    if mode == "unit":
+        g.emit(f"v{kind}seg{fields}e{eew}.v v{register}, (a0){suffix}")
+    elif mode == "first":
+        g.emit(f"vlseg{fields}e{eew}ff.v v{register}, (a0){suffix}")
+        g.emit("csrr a2, vl")
+    elif mode == "strided":
+        g.emit(f"li a1, {stride}")
+        g.emit(f"v{kind}sseg{fields}e{eew}.v v{register}, (a0), a1{suffix}")
+    else:
+        order = rng.choice(("u", "o"))
+        g.emit(f"v{kind}{order}xseg{fields}ei{index_eew}.v v{register}, (a0), v{index}{suffix}")
+
+
 def whole_register_class(g):
     rng = g.random
     registers = rng.choice((1, 2, 4, 8))
@@ -341,7 +452,6 @@ def mask_memory_class(g):
         g.emit(f"vsm.v v{register}, (a0)")
 
 
-# Classes the design executes today; a new class joins with one line
 CLASSES = {
     "config": config_class,
     "integer": integer_class,
@@ -349,7 +459,21 @@ CLASSES = {
     "fault_first": fault_first_class,
     "whole_register": whole_register_class,
     "mask_memory": mask_memory_class,
+    "strided": strided_class,
+    "indexed": indexed_class,
+    "segment": segment_class,
 }
+
+# Classes the design executes, which every sweep and mix takes; a class
+# joins them with one line here once its pipe is built
+BUILT = [
+    "config",
+    "integer",
+    "unit_stride",
+    "fault_first",
+    "whole_register",
+    "mask_memory",
+]
 
 
 def prologue(g):
@@ -396,7 +520,15 @@ def epilogue(g, data_random):
         "  .data",
         "data:",
     ]
-    content = bytes(data_random.getrandbits(8) for _ in range(DATA_SIZE))
+    content = bytearray(data_random.getrandbits(8) for _ in range(DATA_SIZE))
+
+    # Fill the index tables with aligned offsets, 8-bit ones below 256
+    for position, eew in enumerate(SEWS):
+        table = INDEX_BASE - DATA_BASE + position * INDEX_BYTES
+        limit = min(1 << eew, INDEX_SPAN) // 8
+        for element in range(INDEX_BYTES // (eew // 8)):
+            value = 8 * data_random.randrange(limit)
+            content[table + element * eew // 8:table + (element + 1) * eew // 8] = value.to_bytes(eew // 8, "little")
     for offset in range(0, DATA_SIZE, 32):
         g.lines.append("  .byte " + ", ".join(f"0x{b:02x}" for b in content[offset:offset + 32]))
 
@@ -431,7 +563,7 @@ def main():
     parser = argparse.ArgumentParser(description="Write a generated vector program as assembly.")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--mode", choices=("sweep", "mix"), default="mix")
-    parser.add_argument("--classes", default=",".join(CLASSES))
+    parser.add_argument("--classes", default=",".join(BUILT))
     parser.add_argument("--length", type=int, default=300)
     parser.add_argument("--output", required=True)
     arguments = parser.parse_args()

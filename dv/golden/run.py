@@ -21,11 +21,16 @@ MEMORY = "0x80000000:0x100000"
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 MAX_REPORTS = 10
 
+
+
 # Programs: name, mode, seed, classes, length and whether CI runs it
-CLASS_LIST = ",".join(generate.CLASSES)
-PROGRAMS = [(f"sweep_{name}", "sweep", 11 + index, name, 0, True) for index, name in enumerate(generate.CLASSES)]
-PROGRAMS += [(f"mix_{seed}", "mix", seed, CLASS_LIST, 400, seed <= 1008) for seed in range(1001, 1065)]
-PROGRAMS += [(f"long_{seed}", "mix", seed, CLASS_LIST, 3000, False) for seed in range(2001, 2005)]
+def program_table(classes):
+    listing = ",".join(classes)
+    table = [(f"sweep_{name}", "sweep", 11 + index, name, 0, True) for index, name in enumerate(generate.CLASSES)
+             if name in classes]
+    table += [(f"mix_{seed}", "mix", seed, listing, 400, seed <= 1008) for seed in range(1001, 1065)]
+    table += [(f"long_{seed}", "mix", seed, listing, 3000, False) for seed in range(2001, 2005)]
+    return table
 
 LINKER_SCRIPT = f"""ENTRY(_start)
 SECTIONS
@@ -300,6 +305,8 @@ def main():
     parser.add_argument("build", help="build folder")
     parser.add_argument("--harness", help="build folder of the harness (default: BUILD/tb)")
     parser.add_argument("--set", choices=("ci", "full"), default="ci")
+    parser.add_argument("--classes", default=",".join(generate.BUILT),
+                        help="instruction classes to sweep and mix (default: those built)")
     parser.add_argument("names", nargs="*", help="programs to run (default: the whole set)")
     arguments = parser.parse_intermixed_args()
 
@@ -310,9 +317,14 @@ def main():
     with open(os.path.join(folder, "link.ld"), "w") as script:
         script.write(LINKER_SCRIPT)
 
-    programs = [p for p in PROGRAMS if arguments.set == "full" or p[5]]
+    classes = arguments.classes.split(",")
+    unknown = [name for name in classes if name not in generate.CLASSES]
+    if unknown:
+        sys.exit(f"golden: unknown class {', '.join(unknown)}")
+    table = program_table(classes)
+    programs = [p for p in table if arguments.set == "full" or p[5]]
     if arguments.names:
-        programs = [p for p in PROGRAMS if p[0] in arguments.names]
+        programs = [p for p in table if p[0] in arguments.names]
     print(f"golden: {len(programs)} programs, ISA simulator {simulator}", flush=True)
 
     # Build and run every program on the ISA simulator
