@@ -289,6 +289,128 @@ def integer_class(g):
         g.emit(f"{rng.choice(('vzext', 'vsext'))}.vf{factor} v{vd}, v{vs2}{suffix}")
 
 
+FIXED_POINT_OPS = {
+    "vsaddu": "vv vx vi",
+    "vsadd": "vv vx vi",
+    "vssubu": "vv vx",
+    "vssub": "vv vx",
+    "vaaddu": "vv vx",
+    "vaadd": "vv vx",
+    "vasubu": "vv vx",
+    "vasub": "vv vx",
+    "vsmul": "vv vx",
+    "vssrl": "vv vx vu",
+    "vssra": "vv vx vu",
+}
+MULTIPLY_OPS = {
+    "vmul": "vv vx",
+    "vmulh": "vv vx",
+    "vmulhu": "vv vx",
+    "vmulhsu": "vv vx",
+    "vmacc": "vv vx",
+    "vnmsac": "vv vx",
+    "vmadd": "vv vx",
+    "vnmsub": "vv vx",
+    "vdivu": "vv vx",
+    "vdiv": "vv vx",
+    "vremu": "vv vx",
+    "vrem": "vv vx",
+}
+WIDENING_OPS = {
+    "vwaddu": "vv vx wv wx",
+    "vwadd": "vv vx wv wx",
+    "vwsubu": "vv vx wv wx",
+    "vwsub": "vv vx wv wx",
+    "vwmulu": "vv vx",
+    "vwmul": "vv vx",
+    "vwmulsu": "vv vx",
+    "vwmaccu": "vv vx",
+    "vwmacc": "vv vx",
+    "vwmaccsu": "vv vx",
+    "vwmaccus": "vx",
+}
+NARROWING_OPS = ("vnsrl", "vnsra", "vnclipu", "vnclip")
+
+
+# Emit a single-width operation from a table of forms
+def single_width(g, table):
+    rng = g.random
+    op = rng.choice(list(table))
+    form = rng.choice(table[op].split())
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    vd = g.group(g.lmul, mask_register=not masked)
+    vs2 = g.group(g.lmul, mask_register=True)
+    if form == "vv":
+        g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(g.lmul, mask_register=True)}{suffix}")
+    elif form == "vx" and op in ("vmacc", "vnmsac", "vmadd", "vnmsub"):
+        g.emit(f"{op}.vx v{vd}, {g.scalar()}, v{vs2}{suffix}")
+    elif form == "vx":
+        g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+    elif form == "vi":
+        g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(-16, 16)}{suffix}")
+    else:
+        g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(0, 32)}{suffix}")
+
+
+def fixed_point_class(g):
+    g.emit(f"csrwi vxrm, {g.random.randrange(4)}")
+    if g.random.random() < 0.2:
+        g.emit("csrwi vxsat, 0")
+    if g.random.random() < 0.25 and g.sew <= 32 and g.lmul <= 4:
+        narrowing(g, g.random.choice(NARROWING_OPS[2:]))
+    else:
+        single_width(g, FIXED_POINT_OPS)
+
+
+def multiply_divide_class(g):
+    single_width(g, MULTIPLY_OPS)
+
+
+# Sources of one EMUL and a destination of twice that, kept apart
+def narrowing(g, op):
+    rng = g.random
+    masked = g.masked()
+    wide = g.lmul * 2
+    vs2 = g.group(wide, mask_register=True)
+    vd = g.group(g.lmul, avoid=g.span(vs2, wide), mask_register=not masked)
+    form = rng.choice(("wv", "wx", "wi"))
+    if form == "wv":
+        operand = f"v{g.group(g.lmul, mask_register=True)}"
+    elif form == "wx":
+        operand = g.scalar()
+    else:
+        operand = rng.randrange(0, 32)
+    g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{g.mask_suffix(masked)}")
+
+
+def widening_class(g):
+    rng = g.random
+    if g.sew > 32 or g.lmul > 4:
+        return
+    if rng.random() < 0.25:
+        narrowing(g, rng.choice(NARROWING_OPS[:2]))
+        return
+    op = rng.choice(list(WIDENING_OPS))
+    form = rng.choice(WIDENING_OPS[op].split())
+    masked = g.masked()
+    wide = g.lmul * 2
+    vd = g.group(wide, mask_register=not masked)
+    clear = g.span(vd, wide)
+    if form[0] == "w":
+        vs2 = vd if rng.random() < 0.3 else g.group(wide, avoid=clear, mask_register=True)
+    else:
+        vs2 = g.group(g.lmul, avoid=clear, mask_register=True)
+    if form[1] == "v":
+        operand = f"v{g.group(g.lmul, avoid=clear, mask_register=True)}"
+    else:
+        operand = g.scalar()
+    if op.startswith("vwmacc"):
+        g.emit(f"{op}.{form} v{vd}, {operand}, v{vs2}{g.mask_suffix(masked)}")
+    else:
+        g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{g.mask_suffix(masked)}")
+
+
 def memory_emul(g, eew):
     return Fraction(eew, g.sew) * g.lmul
 
@@ -462,6 +584,9 @@ CLASSES = {
     "strided": strided_class,
     "indexed": indexed_class,
     "segment": segment_class,
+    "fixed_point": fixed_point_class,
+    "widening": widening_class,
+    "multiply_divide": multiply_divide_class,
 }
 
 # Classes the design executes, which every sweep and mix takes; a class

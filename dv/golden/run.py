@@ -244,7 +244,8 @@ def compare(name, expected, result_path):
         rtl_fflags |= fflags
         rtl_vxsat |= vxsat
         csr = step.insn >> 20
-        if opcode == 0x73 and csr in (0x009, 0x00F) and step.insn >> 15 & 31:
+        writes_csr = funct3 in (1, 5) or step.insn >> 15 & 31
+        if opcode == 0x73 and csr in (0x009, 0x00F) and writes_csr:
             rtl_vxsat = step.csrs["vxsat"]
         if rtl_fflags != step.csrs["fflags"]:
             report(f"{label}: fflags 0x{rtl_fflags:x}, ISA simulator 0x{step.csrs['fflags']:x}")
