@@ -223,12 +223,12 @@ void Bench::register_write(int eg, const svBitVecVal* data, const svBitVecVal* e
     return;
   }
   QueuedWrite queue_entry = queue.front();
+  if (!queue_entry.prologue) golden_write(queue_entry.index, eg, be, seen);
   const kdy::EgWrite& expected = queue_entry.write;
   uint32_t insn = queue_entry.insn;
   size_t index = queue_entry.index;
   queue.pop_front();
   ++writes_checked_;
-  if (!queue_entry.prologue) golden_write(index, eg, be, seen);
   if (!queue_entry.prologue) timeline_.first_write.emplace(index, cycle);
   // A mask result may leave out bytes whose bits are all inactive
   bool enables_match = expected.be == be;
