@@ -15,7 +15,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim golden golden-full
+.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
 
 all: lint test elab
 
@@ -95,6 +95,8 @@ top-tests-sim:
 
 # Generated programs on the ISA simulator and the design; the CI set reuses
 # the harness that top-tests built
+.PHONY: golden golden-full
+
 golden:
 	dv/golden/run.py $(BUILD)/golden --harness $(BUILD)/tb --set ci
 
