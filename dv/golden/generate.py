@@ -411,6 +411,93 @@ def widening_class(g):
         g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{g.mask_suffix(masked)}")
 
 
+REDUCTION_OPS = ("vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin", "vredmaxu", "vredmax")
+MASK_LOGIC_OPS = ("vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor")
+
+
+def reduction_class(g):
+    rng = g.random
+    masked = g.masked()
+    widening = g.sew <= 32 and rng.random() < 0.25
+    op = rng.choice(("vwredsumu", "vwredsum")) if widening else rng.choice(REDUCTION_OPS)
+    vs2 = g.group(g.lmul, mask_register=True)
+    vd = g.group(1, avoid=g.span(vs2, g.lmul), mask_register=not masked)
+    vs1 = g.group(1, mask_register=True)
+    g.emit(f"{op}.vs v{vd}, v{vs2}, v{vs1}{g.mask_suffix(masked)}")
+
+
+def permute_class(g):
+    rng = g.random
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    kind = rng.choice(("gather", "gather16", "compress", "slide", "slide1", "whole_move", "scalar_move"))
+    vs2 = g.group(g.lmul, mask_register=True)
+    clear = g.span(vs2, g.lmul)
+    if kind == "gather":
+        form = rng.choice(("vv", "vx", "vi"))
+        if form == "vv":
+            vs1 = g.group(g.lmul, mask_register=True)
+            vd = g.group(g.lmul, avoid=clear + g.span(vs1, g.lmul), mask_register=not masked)
+            g.emit(f"vrgather.vv v{vd}, v{vs2}, v{vs1}{suffix}")
+        elif form == "vx":
+            g.emit(f"li a1, {rng.choice((0, 1, rng.randrange(g.vlmax() + 2), -1))}")
+            g.emit(f"vrgather.vx v{g.group(g.lmul, avoid=clear, mask_register=not masked)}, v{vs2}, a1{suffix}")
+        else:
+            vd = g.group(g.lmul, avoid=clear, mask_register=not masked)
+            g.emit(f"vrgather.vi v{vd}, v{vs2}, {rng.randrange(32)}{suffix}")
+    elif kind == "gather16":
+        index_emul = Fraction(16, g.sew) * g.lmul
+        if not Fraction(1, 8) <= index_emul <= 8:
+            return
+        vs1 = g.group(index_emul, mask_register=True)
+        vd = g.group(g.lmul, avoid=clear + g.span(vs1, index_emul), mask_register=not masked)
+        g.emit(f"vrgatherei16.vv v{vd}, v{vs2}, v{vs1}{suffix}")
+    elif kind == "compress":
+        vs1 = g.group(1, avoid=clear, mask_register=True)
+        vd = g.group(g.lmul, avoid=clear + [vs1], mask_register=True)
+        g.emit(f"vcompress.vm v{vd}, v{vs2}, v{vs1}")
+    elif kind == "slide":
+        op = rng.choice(("vslideup", "vslidedown"))
+        vd = g.group(g.lmul, avoid=clear, mask_register=not masked)
+        if rng.random() < 0.5:
+            g.emit(f"li a1, {rng.choice((0, 1, rng.randrange(g.vlmax() + 2), 1 << 40))}")
+            g.emit(f"{op}.vx v{vd}, v{vs2}, a1{suffix}")
+        else:
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(32)}{suffix}")
+    elif kind == "slide1":
+        op = rng.choice(("vslide1up", "vslide1down"))
+        vd = g.group(g.lmul, avoid=clear, mask_register=not masked)
+        g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+    elif kind == "whole_move":
+        registers = rng.choice((1, 2, 4, 8))
+        g.emit(f"vmv{registers}r.v v{rng.randrange(0, 32, registers)}, v{rng.randrange(0, 32, registers)}")
+    elif rng.random() < 0.5:
+        g.emit(f"vmv.x.s a3, v{rng.randrange(32)}")
+    else:
+        g.emit(f"vmv.s.x v{rng.randrange(32)}, {g.scalar()}")
+
+
+def mask_class(g):
+    rng = g.random
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    kind = rng.choice(("logic", "logic", "count", "set_first", "iota", "index"))
+    vs2 = rng.randrange(32)
+    if kind == "logic":
+        op = rng.choice(MASK_LOGIC_OPS)
+        g.emit(f"{op}.mm v{rng.randrange(32)}, v{vs2}, v{rng.randrange(32)}")
+    elif kind == "count":
+        g.emit(f"{rng.choice(('vcpop.m', 'vfirst.m'))} a3, v{vs2}{suffix}")
+    elif kind == "set_first":
+        vd = g.group(1, avoid=[vs2], mask_register=not masked)
+        g.emit(f"{rng.choice(('vmsbf.m', 'vmsif.m', 'vmsof.m'))} v{vd}, v{vs2}{suffix}")
+    elif kind == "iota":
+        vd = g.group(g.lmul, avoid=[vs2], mask_register=not masked)
+        g.emit(f"viota.m v{vd}, v{vs2}{suffix}")
+    else:
+        g.emit(f"vid.v v{g.group(g.lmul, mask_register=not masked)}{suffix}")
+
+
 def memory_emul(g, eew):
     return Fraction(eew, g.sew) * g.lmul
 
@@ -587,6 +674,9 @@ CLASSES = {
     "fixed_point": fixed_point_class,
     "widening": widening_class,
     "multiply_divide": multiply_divide_class,
+    "reduction": reduction_class,
+    "permute": permute_class,
+    "mask": mask_class,
 }
 
 # Classes the design executes, which every sweep and mix takes; a class

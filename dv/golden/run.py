@@ -236,7 +236,7 @@ def compare(name, expected, result_path):
         opcode, funct3 = step.insn & 0x7F, step.insn >> 12 & 7
         is_vset = opcode == 0x57 and funct3 == 7
         want = step.csrs["vl"] if is_vset else step.rd
-        if want is not None and (opcode == 0x73 or is_vset):
+        if want is not None:
             if kind != 1 or scalar != want:
                 report(f"{label}: scalar result 0x{scalar:x} (kind {kind}), ISA simulator 0x{want:x}")
 
