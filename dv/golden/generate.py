@@ -498,6 +498,73 @@ def mask_class(g):
         g.emit(f"vid.v v{g.group(g.lmul, mask_register=not masked)}{suffix}")
 
 
+FP_OPS = {
+    "vfadd": "vv vf",
+    "vfsub": "vv vf",
+    "vfrsub": "vf",
+    "vfmul": "vv vf",
+    "vfdiv": "vv vf",
+    "vfrdiv": "vf",
+    "vfmin": "vv vf",
+    "vfmax": "vv vf",
+    "vfsgnj": "vv vf",
+    "vfsgnjn": "vv vf",
+    "vfsgnjx": "vv vf",
+}
+FP_FMA_OPS = ("vfmacc", "vfnmacc", "vfmsac", "vfnmsac", "vfmadd", "vfnmadd", "vfmsub", "vfnmsub")
+FP_UNARY_OPS = ("vfsqrt.v", "vfrec7.v", "vfrsqrt7.v", "vfclass.v", "vfcvt.xu.f.v", "vfcvt.x.f.v",
+                "vfcvt.rtz.xu.f.v", "vfcvt.rtz.x.f.v", "vfcvt.f.xu.v", "vfcvt.f.x.v")
+FP_COMPARE_OPS = {"vmfeq": "vv vf", "vmfne": "vv vf", "vmflt": "vv vf", "vmfle": "vv vf", "vmfgt": "vf", "vmfge": "vf"}
+
+
+# Load f1 with a NaN-boxed value at SEW 32, now and then with one that is not
+def fp_scalar(g):
+    rng = g.random
+    g.scalar()
+    boxed = g.sew == 32 and rng.random() < 0.9
+    g.emit(f"fmv.{'w' if boxed else 'd'}.x f1, a1")
+    return "f1"
+
+
+def fp_class(g):
+    rng = g.random
+    if g.sew < 32:
+        return
+    if rng.random() < 0.2:
+        g.emit(f"csrwi frm, {rng.randrange(5)}")
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    kind = rng.choice(("arith", "arith", "fma", "unary", "compare", "move"))
+    vd = g.group(g.lmul, mask_register=not masked)
+    vs2 = g.group(g.lmul, mask_register=True)
+    if kind == "arith":
+        op = rng.choice(list(FP_OPS))
+        form = rng.choice(FP_OPS[op].split())
+        operand = f"v{g.group(g.lmul, mask_register=True)}" if form == "vv" else fp_scalar(g)
+        g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{suffix}")
+    elif kind == "fma":
+        form = rng.choice(("vv", "vf"))
+        operand = f"v{g.group(g.lmul, mask_register=True)}" if form == "vv" else fp_scalar(g)
+        g.emit(f"{rng.choice(FP_FMA_OPS)}.{form} v{vd}, {operand}, v{vs2}{suffix}")
+    elif kind == "unary":
+        g.emit(f"{rng.choice(FP_UNARY_OPS)} v{vd}, v{vs2}{suffix}")
+    elif kind == "compare":
+        op = rng.choice(list(FP_COMPARE_OPS))
+        form = rng.choice(FP_COMPARE_OPS[op].split())
+        sources = g.span(vs2, g.lmul)
+        operand = fp_scalar(g)
+        if form == "vv":
+            vs1 = g.group(g.lmul, mask_register=True)
+            sources += g.span(vs1, g.lmul)
+            operand = f"v{vs1}"
+        vd = g.group(1, avoid=sources, mask_register=not masked)
+        g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{suffix}")
+    elif rng.random() < 0.5:
+        g.emit(f"vfmerge.vfm v{g.group(g.lmul)}, v{vs2}, {fp_scalar(g)}, v0")
+    else:
+        g.emit(f"vfmv.v.f v{g.group(g.lmul, mask_register=True)}, {fp_scalar(g)}")
+
+
 def memory_emul(g, eew):
     return Fraction(eew, g.sew) * g.lmul
 
@@ -677,6 +744,7 @@ CLASSES = {
     "reduction": reduction_class,
     "permute": permute_class,
     "mask": mask_class,
+    "fp": fp_class,
 }
 
 # Classes the design executes, which every sweep and mix takes; a class

@@ -105,6 +105,7 @@ class Step:
 # Read the commit log into the vector steps and the memory writes
 def parse_log(path):
     xregs = [0] * 32
+    fregs = [0] * 32
     csrs = {"vl": 0, "vtype": 0, "vstart": 0, "vxsat": 0, "fflags": 0, "frm": 0}
     steps, stores, text, fflags_reads = [], [], {}, []
     for line in open(path, errors="replace"):
@@ -119,7 +120,8 @@ def parse_log(path):
         tokens = match.group(4).split()
         step = None
         if len(match.group(3)) == 8 and is_vector(insn):
-            step = Step(pc, insn, xregs[insn >> 15 & 31], xregs[insn >> 20 & 31], csrs["frm"])
+            scalar = fregs if insn & 0x7F == 0x57 and insn >> 12 & 7 == 5 else xregs
+            step = Step(pc, insn, scalar[insn >> 15 & 31], xregs[insn >> 20 & 31], csrs["frm"])
             step.text = text.get(pc, "")
             steps.append(step)
         index = 0
@@ -132,6 +134,9 @@ def parse_log(path):
                     step.rd = value
                 if is_fflags_read(insn):
                     fflags_reads.append((len(steps), value & 0x1F))
+                index += 2
+            elif re.fullmatch(r"f\d+", token):
+                fregs[int(token[1:])] = int(tokens[index + 1], 16)
                 index += 2
             elif re.fullmatch(r"v\d+", token):
                 value = int(tokens[index + 1], 16).to_bytes(VLEN_BYTES, "little")
