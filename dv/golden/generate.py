@@ -532,6 +532,7 @@ def fp_class(g):
         return
     if rng.random() < 0.2:
         g.emit(f"csrwi frm, {rng.randrange(5)}")
+    g.emit("csrwi fflags, 0")
     masked = g.masked()
     suffix = g.mask_suffix(masked)
     kind = rng.choice(("arith", "arith", "fma", "unary", "compare", "move"))

@@ -97,6 +97,7 @@ class Step:
     def __init__(self, pc, insn, rs1, rs2, frm):
         self.pc, self.insn, self.rs1, self.rs2, self.frm = pc, insn, rs1, rs2, frm
         self.rd = None
+        self.fflags_before = None
         self.vregs = {}
         self.csrs = {}
         self.text = ""
@@ -108,6 +109,7 @@ def parse_log(path):
     fregs = [0] * 32
     csrs = {"vl": 0, "vtype": 0, "vstart": 0, "vxsat": 0, "fflags": 0, "frm": 0}
     steps, stores, text, fflags_reads = [], [], {}, []
+    core_fflags = None
     for line in open(path, errors="replace"):
         match = DISASSEMBLY.match(line)
         if match:
@@ -123,6 +125,7 @@ def parse_log(path):
             scalar = fregs if insn & 0x7F == 0x57 and insn >> 12 & 7 == 5 else xregs
             step = Step(pc, insn, scalar[insn >> 15 & 31], xregs[insn >> 20 & 31], csrs["frm"])
             step.text = text.get(pc, "")
+            step.fflags_before, core_fflags = core_fflags, None
             steps.append(step)
         index = 0
         while index < len(tokens):
@@ -146,6 +149,8 @@ def parse_log(path):
             elif re.fullmatch(r"c\d+_\w+", token):
                 name = token.split("_", 1)[1]
                 value = int(tokens[index + 1], 16)
+                if name in ("fcsr", "fflags") and not step:
+                    core_fflags = value & 0x1F
                 if name == "fcsr":
                     csrs["fflags"], csrs["frm"] = value & 0x1F, value >> 5 & 7
                 elif name == "vcsr":
@@ -245,7 +250,9 @@ def compare(name, expected, result_path):
             if kind != 1 or scalar != want:
                 report(f"{label}: scalar result 0x{scalar:x} (kind {kind}), ISA simulator 0x{want:x}")
 
-        # Check the flags the core accumulates
+        # Check the flags the core accumulates, from where the program last set them
+        if step.fflags_before is not None:
+            rtl_fflags = step.fflags_before
         rtl_fflags |= fflags
         rtl_vxsat |= vxsat
         csr = step.insn >> 20
