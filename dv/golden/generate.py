@@ -757,6 +757,9 @@ BUILT = [
     "fault_first",
     "whole_register",
     "mask_memory",
+    "strided",
+    "indexed",
+    "segment",
 ]
 
 

@@ -32,6 +32,8 @@ void Expectations::add(const kdy::MemAccess& access, uint64_t serial, bool privi
   expect.serial = serial;
   expect.privileged = privileged;
   expect.value = access.value;
+  expect.element = access.element;
+  expect.field = access.field;
   (access.write ? writes_ : reads_)[access.pa].push_back(expect);
   ++busy_lines_[access.pa / LINE_BYTES];
   ++pending_;
@@ -51,6 +53,51 @@ bool Expectations::take(uint64_t pa, bool write, ByteExpect& expect) {
   return true;
 }
 
+bool Expectations::peek(uint64_t pa, bool write, size_t depth, ByteExpect& expect) const {
+  const auto& table = write ? writes_ : reads_;
+  auto found = table.find(pa);
+  if (found == table.end() || found->second.size() <= depth) return false;
+  expect = found->second[depth];
+  return true;
+}
+
+// Fail when a burst carries a field below one that an earlier burst of its instruction carried
+void Expectations::check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address) {
+  std::unordered_map<uint64_t, std::pair<uint64_t, uint64_t>> span;
+  for (const ByteExpect& expect : burst) {
+    if (!element_order_.count(expect.serial)) continue;
+    uint64_t key = expect.element * 8 + expect.field;
+    auto inserted = span.emplace(expect.serial, std::make_pair(key, key));
+    auto& range = inserted.first->second;
+    range.first = std::min(range.first, key);
+    range.second = std::max(range.second, key);
+  }
+  for (const auto& [serial, range] : span) {
+    uint64_t& highest = element_order_[serial].highest;
+    if (range.first < highest)
+      fail("%s at 0x%llx carries element %llu field %llu after element %llu field %llu of the same access", channel,
+           static_cast<unsigned long long>(address), static_cast<unsigned long long>(range.first / 8),
+           static_cast<unsigned long long>(range.first % 8), static_cast<unsigned long long>(highest / 8),
+           static_cast<unsigned long long>(highest % 8));
+    highest = std::max(highest, range.second);
+  }
+}
+
+// Fail when one transfer of a strided, indexed or segment access is not exactly one field of one element
+void Expectations::check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, const char* channel,
+                                  uint64_t address) {
+  if (transfer.empty()) return;
+  auto order = element_order_.find(transfer.front().serial);
+  if (order == element_order_.end()) return;
+  bool single = bytes == order->second.field_bytes;
+  for (const ByteExpect& expect : transfer)
+    single = single && expect.serial == transfer.front().serial && expect.element == transfer.front().element &&
+             expect.field == transfer.front().field;
+  if (!single)
+    fail("%s at 0x%llx moves %u bytes that are not one field of one element (field EEW %u bytes)", channel,
+         static_cast<unsigned long long>(address), bytes, order->second.field_bytes);
+}
+
 void Expectations::release_line(uint64_t pa) {
   auto found = busy_lines_.find(pa / LINE_BYTES);
   if (found == busy_lines_.end()) {
@@ -68,6 +115,7 @@ void Expectations::clear() {
   reads_.clear();
   writes_.clear();
   busy_lines_.clear();
+  element_order_.clear();
   pending_ = 0;
 }
 
@@ -228,6 +276,7 @@ void AxiSlave::write_beat() {
   if (top_.m_axi_wlast_o != (burst->beats == burst->length))
     fail("WLAST is %u on beat %u of a %u-beat burst", top_.m_axi_wlast_o, burst->beats, burst->length + 1);
 
+  std::vector<ByteExpect> taken;
   for (unsigned lane = 0; lane < 16; ++lane) {
     if (!(strobe >> lane & 1)) continue;
     uint64_t pa = container + lane;
@@ -237,6 +286,7 @@ void AxiSlave::write_beat() {
       fail("write of byte 0x%llx that no active element stores", static_cast<unsigned long long>(pa));
       continue;
     }
+    taken.push_back(expect);
     if (expect.value != value)
       fail("write of byte 0x%llx is 0x%02x, expected 0x%02x", static_cast<unsigned long long>(pa), value,
            expect.value);
@@ -249,6 +299,9 @@ void AxiSlave::write_beat() {
     burst->bytes.push_back(pa);
     burst->serials.push_back(expect.serial);
   }
+
+  expect_.check_order(taken, "W beat", container);
+  expect_.check_transfer(taken, static_cast<unsigned>(taken.size()), "W beat", container);
 
   burst->data_at = cycle + 1 + data_gap(burst->data_gap);
   if (++burst->beats > burst->length) {
@@ -308,20 +361,32 @@ void AxiSlave::sample() {
       burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
       burst.error_resp = pick_error();
     }
-    // A second read of a byte in flight could return on another ID ahead of the older one
+    // A second read of a byte in flight could return on another ID ahead of the older one, and the
+    // specification keeps it back within one load too (a zero stride or a repeated index)
     bool overlap = false;
+    std::vector<ByteExpect> wanted;
     for (unsigned beat = 0; beat <= burst.length; ++beat) {
-      for (uint64_t pa = beat_address(burst.address, burst.size, beat); pa < beat_end(burst.address, burst.size, beat); ++pa) {
+      std::vector<ByteExpect> transfer;
+      uint64_t begin = beat_address(burst.address, burst.size, beat);
+      uint64_t end = beat_end(burst.address, burst.size, beat);
+      for (uint64_t pa = begin; pa < end; ++pa) {
         if (writing_.count(pa))
           fail("read of byte 0x%llx before the write of it has its B response", static_cast<unsigned long long>(pa));
-        if (reading_.count(pa) && !overlap) {
+        auto in_flight = reading_.find(pa);
+        size_t depth = in_flight == reading_.end() ? 0 : static_cast<size_t>(in_flight->second);
+        ByteExpect mine;
+        if (expect_.peek(pa, false, depth, mine)) transfer.push_back(mine);
+        if (depth > 0 && !overlap) {
           fail("AR id %u at 0x%llx reads byte 0x%llx while an older read of it has not returned", ar.id,
                static_cast<unsigned long long>(ar.address), static_cast<unsigned long long>(pa));
           overlap = true;
         }
         ++reading_[pa];
       }
+      expect_.check_transfer(transfer, static_cast<unsigned>(end - begin), "AR", ar.address);
+      wanted.insert(wanted.end(), transfer.begin(), transfer.end());
     }
+    expect_.check_order(wanted, "AR", ar.address);
     reads_.push_back(burst);
   }
   last_ar_ = ar;

@@ -18,6 +18,7 @@ module kdy_stu (
     ldu_lrq_valid_i,
     ldu_lrq_gen_i,
     ldu_lrq_line_i,
+    ldu_lrq_prev_i,
     stu_stt_valid_o,
     stu_stt_gen_o,
     stu_stt_line_o,
@@ -81,6 +82,7 @@ module kdy_stu (
   input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_valid_i;
   input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_gen_i;
   input wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_line_i;
+  input wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0] ldu_lrq_prev_i;
   output wire [KDY_STT_DEPTH-1:0] stu_stt_valid_o;
   output wire [KDY_STT_DEPTH-1:0] stu_stt_gen_o;
   output wire [KDY_STT_DEPTH*KDY_LINE_W-1:0] stu_stt_line_o;
@@ -166,6 +168,7 @@ module kdy_stu (
   reg     [         3:0] iq_id_q                                             [0:IQ_DEPTH-1];
   reg     [         5:0] iq_base_q                                           [0:IQ_DEPTH-1];
   reg     [IQ_DEPTH-1:0] iq_priv_q;
+  reg     [IQ_DEPTH-1:0] iq_seg_q;
 
   wire                   iss_fire = seq_stu_valid_i & ~iq_valid_q[iq_tail_q];
 
@@ -176,6 +179,7 @@ module kdy_stu (
   reg [ STT_N-1:0] stt_gen_q;
   reg [ STT_N-1:0] stt_sent_q;
   reg [LINE_W-1:0] stt_line_q     [0:STT_N-1];
+  reg [LINE_W-1:0] stt_prev_q     [0:STT_N-1];
   reg [      63:0] stt_be_q       [0:STT_N-1];
   reg [       8:0] stt_off_q      [0:STT_N-1];
   reg [  IQ_W-1:0] stt_slot_q     [0:STT_N-1];
@@ -250,6 +254,7 @@ module kdy_stu (
   reg  [       3:0] gat_id_q;
   reg  [       5:0] gat_base_q;
   reg               gat_priv_q;
+  reg               gat_seg_q;
   reg  [       4:0] gat_eg_q;
   reg  [       4:0] gat_eg_last_q;
   reg               gat_read_done_q;
@@ -361,9 +366,11 @@ module kdy_stu (
   assign stu_idle_o       = ~|iq_valid_q & (stt_count_q == 0);
 
   // Query port
+  // A query that crosses into the next line is compared with each entry's line minus one,
+  // which the tables keep, so that no adder sits on the query input.
   wire [       6:0] qry_end = {1'b0, qry_addr_i[5:0]} + ((7'd1 << qry_size_i) - 7'd1);
   wire [LINE_W-1:0] qry_line = qry_addr_i[39:6];
-  wire [LINE_W-1:0] qry_next = qry_line + 1'b1;
+  wire [LINE_W-1:0] req_prev = adr_req_line_i - 1'b1;
   wire              qry_cross = qry_end[6];
   reg               qry_match;
   reg               qry_hit_q;
@@ -371,13 +378,13 @@ module kdy_stu (
   // from the next cycle while translation may already have cleared.
   always @* begin
     qry_match = adr_req_valid_i & (|adr_req_be_i) &
-                ((adr_req_line_i == qry_line) | (qry_cross & (adr_req_line_i == qry_next)));
+                ((adr_req_line_i == qry_line) | (qry_cross & (req_prev == qry_line)));
     for (i = 0; i < STT_N; i = i + 1) begin
       qry_match = qry_match | (stt_valid_q[i] & ((stt_line_q[i] == qry_line) |
-                                                (qry_cross & (stt_line_q[i] == qry_next))));
+                                                (qry_cross & (stt_prev_q[i] == qry_line))));
       qry_match = qry_match | (ldu_lrq_valid_i[i] &
                                ((ldu_lrq_line_i[i*LINE_W+:LINE_W] == qry_line) |
-                                (qry_cross & (ldu_lrq_line_i[i*LINE_W+:LINE_W] == qry_next))));
+                                (qry_cross & (ldu_lrq_prev_i[i*LINE_W+:LINE_W] == qry_line))));
     end
   end
 
@@ -480,8 +487,8 @@ module kdy_stu (
         stt_sent_q[emt_idx_q] <= 1'b1;
       end
 
-      // Report source progress
-      upd_valid_q  <= rd_fire;
+      // Report source progress, except for segments, which read their fields out of order
+      upd_valid_q  <= rd_fire & ~gat_seg_q;
 
       // Retire the oldest instruction
       done_valid_q <= head_finish;
@@ -502,10 +509,13 @@ module kdy_stu (
       iq_id_q[iq_tail_q]   <= seq_iss_id_i;
       iq_base_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_S3_BASE+:6];
       iq_priv_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
+      iq_seg_q[iq_tail_q]  <= (dsp_iss_bus_i[KDY_ISS_MEM_NF+:3] != 3'd0) &&
+                              (dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3] != KDY_MEM_WHOLE);
     end
 
     if (req_alloc) begin
       stt_line_q[stt_tail_q]     <= adr_req_line_i;
+      stt_prev_q[stt_tail_q]     <= adr_req_line_i - 1'b1;
       stt_be_q[stt_tail_q]       <= adr_req_be_i;
       stt_off_q[stt_tail_q]      <= adr_req_dst_off_i;
       stt_slot_q[stt_tail_q]     <= iq_req_q;
@@ -520,6 +530,7 @@ module kdy_stu (
       gat_id_q      <= iq_id_q[stt_slot_q[gat_ptr_q]];
       gat_base_q    <= iq_base_q[stt_slot_q[gat_ptr_q]];
       gat_priv_q    <= iq_priv_q[stt_slot_q[gat_ptr_q]];
+      gat_seg_q     <= iq_seg_q[stt_slot_q[gat_ptr_q]];
       gat_eg_q      <= load_first_byte[8:4];
       gat_eg_last_q <= load_final_byte[8:4];
     end else if (rd_fire && gat_eg_q != gat_eg_last_q) begin

@@ -230,6 +230,7 @@ module kdy_vpu (
   wire [KDY_LRQ_DEPTH-1:0]              ldu_lrq_valid;
   wire [KDY_LRQ_DEPTH-1:0]              ldu_lrq_gen;
   wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0]   ldu_lrq_line;
+  wire [KDY_LRQ_DEPTH*KDY_LINE_W-1:0]   ldu_lrq_prev;
 
   // Load unit to AXI master
   wire                              ldu_ar_valid;
@@ -322,9 +323,9 @@ module kdy_vpu (
     seq_prm_valid,
     fpu_age_ok,
     prm_age_ok,
-    chk_ok[KDY_SB_PRM_W:KDY_SB_ADR_IDX],
-    vrf_rd_gnt[KDY_VRF_RD_PRM_C:KDY_VRF_RD_ADR],
-    vrf_rd_data[KDY_VRF_RD_PORTS*KDY_DLEN-1:KDY_VRF_RD_ADR*KDY_DLEN],
+    chk_ok[KDY_SB_PRM_W:KDY_SB_FPU_A],
+    vrf_rd_gnt[KDY_VRF_RD_PRM_C:KDY_VRF_RD_FPU_A],
+    vrf_rd_data[KDY_VRF_RD_PORTS*KDY_DLEN-1:KDY_VRF_RD_FPU_A*KDY_DLEN],
     vrf_wr_gnt[KDY_VRF_WR_PRM:KDY_VRF_WR_FPU]
   };
   /* verilator lint_on UNUSEDSIGNAL */
@@ -373,12 +374,10 @@ module kdy_vpu (
   assign prm_age_id        = {KDY_IFT_ID_W{1'b0}};
   assign fpu_idle          = 1'b1;
   assign prm_idle          = 1'b1;
-  assign adr_idx_chk_valid = 1'b0;
-  assign adr_idx_chk_id    = {KDY_IFT_ID_W{1'b0}};
-  assign adr_idx_chk_eg    = {KDY_EG_W{1'b0}};
+
+  // Index reads of the address check
+  assign adr_idx_chk_id    = adr_chk_id[KDY_IFT_ID_W-1:0];
   assign adr_idx_chk_write = 1'b0;
-  assign adr_rd_req        = 1'b0;
-  assign adr_rd_eg         = {KDY_EG_W{1'b0}};
 
   // Pack the check ports in port order
   assign chk_valid = {
@@ -602,6 +601,13 @@ module kdy_vpu (
       .adr_src_upd_valid_o (adr_src_upd_valid),
       .adr_src_upd_id_o    (adr_src_upd_id),
       .adr_src_upd_prog_o  (adr_src_upd_prog),
+      .adr_idx_chk_valid_o (adr_idx_chk_valid),
+      .adr_idx_chk_eg_o    (adr_idx_chk_eg),
+      .adr_idx_chk_ok_i    (chk_ok[KDY_SB_ADR_IDX]),
+      .adr_rd_req_o        (adr_rd_req),
+      .adr_rd_eg_o         (adr_rd_eg),
+      .adr_rd_gnt_i        (vrf_rd_gnt[KDY_VRF_RD_ADR]),
+      .adr_rd_data_i       (vrf_rd_data[KDY_VRF_RD_ADR*KDY_DLEN +: KDY_DLEN]),
       .ptw_req_valid_o     (ptw_req_valid_o),
       .ptw_req_ready_i     (ptw_req_ready_i),
       .ptw_req_vpn_o       (ptw_req_vpn_o),
@@ -656,6 +662,7 @@ module kdy_vpu (
       .ldu_lrq_valid_o     (ldu_lrq_valid),
       .ldu_lrq_gen_o       (ldu_lrq_gen),
       .ldu_lrq_line_o      (ldu_lrq_line),
+      .ldu_lrq_prev_o      (ldu_lrq_prev),
       .ldu_ar_valid_o      (ldu_ar_valid),
       .axi_ar_ready_i      (axi_ar_ready),
       .ldu_ar_addr_o       (ldu_ar_addr),
@@ -702,6 +709,7 @@ module kdy_vpu (
       .ldu_lrq_valid_i     (ldu_lrq_valid),
       .ldu_lrq_gen_i       (ldu_lrq_gen),
       .ldu_lrq_line_i      (ldu_lrq_line),
+      .ldu_lrq_prev_i      (ldu_lrq_prev),
       .stu_stt_valid_o     (stu_stt_valid),
       .stu_stt_gen_o       (stu_stt_gen),
       .stu_stt_line_o      (stu_stt_line),
