@@ -59,6 +59,7 @@ elab: $(BUILD)/$(TOP).flat.f
 test:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -j5 unit-tests model-test top-tests unit-tests-sim top-tests-sim
+	@$(MAKE) --no-print-directory golden
 	@echo "test: PASS"
 
 unit-tests:
@@ -119,6 +120,16 @@ unit-tests-sim: $(call UNIT_VECTORS,fma)
 
 top-tests-sim:
 	$(SIM_TOP_TESTS)
+
+# Generated programs on the ISA simulator and the design; the CI set reuses
+# the harness that top-tests built
+.PHONY: golden golden-full
+
+golden:
+	dv/golden/run.py $(BUILD)/golden --harness $(BUILD)/tb --set ci
+
+golden-full:
+	dv/golden/run.py $(BUILD)/golden-full --harness $(BUILD)/tb --set full
 
 # Whole-design synthesis and timing at the slow corner (outside CI)
 synth:

@@ -1,0 +1,880 @@
+#!/usr/bin/env python3
+# Golden program generator
+
+import argparse
+import random
+import sys
+from fractions import Fraction
+
+VLEN = 256
+DATA_BASE = 0x80020000
+DATA_SIZE = 0x10000
+INIT_BYTES = 32 * VLEN // 8
+INDEX_BASE = DATA_BASE + INIT_BYTES
+INDEX_BYTES = 8 * VLEN // 8
+INDEX_SPAN = 0x8000
+BUFFER_BASE = INDEX_BASE + 4 * INDEX_BYTES
+BUFFER_END = DATA_BASE + DATA_SIZE
+CHECK_EVERY = 16
+
+SEWS = (8, 16, 32, 64)
+LMULS = {
+    Fraction(1, 8): "mf8",
+    Fraction(1, 4): "mf4",
+    Fraction(1, 2): "mf2",
+    Fraction(1): "m1",
+    Fraction(2): "m2",
+    Fraction(4): "m4",
+    Fraction(8): "m8",
+}
+LMUL_CODES = {
+    Fraction(1): 0,
+    Fraction(2): 1,
+    Fraction(4): 2,
+    Fraction(8): 3,
+    Fraction(1, 8): 5,
+    Fraction(1, 4): 6,
+    Fraction(1, 2): 7,
+}
+SEW_CODES = {8: 0, 16: 1, 32: 2, 64: 3}
+
+# Integer operations and the forms each takes
+INTEGER_OPS = {
+    "vadd": "vv vx vi",
+    "vsub": "vv vx",
+    "vrsub": "vx vi",
+    "vand": "vv vx vi",
+    "vor": "vv vx vi",
+    "vxor": "vv vx vi",
+    "vsll": "vv vx vu",
+    "vsrl": "vv vx vu",
+    "vsra": "vv vx vu",
+    "vminu": "vv vx",
+    "vmin": "vv vx",
+    "vmaxu": "vv vx",
+    "vmax": "vv vx",
+}
+COMPARE_OPS = {
+    "vmseq": "vv vx vi",
+    "vmsne": "vv vx vi",
+    "vmsltu": "vv vx",
+    "vmslt": "vv vx",
+    "vmsleu": "vv vx vi",
+    "vmsle": "vv vx vi",
+    "vmsgtu": "vx vi",
+    "vmsgt": "vx vi",
+}
+
+
+def legal(sew, lmul):
+    return lmul >= 1 or sew <= lmul * 64
+
+
+def legal_pairs():
+    return [(sew, lmul) for lmul in LMULS for sew in SEWS if legal(sew, lmul)]
+
+
+class Generator:
+    def __init__(self, seed):
+        self.random = random.Random(seed)
+        self.lines = []
+        self.sew = 8
+        self.lmul = Fraction(1)
+        self.vl = 0
+        self.vstart = 0
+        self.since_check = 0
+        self.want_masked = None
+        self.eew_turn = None
+
+    def emit(self, text):
+        self.lines.append("  " + text)
+
+    def vlmax(self, sew=None, lmul=None):
+        return int(VLEN * (lmul or self.lmul) / (sew or self.sew))
+
+    def vtype_text(self, sew, lmul, tail=None, mask=None):
+        rng = self.random
+        tail = tail if tail is not None else rng.choice(("ta", "tu"))
+        mask = mask if mask is not None else rng.choice(("ma", "mu"))
+        return f"e{sew}, {LMULS[lmul]}, {tail}, {mask}"
+
+    def vtype_value(self, sew, lmul, tail, mask):
+        return SEW_CODES[sew] << 3 | LMUL_CODES[lmul] | tail << 6 | mask << 7
+
+    # Set SEW, LMUL and vl, with AVL picked from the interesting values
+    def configure(self, sew, lmul, avl=None):
+        vlmax = self.vlmax(sew, lmul)
+        if avl is None:
+            avl = self.pick_vl(vlmax)
+        self.emit(f"li t0, {avl}")
+        self.emit(f"vsetvli t1, t0, {self.vtype_text(sew, lmul)}")
+        self.sew, self.lmul, self.vl = sew, lmul, min(avl, vlmax)
+        self.vstart = 0
+
+    def pick_vl(self, vlmax):
+        rng = self.random
+        return rng.choice((0, 1, vlmax - 1, vlmax, vlmax + rng.randrange(1, 9), rng.randrange(0, vlmax + 1)))
+
+    def random_config(self):
+        sew, lmul = self.random.choice(legal_pairs())
+        self.configure(sew, lmul)
+
+    # Pick an aligned register group that avoids the listed registers
+    def group(self, emul, avoid=(), mask_register=False):
+        size = max(1, int(emul))
+        first = 0 if mask_register else size if size > 1 else 1
+        choices = []
+        for base in range(first, 32, size):
+            span = set(range(base, base + size))
+            if not span & set(avoid):
+                choices.append(base)
+        return self.random.choice(choices)
+
+    def span(self, base, emul):
+        return list(range(base, base + max(1, int(emul))))
+
+    def scalar(self, register="a1"):
+        rng = self.random
+        value = rng.choice((0, 1, -1, rng.getrandbits(64), rng.randrange(-300, 300), 1 << (self.sew - 1)))
+        self.emit(f"li {register}, {value if value < 1 << 63 else value - (1 << 64)}")
+        return register
+
+    def masked(self):
+        if self.want_masked is not None:
+            return self.want_masked
+        return self.random.random() < 0.5
+
+    # Take the EEWs in turn during a sweep, at random otherwise
+    def pick_eew(self, eews):
+        if self.eew_turn is None:
+            return self.random.choice(eews)
+        self.eew_turn += 1
+        return eews[self.eew_turn % len(eews)]
+
+    def mask_suffix(self, masked):
+        return ", v0.t" if masked else ""
+
+    # Occasionally start the next instruction at a nonzero vstart
+    def maybe_vstart(self):
+        if self.vl > 1 and self.random.random() < 0.08:
+            start = self.random.randrange(1, self.vl)
+            self.emit(f"csrwi vstart, {min(start, 31)}")
+
+    def address(self, eew, size):
+        span = BUFFER_END - BUFFER_BASE - size
+        offset = self.random.randrange(0, span) & ~(eew // 8 - 1)
+        return BUFFER_BASE + offset
+
+    def checkpoint(self):
+        reads = (("a2", "vl"), ("a3", "vtype"), ("a4", "vstart"), ("a5", "vxsat"), ("a6", "fflags"), ("a7", "vlenb"))
+        for register, name in reads:
+            self.emit(f"csrr {register}, {name}")
+        self.since_check = 0
+
+    def step(self):
+        self.since_check += 1
+        if self.since_check >= CHECK_EVERY:
+            self.checkpoint()
+
+
+# Instruction classes
+
+
+def config_class(g):
+    rng = g.random
+    sew, lmul = rng.choice(legal_pairs())
+    tail, mask = rng.randrange(2), rng.randrange(2)
+    vlmax = g.vlmax(sew, lmul)
+    avl = g.pick_vl(vlmax)
+    form = rng.choice(("vsetvli", "vsetivli", "vsetvl", "vlmax", "illegal"))
+    policy = f"e{sew}, {LMULS[lmul]}, {'ta' if tail else 'tu'}, {'ma' if mask else 'mu'}"
+    if form == "vsetvli":
+        g.emit(f"li t0, {avl}")
+        g.emit(f"vsetvli t1, t0, {policy}")
+    elif form == "vsetivli":
+        avl = min(avl, 31)
+        g.emit(f"vsetivli t1, {avl}, {policy}")
+    elif form == "vsetvl":
+        g.emit(f"li t0, {avl}")
+        g.emit(f"li t2, {g.vtype_value(sew, lmul, tail, mask)}")
+        g.emit("vsetvl t1, t0, t2")
+    elif form == "vlmax":
+        avl = vlmax
+        g.emit(f"vsetvli t1, x0, {policy}")
+    else:
+        bad = rng.choice(((1 << 8) | 0, 4, 4 << 3, (3 << 3) | 5, (2 << 3) | 6))
+        g.emit(f"li t0, {avl}")
+        g.emit(f"li t2, {bad}")
+        g.emit("vsetvl t1, t0, t2")
+        g.emit("csrr a3, vtype")
+        g.emit("csrr a2, vl")
+        g.random_config()
+        return
+    g.sew, g.lmul, g.vl, g.vstart = sew, lmul, min(avl, vlmax), 0
+
+
+def integer_class(g):
+    rng = g.random
+    kind = rng.choice(("arith", "arith", "arith", "compare", "merge", "move", "carry", "extend"))
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    emul = g.lmul
+    if kind == "arith":
+        op = rng.choice(list(INTEGER_OPS))
+        form = rng.choice(INTEGER_OPS[op].split())
+        vd = g.group(emul, mask_register=not masked)
+        vs2 = g.group(emul, mask_register=True)
+        if form == "vv":
+            g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(emul, mask_register=True)}{suffix}")
+        elif form == "vx":
+            g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+        elif form == "vi":
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(-16, 16)}{suffix}")
+        else:
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(0, 32)}{suffix}")
+    elif kind == "compare":
+        op = rng.choice(list(COMPARE_OPS))
+        form = rng.choice(COMPARE_OPS[op].split())
+        vs2 = g.group(emul)
+        vd = g.group(1, avoid=g.span(vs2, emul), mask_register=not masked)
+        if form == "vv":
+            vs1 = g.group(emul)
+            vd = g.group(1, avoid=g.span(vs2, emul) + g.span(vs1, emul), mask_register=not masked)
+            g.emit(f"{op}.vv v{vd}, v{vs2}, v{vs1}{suffix}")
+        elif form == "vx":
+            g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+        else:
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(-16, 16)}{suffix}")
+    elif kind == "merge":
+        vd, vs2 = g.group(emul), g.group(emul)
+        form = rng.choice(("vvm", "vxm", "vim"))
+        operand = f"v{g.group(emul)}" if form == "vvm" else g.scalar() if form == "vxm" else rng.randrange(-16, 16)
+        g.emit(f"vmerge.{form} v{vd}, v{vs2}, {operand}, v0")
+    elif kind == "move":
+        vd = g.group(emul, mask_register=True)
+        form = rng.choice(("v", "x", "i"))
+        operand = f"v{g.group(emul)}" if form == "v" else g.scalar() if form == "x" else rng.randrange(-16, 16)
+        g.emit(f"vmv.v.{form} v{vd}, {operand}")
+    elif kind == "carry":
+        op = rng.choice(("vadc", "vsbc", "vmadc", "vmsbc"))
+        carry = rng.random() < 0.7
+        forms = ("vv", "vx") + (("vi",) if op in ("vadc", "vmadc") else ())
+        form = rng.choice(forms)
+        vs2 = g.group(emul)
+        vs1 = g.group(emul)
+        if form == "vv":
+            operand = f"v{vs1}"
+        elif form == "vx":
+            operand = g.scalar()
+        else:
+            operand = rng.randrange(-16, 16)
+        if op in ("vadc", "vsbc"):
+            vd = g.group(emul)
+            g.emit(f"{op}.{form}m v{vd}, v{vs2}, {operand}, v0")
+        else:
+            sources = g.span(vs2, emul) + (g.span(vs1, emul) if form == "vv" else [])
+            vd = g.group(1, avoid=sources, mask_register=True)
+            if carry:
+                g.emit(f"{op}.{form}m v{vd}, v{vs2}, {operand}, v0")
+            else:
+                g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}")
+    else:
+        factors = [f for f in (2, 4, 8) if g.sew // f >= 8 and g.lmul / f >= Fraction(1, 8)]
+        if not factors:
+            g.emit(f"vadd.vv v{g.group(emul)}, v{g.group(emul)}, v{g.group(emul)}{suffix}")
+            return
+        factor = rng.choice(factors)
+        vd = g.group(emul)
+        vs2 = g.group(emul / factor, avoid=g.span(vd, emul))
+        g.emit(f"{rng.choice(('vzext', 'vsext'))}.vf{factor} v{vd}, v{vs2}{suffix}")
+
+
+FIXED_POINT_OPS = {
+    "vsaddu": "vv vx vi",
+    "vsadd": "vv vx vi",
+    "vssubu": "vv vx",
+    "vssub": "vv vx",
+    "vaaddu": "vv vx",
+    "vaadd": "vv vx",
+    "vasubu": "vv vx",
+    "vasub": "vv vx",
+    "vsmul": "vv vx",
+    "vssrl": "vv vx vu",
+    "vssra": "vv vx vu",
+}
+MULTIPLY_OPS = {
+    "vmul": "vv vx",
+    "vmulh": "vv vx",
+    "vmulhu": "vv vx",
+    "vmulhsu": "vv vx",
+    "vmacc": "vv vx",
+    "vnmsac": "vv vx",
+    "vmadd": "vv vx",
+    "vnmsub": "vv vx",
+    "vdivu": "vv vx",
+    "vdiv": "vv vx",
+    "vremu": "vv vx",
+    "vrem": "vv vx",
+}
+WIDENING_OPS = {
+    "vwaddu": "vv vx wv wx",
+    "vwadd": "vv vx wv wx",
+    "vwsubu": "vv vx wv wx",
+    "vwsub": "vv vx wv wx",
+    "vwmulu": "vv vx",
+    "vwmul": "vv vx",
+    "vwmulsu": "vv vx",
+    "vwmaccu": "vv vx",
+    "vwmacc": "vv vx",
+    "vwmaccsu": "vv vx",
+    "vwmaccus": "vx",
+}
+NARROWING_OPS = ("vnsrl", "vnsra", "vnclipu", "vnclip")
+
+
+# Emit a single-width operation from a table of forms
+def single_width(g, table):
+    rng = g.random
+    op = rng.choice(list(table))
+    form = rng.choice(table[op].split())
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    vd = g.group(g.lmul, mask_register=not masked)
+    vs2 = g.group(g.lmul, mask_register=True)
+    if form == "vv":
+        g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(g.lmul, mask_register=True)}{suffix}")
+    elif form == "vx" and op in ("vmacc", "vnmsac", "vmadd", "vnmsub"):
+        g.emit(f"{op}.vx v{vd}, {g.scalar()}, v{vs2}{suffix}")
+    elif form == "vx":
+        g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+    elif form == "vi":
+        g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(-16, 16)}{suffix}")
+    else:
+        g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(0, 32)}{suffix}")
+
+
+def fixed_point_class(g):
+    g.emit(f"csrwi vxrm, {g.random.randrange(4)}")
+    if g.random.random() < 0.2:
+        g.emit("csrwi vxsat, 0")
+    if g.random.random() < 0.25 and g.sew <= 32 and g.lmul <= 4:
+        narrowing(g, g.random.choice(NARROWING_OPS[2:]))
+    else:
+        single_width(g, FIXED_POINT_OPS)
+
+
+def multiply_divide_class(g):
+    single_width(g, MULTIPLY_OPS)
+
+
+# Sources of one EMUL and a destination of twice that, kept apart
+def narrowing(g, op):
+    rng = g.random
+    masked = g.masked()
+    wide = g.lmul * 2
+    vs2 = g.group(wide, mask_register=True)
+    vd = g.group(g.lmul, avoid=g.span(vs2, wide), mask_register=not masked)
+    form = rng.choice(("wv", "wx", "wi"))
+    if form == "wv":
+        operand = f"v{g.group(g.lmul, mask_register=True)}"
+    elif form == "wx":
+        operand = g.scalar()
+    else:
+        operand = rng.randrange(0, 32)
+    g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{g.mask_suffix(masked)}")
+
+
+def widening_class(g):
+    rng = g.random
+    if g.sew > 32 or g.lmul > 4:
+        return
+    if rng.random() < 0.25:
+        narrowing(g, rng.choice(NARROWING_OPS[:2]))
+        return
+    op = rng.choice(list(WIDENING_OPS))
+    form = rng.choice(WIDENING_OPS[op].split())
+    masked = g.masked()
+    wide = g.lmul * 2
+    vd = g.group(wide, mask_register=not masked)
+    clear = g.span(vd, wide)
+    if form[0] == "w":
+        vs2 = vd if rng.random() < 0.3 else g.group(wide, avoid=clear, mask_register=True)
+    else:
+        vs2 = g.group(g.lmul, avoid=clear, mask_register=True)
+    if form[1] == "v":
+        operand = f"v{g.group(g.lmul, avoid=clear, mask_register=True)}"
+    else:
+        operand = g.scalar()
+    if op.startswith("vwmacc"):
+        g.emit(f"{op}.{form} v{vd}, {operand}, v{vs2}{g.mask_suffix(masked)}")
+    else:
+        g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{g.mask_suffix(masked)}")
+
+
+REDUCTION_OPS = ("vredsum", "vredand", "vredor", "vredxor", "vredminu", "vredmin", "vredmaxu", "vredmax")
+MASK_LOGIC_OPS = ("vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor")
+
+
+def reduction_class(g):
+    rng = g.random
+    masked = g.masked()
+    widening = g.sew <= 32 and rng.random() < 0.25
+    op = rng.choice(("vwredsumu", "vwredsum")) if widening else rng.choice(REDUCTION_OPS)
+    vs2 = g.group(g.lmul, mask_register=True)
+    vd = g.group(1, avoid=g.span(vs2, g.lmul), mask_register=not masked)
+    vs1 = g.group(1, mask_register=True)
+    g.emit(f"{op}.vs v{vd}, v{vs2}, v{vs1}{g.mask_suffix(masked)}")
+
+
+def permute_class(g):
+    rng = g.random
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    kind = rng.choice(("gather", "gather16", "compress", "slide", "slide1", "whole_move", "scalar_move"))
+    vs2 = g.group(g.lmul, mask_register=True)
+    clear = g.span(vs2, g.lmul)
+    if kind == "gather":
+        form = rng.choice(("vv", "vx", "vi"))
+        if form == "vv":
+            vs1 = g.group(g.lmul, mask_register=True)
+            vd = g.group(g.lmul, avoid=clear + g.span(vs1, g.lmul), mask_register=not masked)
+            g.emit(f"vrgather.vv v{vd}, v{vs2}, v{vs1}{suffix}")
+        elif form == "vx":
+            g.emit(f"li a1, {rng.choice((0, 1, rng.randrange(g.vlmax() + 2), -1))}")
+            g.emit(f"vrgather.vx v{g.group(g.lmul, avoid=clear, mask_register=not masked)}, v{vs2}, a1{suffix}")
+        else:
+            vd = g.group(g.lmul, avoid=clear, mask_register=not masked)
+            g.emit(f"vrgather.vi v{vd}, v{vs2}, {rng.randrange(32)}{suffix}")
+    elif kind == "gather16":
+        index_emul = Fraction(16, g.sew) * g.lmul
+        if not Fraction(1, 8) <= index_emul <= 8:
+            return
+        vs1 = g.group(index_emul, mask_register=True)
+        vd = g.group(g.lmul, avoid=clear + g.span(vs1, index_emul), mask_register=not masked)
+        g.emit(f"vrgatherei16.vv v{vd}, v{vs2}, v{vs1}{suffix}")
+    elif kind == "compress":
+        vs1 = g.group(1, avoid=clear, mask_register=True)
+        vd = g.group(g.lmul, avoid=clear + [vs1], mask_register=True)
+        g.emit(f"vcompress.vm v{vd}, v{vs2}, v{vs1}")
+    elif kind == "slide":
+        op = rng.choice(("vslideup", "vslidedown"))
+        vd = g.group(g.lmul, avoid=clear, mask_register=not masked)
+        if rng.random() < 0.5:
+            g.emit(f"li a1, {rng.choice((0, 1, rng.randrange(g.vlmax() + 2), 1 << 40))}")
+            g.emit(f"{op}.vx v{vd}, v{vs2}, a1{suffix}")
+        else:
+            g.emit(f"{op}.vi v{vd}, v{vs2}, {rng.randrange(32)}{suffix}")
+    elif kind == "slide1":
+        op = rng.choice(("vslide1up", "vslide1down"))
+        vd = g.group(g.lmul, avoid=clear, mask_register=not masked)
+        g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
+    elif kind == "whole_move":
+        registers = rng.choice((1, 2, 4, 8))
+        g.emit(f"vmv{registers}r.v v{rng.randrange(0, 32, registers)}, v{rng.randrange(0, 32, registers)}")
+    elif rng.random() < 0.5:
+        g.emit(f"vmv.x.s a3, v{rng.randrange(32)}")
+    else:
+        g.emit(f"vmv.s.x v{rng.randrange(32)}, {g.scalar()}")
+
+
+def mask_class(g):
+    rng = g.random
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    kind = rng.choice(("logic", "logic", "count", "set_first", "iota", "index"))
+    vs2 = rng.randrange(32)
+    if kind == "logic":
+        op = rng.choice(MASK_LOGIC_OPS)
+        g.emit(f"{op}.mm v{rng.randrange(32)}, v{vs2}, v{rng.randrange(32)}")
+    elif kind == "count":
+        g.emit(f"{rng.choice(('vcpop.m', 'vfirst.m'))} a3, v{vs2}{suffix}")
+    elif kind == "set_first":
+        vd = g.group(1, avoid=[vs2], mask_register=not masked)
+        g.emit(f"{rng.choice(('vmsbf.m', 'vmsif.m', 'vmsof.m'))} v{vd}, v{vs2}{suffix}")
+    elif kind == "iota":
+        vd = g.group(g.lmul, avoid=[vs2], mask_register=not masked)
+        g.emit(f"viota.m v{vd}, v{vs2}{suffix}")
+    else:
+        g.emit(f"vid.v v{g.group(g.lmul, mask_register=not masked)}{suffix}")
+
+
+FP_OPS = {
+    "vfadd": "vv vf",
+    "vfsub": "vv vf",
+    "vfrsub": "vf",
+    "vfmul": "vv vf",
+    "vfdiv": "vv vf",
+    "vfrdiv": "vf",
+    "vfmin": "vv vf",
+    "vfmax": "vv vf",
+    "vfsgnj": "vv vf",
+    "vfsgnjn": "vv vf",
+    "vfsgnjx": "vv vf",
+}
+FP_FMA_OPS = ("vfmacc", "vfnmacc", "vfmsac", "vfnmsac", "vfmadd", "vfnmadd", "vfmsub", "vfnmsub")
+FP_UNARY_OPS = ("vfsqrt.v", "vfrec7.v", "vfrsqrt7.v", "vfclass.v", "vfcvt.xu.f.v", "vfcvt.x.f.v",
+                "vfcvt.rtz.xu.f.v", "vfcvt.rtz.x.f.v", "vfcvt.f.xu.v", "vfcvt.f.x.v")
+FP_COMPARE_OPS = {"vmfeq": "vv vf", "vmfne": "vv vf", "vmflt": "vv vf", "vmfle": "vv vf", "vmfgt": "vf", "vmfge": "vf"}
+
+
+# Load f1 with a NaN-boxed value at SEW 32, now and then with one that is not
+def fp_scalar(g):
+    rng = g.random
+    g.scalar()
+    boxed = g.sew == 32 and rng.random() < 0.9
+    g.emit(f"fmv.{'w' if boxed else 'd'}.x f1, a1")
+    return "f1"
+
+
+def fp_class(g):
+    rng = g.random
+    if g.sew < 32:
+        return
+    if rng.random() < 0.2:
+        g.emit(f"csrwi frm, {rng.randrange(5)}")
+    g.emit("csrwi fflags, 0")
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    kind = rng.choice(("arith", "arith", "fma", "unary", "compare", "move"))
+    vd = g.group(g.lmul, mask_register=not masked)
+    vs2 = g.group(g.lmul, mask_register=True)
+    if kind == "arith":
+        op = rng.choice(list(FP_OPS))
+        form = rng.choice(FP_OPS[op].split())
+        operand = f"v{g.group(g.lmul, mask_register=True)}" if form == "vv" else fp_scalar(g)
+        g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{suffix}")
+    elif kind == "fma":
+        form = rng.choice(("vv", "vf"))
+        operand = f"v{g.group(g.lmul, mask_register=True)}" if form == "vv" else fp_scalar(g)
+        g.emit(f"{rng.choice(FP_FMA_OPS)}.{form} v{vd}, {operand}, v{vs2}{suffix}")
+    elif kind == "unary":
+        g.emit(f"{rng.choice(FP_UNARY_OPS)} v{vd}, v{vs2}{suffix}")
+    elif kind == "compare":
+        op = rng.choice(list(FP_COMPARE_OPS))
+        form = rng.choice(FP_COMPARE_OPS[op].split())
+        sources = g.span(vs2, g.lmul)
+        operand = fp_scalar(g)
+        if form == "vv":
+            vs1 = g.group(g.lmul, mask_register=True)
+            sources += g.span(vs1, g.lmul)
+            operand = f"v{vs1}"
+        vd = g.group(1, avoid=sources, mask_register=not masked)
+        g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{suffix}")
+    elif rng.random() < 0.5:
+        g.emit(f"vfmerge.vfm v{g.group(g.lmul)}, v{vs2}, {fp_scalar(g)}, v0")
+    else:
+        g.emit(f"vfmv.v.f v{g.group(g.lmul, mask_register=True)}, {fp_scalar(g)}")
+
+
+def memory_emul(g, eew):
+    return Fraction(eew, g.sew) * g.lmul
+
+
+def memory_eews(g):
+    return [eew for eew in SEWS if Fraction(1, 8) <= memory_emul(g, eew) <= 8]
+
+
+def unit_stride_class(g, fault_first=False):
+    rng = g.random
+    eew = g.pick_eew(memory_eews(g))
+    emul = memory_emul(g, eew)
+    masked = g.masked()
+    size = g.vlmax() * eew // 8
+    base = g.address(eew, size)
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    if fault_first:
+        g.emit(f"vle{eew}ff.v v{g.group(emul)}, (a0){g.mask_suffix(masked)}")
+        g.emit("csrr a2, vl")
+    elif rng.random() < 0.5:
+        g.emit(f"vle{eew}.v v{g.group(emul, mask_register=not masked)}, (a0){g.mask_suffix(masked)}")
+    else:
+        g.emit(f"vse{eew}.v v{g.group(emul, mask_register=not masked)}, (a0){g.mask_suffix(masked)}")
+
+
+def fault_first_class(g):
+    unit_stride_class(g, fault_first=True)
+
+
+def index_eews(g):
+    return [eew for eew in SEWS if Fraction(1, 8) <= memory_emul(g, eew) <= 8]
+
+
+# Pick a destination of fields registers of EMUL each, clear of the listed ones
+def field_group(g, emul, fields, avoid=(), allow_v0=False):
+    size = max(1, int(emul))
+    choices = []
+    for base in range(0 if allow_v0 else size, 32 - fields * size + 1, size):
+        span = set(range(base, base + fields * size))
+        if not span & set(avoid):
+            choices.append(base)
+    return g.random.choice(choices) if choices else None
+
+
+# Load an index vector from its table, leaving it in a group of its own
+def index_vector(g, index_eew, avoid=()):
+    emul = memory_emul(g, index_eew)
+    register = g.group(emul, avoid=avoid)
+    table = INDEX_BASE + SEWS.index(index_eew) * INDEX_BYTES
+    g.emit(f"li a2, {table}")
+    g.emit(f"vle{index_eew}.v v{register}, (a2)")
+    return register, emul
+
+
+def strided_class(g):
+    rng = g.random
+    eew = g.pick_eew(memory_eews(g))
+    emul = memory_emul(g, eew)
+    masked = g.masked()
+    width = eew // 8
+    stride = rng.choice((0, width, 2 * width, -width, width * rng.randrange(-24, 25), None))
+    reach = abs(stride or 0) * max(g.vlmax(), 1) + width
+    base = g.address(eew, reach)
+    if stride is not None and stride < 0:
+        base += reach - width
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    operand = "x0"
+    if stride is not None:
+        g.emit(f"li a1, {stride}")
+        operand = "a1"
+    if rng.random() < 0.5:
+        g.emit(f"vlse{eew}.v v{g.group(emul, mask_register=not masked)}, (a0), {operand}{g.mask_suffix(masked)}")
+    else:
+        g.emit(f"vsse{eew}.v v{g.group(emul)}, (a0), {operand}{g.mask_suffix(masked)}")
+
+
+def indexed_class(g):
+    rng = g.random
+    index_eew = g.pick_eew(index_eews(g))
+    masked = g.masked()
+    index, index_emul = index_vector(g, index_eew)
+    base = g.address(64, INDEX_SPAN + 8)
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    order = rng.choice(("u", "o"))
+    suffix = g.mask_suffix(masked)
+    if rng.random() < 0.5:
+        vd = g.group(g.lmul, avoid=g.span(index, index_emul), mask_register=not masked)
+        g.emit(f"vl{order}xei{index_eew}.v v{vd}, (a0), v{index}{suffix}")
+    else:
+        g.emit(f"vs{order}xei{index_eew}.v v{g.group(g.lmul)}, (a0), v{index}{suffix}")
+
+
+def segment_class(g):
+    rng = g.random
+    mode = rng.choice(("unit", "unit", "first", "strided", "indexed"))
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    load = mode == "first" or rng.random() < 0.5
+    eews = [eew for eew in memory_eews(g) if memory_emul(g, eew) <= 4]
+    if g.lmul > 4:
+        mode = "unit"
+    if not eews:
+        return
+    if mode == "indexed":
+        index_eew = g.pick_eew(index_eews(g))
+        emul, width = g.lmul, g.sew // 8
+    else:
+        eew = g.pick_eew(eews)
+        emul, width = memory_emul(g, eew), eew // 8
+    fields = rng.choice([n for n in range(2, 9) if n * max(emul, 1) <= 8])
+    avoid = ()
+    if mode == "indexed":
+        index, index_emul = index_vector(g, index_eew)
+        avoid = g.span(index, index_emul)
+    register = field_group(g, emul, fields, avoid=avoid, allow_v0=not (masked and load))
+    if register is None:
+        return
+    stride = fields * width * rng.choice((1, 1, 2, 0)) if mode == "strided" else fields * width
+    reach = INDEX_SPAN + fields * width if mode == "indexed" else stride * max(g.vlmax(), 1) + fields * width
+    g.maybe_vstart()
+    g.emit(f"li a0, {g.address(width * 8, reach)}")
+    kind = "l" if load else "s"
+    if mode == "unit":
+        g.emit(f"v{kind}seg{fields}e{eew}.v v{register}, (a0){suffix}")
+    elif mode == "first":
+        g.emit(f"vlseg{fields}e{eew}ff.v v{register}, (a0){suffix}")
+        g.emit("csrr a2, vl")
+    elif mode == "strided":
+        g.emit(f"li a1, {stride}")
+        g.emit(f"v{kind}sseg{fields}e{eew}.v v{register}, (a0), a1{suffix}")
+    else:
+        order = rng.choice(("u", "o"))
+        g.emit(f"v{kind}{order}xseg{fields}ei{index_eew}.v v{register}, (a0), v{index}{suffix}")
+
+
+def whole_register_class(g):
+    rng = g.random
+    registers = rng.choice((1, 2, 4, 8))
+    eew = g.pick_eew(SEWS)
+    base = g.address(eew, registers * VLEN // 8)
+    g.emit(f"li a0, {base}")
+    register = rng.randrange(0, 32, registers)
+    if rng.random() < 0.5:
+        g.emit(f"vl{registers}re{eew}.v v{register}, (a0)")
+    else:
+        g.emit(f"vs{registers}r.v v{register}, (a0)")
+
+
+def mask_memory_class(g):
+    rng = g.random
+    base = g.address(8, VLEN // 8)
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    register = rng.randrange(0, 32)
+    if rng.random() < 0.5:
+        g.emit(f"vlm.v v{register}, (a0)")
+    else:
+        g.emit(f"vsm.v v{register}, (a0)")
+
+
+CLASSES = {
+    "config": config_class,
+    "integer": integer_class,
+    "unit_stride": unit_stride_class,
+    "fault_first": fault_first_class,
+    "whole_register": whole_register_class,
+    "mask_memory": mask_memory_class,
+    "strided": strided_class,
+    "indexed": indexed_class,
+    "segment": segment_class,
+    "fixed_point": fixed_point_class,
+    "widening": widening_class,
+    "multiply_divide": multiply_divide_class,
+    "reduction": reduction_class,
+    "permute": permute_class,
+    "mask": mask_class,
+    "fp": fp_class,
+}
+
+# Classes the design executes, which every sweep and mix takes; a class
+# joins them with one line here once its pipe is built
+BUILT = [
+    "config",
+    "integer",
+    "unit_stride",
+    "fault_first",
+    "whole_register",
+    "mask_memory",
+    "strided",
+    "indexed",
+    "segment",
+    "fixed_point",
+    "widening",
+    "multiply_divide",
+    "fp",
+]
+
+
+def prologue(g):
+    g.lines += [
+        "  .section .text.init",
+        "  .globl _start",
+        "_start:",
+    ]
+    g.emit("li t0, (1 << 9) | (1 << 13)")
+    g.emit("csrs mstatus, t0")
+    g.emit("la t0, trap")
+    g.emit("csrw mtvec, t0")
+    g.emit(f"li t0, {DATA_BASE}")
+    for register in range(0, 32, 8):
+        g.emit(f"vl8re8.v v{register}, (t0)")
+        g.emit(f"addi t0, t0, {8 * VLEN // 8}")
+    g.configure(8, Fraction(1), VLEN // 8)
+
+
+def epilogue(g, data_random):
+    g.checkpoint()
+    g.emit("li t0, 1")
+    g.emit("la t1, tohost")
+    g.emit("sd t0, 0(t1)")
+    g.lines += [
+        "1:",
+        "  j 1b",
+        "",
+        "  .align 2",
+        "trap:",
+        "  li t0, 3",
+        "  la t1, tohost",
+        "  sd t0, 0(t1)",
+        "2:",
+        "  j 2b",
+        "",
+        '  .section .tohost, "aw"',
+        "  .align 6",
+        "  .globl tohost",
+        "tohost: .dword 0",
+        "  .globl fromhost",
+        "fromhost: .dword 0",
+        "",
+        "  .data",
+        "data:",
+    ]
+    content = bytearray(data_random.getrandbits(8) for _ in range(DATA_SIZE))
+
+    # Fill the index tables with aligned offsets, 8-bit ones below 256
+    for position, eew in enumerate(SEWS):
+        table = INDEX_BASE - DATA_BASE + position * INDEX_BYTES
+        limit = min(1 << eew, INDEX_SPAN) // 8
+        for element in range(INDEX_BYTES // (eew // 8)):
+            value = 8 * data_random.randrange(limit)
+            content[table + element * eew // 8:table + (element + 1) * eew // 8] = value.to_bytes(eew // 8, "little")
+    for offset in range(0, DATA_SIZE, 32):
+        g.lines.append("  .byte " + ", ".join(f"0x{b:02x}" for b in content[offset:offset + 32]))
+
+
+# Walk every legal SEW and LMUL, five vl values and both mask settings
+def sweep(g, classes):
+    g.eew_turn = 0
+    for name in classes:
+        for sew, lmul in legal_pairs():
+            vlmax = g.vlmax(sew, lmul)
+            for avl in sorted({0, 1, vlmax // 2 + 1, vlmax - 1, vlmax}):
+                g.configure(sew, lmul, avl)
+                g.step()
+                for masked in (False, True):
+                    g.want_masked = masked
+                    CLASSES[name](g)
+                    g.step()
+    g.want_masked = None
+
+
+def mix(g, classes, length):
+    g.random_config()
+    for _ in range(length):
+        name = g.random.choice(classes)
+        if name != "config" and g.random.random() < 0.1:
+            g.random_config()
+        CLASSES[name](g)
+        g.step()
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a generated vector program as assembly.")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--mode", choices=("sweep", "mix"), default="mix")
+    parser.add_argument("--classes", default=",".join(BUILT))
+    parser.add_argument("--length", type=int, default=300)
+    parser.add_argument("--output", required=True)
+    arguments = parser.parse_args()
+
+    classes = arguments.classes.split(",")
+    unknown = [name for name in classes if name not in CLASSES]
+    if unknown:
+        sys.exit(f"generate: unknown class {', '.join(unknown)}")
+
+    g = Generator(arguments.seed)
+    prologue(g)
+    if arguments.mode == "sweep":
+        sweep(g, classes)
+    else:
+        mix(g, classes, arguments.length)
+    epilogue(g, random.Random(arguments.seed ^ 0x5EED))
+
+    with open(arguments.output, "w") as output:
+        output.write("\n".join(g.lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
