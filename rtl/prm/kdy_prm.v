@@ -1032,10 +1032,13 @@ module kdy_prm (
       x_fflags_q    <= 5'd0;
       asm_be_q      <= {BYTES{1'b0}};
     end else begin
-      if (push && !g2_valid_q) x_d_q <= x_d_q + 1'b1;
+      if ((push && !g2_valid_q) || (x_run && x_go && x_mask_kind)) x_d_q <= x_d_q + 1'b1;
       if (pop_a) x_src_q <= x_src_q + 1'b1;
       if (x_go && (x_kind_q == KDY_PRM_RED || x_kind_q == KDY_PRM_FRED)) x_first_q <= 1'b0;
-      if ((x_run && x_go && !x_first_q && x_elem_kind) || gather_go) x_elem_q <= x_elem_q + 1'b1;
+      if ((x_run && x_go && x_kind_q == KDY_PRM_COMPRESS) || (x_run && x_go && x_kind_q == KDY_PRM_FRED && !x_first_q) ||
+          gather_go) begin
+        x_elem_q <= x_elem_q + 1'b1;
+      end
       if (x_run && x_go) begin
         case (x_kind_q)
           KDY_PRM_IOTA: x_count_q <= iota_run;

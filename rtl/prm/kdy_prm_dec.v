@@ -264,6 +264,8 @@ module kdy_prm_dec (
         dec_a_last_o = 5'd0;
       end
       KDY_PRM_CPOP, KDY_PRM_FIRST: begin
+        dec_d_first_o = 5'd0;
+        dec_d_last_o = mask_last;
         dec_a_last_o = mask_last;
       end
       KDY_PRM_VID: dec_need_a_o = 1'b0;
