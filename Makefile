@@ -13,12 +13,21 @@ include tools/flow.mk
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab synth formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.DEFAULT_GOAL := all
+
+.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
 
 all: lint test elab
 
 # Everything CI runs
-ci: lint test elab mutants
+ci: tools-check lint test elab mutants
+
+# Fail early when a tool of the flow is missing
+tools-check:
+	@for tool in $(VERILATOR) $(SLANG) $(FLOW_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "tools-check: missing $$tool"; exit 1; }; \
+	done
+	@echo "tools-check: PASS"
 
 # Flatten the nested file lists for tools that take one level only
 $(BUILD)/$(TOP).flat.f: $(FILELIST) $(wildcard rtl/*/*.f)
@@ -89,11 +98,29 @@ synth:
 	$(SYNTH_CMD)
 	@echo "synth: PASS"
 
+# One unit on its own at the slow corner (outside CI), against its own
+# constraints, for example
+#   make synth-unit UNIT=kdy_fpu_fma UNIT_FILES=rtl/fpu/fpu.f UNIT_AREA=12000
+#   make synth-unit UNIT=kdy_div UNIT_FILES="rtl/arith/arith.f rtl/div/div.f" \
+#     UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=6000
+UNIT       ?= kdy_fpu_fma
+UNIT_FILES ?= rtl/fpu/fpu.f
+UNIT_AREA  ?= 12000
+UNIT_SDC   ?= syn/$(UNIT).sdc
+UNIT_DIR    = $(BUILD)/synth-$(UNIT)
+
+synth-unit:
+	@mkdir -p $(UNIT_DIR)
+	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_FILES) > $(UNIT_DIR)/files.f
+	$(call SYNTH_UNIT_CMD,$(UNIT),$(UNIT_DIR)/files.f,$(UNIT_SDC),$(UNIT_DIR),$(UNIT_AREA))
+	@echo "synth-unit: PASS"
+
 # Deliberate one-line faults, each on a copy of the tree
 MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf
 
 mutants:
-	MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
+	MUTANT_UNIT_BUILD='$(MUTANT_UNIT_BUILD)' MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' \
+	  MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
 	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants
 
 # Formal checks of the scoreboard and the reorder buffer (outside CI); an

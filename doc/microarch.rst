@@ -308,6 +308,454 @@ destination. The last write of an instruction raises ``alu_done`` instead
 of a destination update, and source progress is reported one cycle after
 each grant. Every instruction sent to the pipe has a non-empty body.
 
+FP fused multiply-add
+---------------------
+
+``kdy_fpu_fma`` is the fused multiply-add of one FP lane, and the FP pipe has
+one per 64-bit lane. Each cycle it takes either one binary64 operation or two
+binary32 operations, one in bits 31:0 and one in bits 63:32 of every operand,
+and it returns the results exactly five cycles later. It is fully pipelined,
+so the two instances sustain one EG per cycle.
+
+Inside, a low lane (``u_low``, 53-bit significands) runs the binary64
+operation or the low binary32 one, and a high lane (``u_high``, 24-bit
+significands) runs the high binary32 one. The lanes share one 53x53
+multiplier array (``u_mul``). Only the multiplier is shared. Alignment,
+addition, normalization and rounding are built once per lane.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock and active-low asynchronous reset of the valid bits
+   * - ``fma_valid_i``
+     - in
+     - an operation is presented
+   * - ``fma_hold_i``
+     - in
+     - freezes every stage, including the outputs
+   * - ``fma_dbl_i``
+     - in
+     - 1 for one binary64 operation, 0 for two binary32 operations
+   * - ``fma_rm_i`` (3)
+     - in
+     - rounding mode: 0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM
+   * - ``fma_mode_i`` (2)
+     - in
+     - operation, see below
+   * - ``fma_a_i``, ``fma_b_i``, ``fma_c_i`` (64 each)
+     - in
+     - operands
+   * - ``fma_valid_o``
+     - out
+     - a result is presented
+   * - ``fma_res_o`` (64)
+     - out
+     - the binary64 result, or the two binary32 results in place
+   * - ``fma_flags_o`` (10)
+     - out
+     - exception flags {NV, DZ, OF, UF, NX} of the binary64 or low binary32
+       result in bits 4:0, and of the high binary32 result in bits 9:5
+
+.. list-table:: Operation modes (``KDY_FMA_*`` in ``kdy_uop.vh``)
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Result
+     - Operand ignored
+   * - 0
+     - ``KDY_FMA_MADD``
+     - a*b+c, rounded once
+     - none
+   * - 1
+     - ``KDY_FMA_MUL``
+     - a*b
+     - c
+   * - 2
+     - ``KDY_FMA_ADD``
+     - a+c
+     - b
+
+The FMA never negates an operand. You apply the sign changes of vfsub,
+vfrsub, vfnmacc, vfmsac and the other negated forms to the operand signs
+before the FMA, and you convert binary32 operands to binary64 for the
+widening forms. An ignored operand raises no flag, even when it is a
+signaling NaN.
+
+Handshake
+~~~~~~~~~
+
+An operation is taken in a cycle where ``fma_valid_i`` is high and
+``fma_hold_i`` is low. Its result is presented with ``fma_valid_o`` five
+unheld cycles later, and it is consumed in a cycle where ``fma_hold_i`` is
+low. While ``fma_hold_i`` is high, no stage moves, ``fma_valid_i`` is
+ignored and the outputs keep their values. Only the valid and format bits
+are reset. The data registers load only with a valid operation, so the high
+lane stays still during binary64 work.
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Work
+   * - 1, unpack
+     - ``up_*``
+     - Both formats are unpacked in parallel and the format selects the
+       result. Subnormal significands of a and b are normalized with a
+       leading-zero count, so every nonzero product has its top or next bit
+       set. The counts are kept beside the exponents instead of being
+       subtracted here. The addend is left as it is. Special operands (zero,
+       infinity, quiet and signaling NaN) are classified, and the NaN,
+       invalid and infinite outcomes are decided here. The substitute
+       operand of modes 1 and 2 is applied after the unpack.
+   * - 2, multiply and align
+     - ``ml_*``
+     - The multiplier forms 53 partial-product rows and reduces them with
+       3:2 compressors to a sum row and a carry row. In parallel one
+       multi-operand add gives the alignment shift from the exponents and
+       the counts, the addend is shifted right into the accumulator and
+       complemented for an effective subtraction, and the bits shifted out
+       below it are collected as sticky. One more 3:2 level merges the
+       addend with the product rows.
+   * - 3, add
+     - ``ad_*``
+     - Two adders form sum and sum plus one of the merged rows up to the
+       top of the product, and an incrementer beside them handles the
+       addend bits above it. The stage keeps the magnitude and the sign of
+       the result, and computes the largest left shift that keeps the
+       exponent at or above the smallest normal.
+   * - 4, normalize
+     - ``nm_*``
+     - A leading-zero count, stopped at the subnormal boundary, drives the
+       left shift. A result below the subnormal range is shifted right
+       instead. The stage keeps the rounding field with guard and round
+       bits and the sticky bit.
+   * - 5, round
+     - ``rd_*``
+     - Rounding for the mode, carry into the exponent, overflow to infinity
+       or the largest finite number, underflow, and the choice among the
+       special, zero and rounded results. The result and flags leave from
+       these registers.
+
+The accumulator of a lane is 3p+2 bits wide (161 bits in the low lane, 74 in
+the high lane, for p the significand width). The product sits in the low 2p
+bits and the addend starts at the top and shifts right. An addend larger
+than the product by more than the accumulator stops at the top, which leaves
+the product at least two bits below it, where it counts only as sticky.
+
+In binary32 mode, the low lane carries its significand in the top 24 bits
+of its 53-bit field. The multiplier then takes the low significand in bits
+23:0 and the high one in bits 52:29 of each operand. Each partial-product row
+keeps only the half of the multiplicand that matches its multiplier bit, so
+the cross products vanish, and the two products land in bits 47:0 and
+105:58 with nothing carried between them.
+
+The addend needs no normalization. A subnormal addend that is shifted
+right loses only bits far below the rounding position of the result, and
+one that stops at the top still leaves the product below its last bit.
+
+An effective subtraction is computed with the addend complemented, so the
+adders give P-C-1 and P-C (modulo the accumulator width). If P-C carries out
+of the accumulator, the product is at least the addend and P-C is the
+magnitude. Otherwise the inverted P-C-1 is C-P. When addend bits were
+shifted out below the accumulator, the true difference lies between P-C-1
+and P-C, so P-C-1 is kept and the sticky bit stays set.
+
+Numerics
+~~~~~~~~
+
+Results follow IEEE 754-2008 with one rounding for a*b+c, for every
+rounding mode of ``fma_rm_i``. Codes 5 to 7 round as RNE. Subnormal inputs
+and outputs are handled in hardware, without flushing to zero. The rules
+that go beyond the standard's defaults are these:
+
+* Every NaN result is the canonical NaN (binary32 ``0x7fc00000``, binary64
+  ``0x7ff8000000000000``). Payloads are not propagated.
+* NV is raised for a signaling NaN in any operand that is used, for
+  infinity times zero (even when c is a quiet NaN), and for the sum of
+  infinities of opposite sign when a and b are not NaN.
+* Tininess is detected after rounding, so UF is raised when the result
+  rounded to the full precision with an unbounded exponent would lie below
+  the smallest normal, and the result is inexact.
+* OF is always raised together with NX. DZ is never raised.
+* An exact zero sum is +0, or -0 in RDN, unless both addends are zeros of
+  the same sign. A product of mode 1 keeps its own sign when it is zero.
+
+Timing and area
+~~~~~~~~~~~~~~~
+
+``make synth-unit`` synthesizes the FMA alone (``UNIT=kdy_fpu_fma``, the
+default) at the ASAP7 slow corner against ``syn/kdy_fpu_fma.sdc``, which
+gives the inputs 30% and the outputs 40% of the 2500 ps period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - cell area of one FMA
+     - the whole FP pipe, with two FMAs, under 12,000 µm²
+     - 2,461.4 µm² (19,715 cells), so 4,922.8 µm² for the two
+   * - worst setup slack at 400 MHz, layout estimate
+     - 0 ps or more
+     - +23.2 ps
+   * - worst setup slack at 400 MHz, netlist as written
+     - 0 ps or more
+     - -74.2 ps (missed)
+
+The netlist figure misses in the normalize stage, on the path from
+``ad_bound_pos_q`` through the leading-zero count and the left shift to
+``nm_sticky_q``, and by up to 18 ps in the multiply, add and round stages.
+The layout estimate, which buffers the wide shift and select nets, meets
+the clock in every stage. Synthesis trades area for delay until the
+estimate just meets, so the netlist figure of each stage moves by about
+90 ps between netlists as the RTL changes.
+
+Arithmetic units
+----------------
+
+The integer multiplier (``kdy_mul``), the integer divider (``kdy_div``) and
+the FP divide and square root unit (``kdy_fpu_div``) are modules that the
+integer and FP pipes instantiate. Each one expects its request inputs
+straight from pipe registers: ``syn/kdy_unit.sdc`` allows 10% of the cycle
+in front of a unit and 20% behind it. You can synthesize one unit alone with
+``make synth-unit``, for example ``make synth-unit UNIT=kdy_div
+UNIT_FILES="rtl/arith/arith.f rtl/div/div.f" UNIT_SDC=syn/kdy_unit.sdc``.
+The figures below come from
+that target at the ASAP7 slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cell area
+     - Worst setup slack (netlist)
+     - Worst setup slack (layout estimate)
+   * - ``kdy_mul`` (two lanes)
+     - 3,954 µm²
+     - +88 ps
+     - +4 ps
+   * - ``kdy_div``
+     - 598 µm²
+     - +39 ps
+     - +36 ps
+   * - ``kdy_fpu_div``
+     - 570 µm²
+     - +197 ps
+     - +281 ps
+
+The divide units share ``kdy_arith_add``, a prefix adder, for their wide
+subtractions.
+
+Multiplier
+~~~~~~~~~~
+
+Each 64-bit lane holds sixteen unsigned 16x16 partial products, and every
+SEW reuses them. A lane places the product of every element in a field of
+twice the element width, so a lane has one 128-bit field at SEW 64, two at
+SEW 32, four at SEW 16 and eight at SEW 8. At SEW 8 the eight byte products
+use eight of the sixteen partial products, two of them with both operands
+shifted up by eight bits so that their products land in the upper fields.
+The multiplier takes a new EG every cycle and returns it ``KDY_MUL_LAT``
+(4) cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Operand select per operation and SEW, partial product bits, Dadda
+       compression of all sixteen products to two rows. The rows of one
+       field never carry into the next, because every bit is non-negative
+       and a field holds the whole unsigned product.
+   * - 2
+     - Signed corrections (subtract ``y << SEW`` for a negative ``x`` and
+       ``x << SEW`` for a negative ``y``), the addend, the vsmul rounding
+       half, then a carry-save tree to two rows that kills carries at field
+       boundaries.
+   * - 3
+     - 16-bit segment adds for both carry-ins, and the segment carries
+       passed only inside a field.
+   * - 4
+     - Result select per element: low half, high half, whole field
+       (widening) or the vsmul result with its round fix and saturation.
+
+``mul_hold_i`` freezes every stage, the output included, and
+``mul_valid_i`` is ignored while it is high. The negated forms (vnmsac,
+vnmsub) add the inverted addend and invert the low half, which gives
+``c - a*b`` without a second adder. vsmul adds half an LSB for rnu and rne,
+clears the result LSB on an rne tie, and ORs the sticky bits into it for
+rod. Only ``-2^(SEW-1)`` squared overflows, and it saturates to
+``2^(SEW-1)-1`` with the bytes of that element set in ``mul_sat_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``mul_valid_i``, ``mul_hold_i``
+     - a request, and a freeze of every stage
+   * - ``mul_op_i`` (4)
+     - ``KDY_MUL_*`` in ``kdy_uop.vh``
+   * - ``mul_sew_i`` (2), ``mul_vxrm_i`` (2)
+     - source SEW, and the fixed-point rounding mode for vsmul
+   * - ``mul_half_i``
+     - for the widening forms, the 64-bit half of the source EGs that feeds
+       this destination EG
+   * - ``mul_a_i``, ``mul_b_i``, ``mul_c_i`` (128 each)
+     - vs2, vs1 or the replicated scalar, and the old vd
+   * - ``mul_valid_o``, ``mul_data_o`` (128)
+     - the destination EG
+   * - ``mul_sat_o`` (16)
+     - per destination byte, vsmul saturated
+
+vmadd and vnmsub multiply vs1 by vd and add vs2, as in the RVV 1.0
+specification. The widening multiply-adds take the double-width vd EG as
+``mul_c_i``. vwmaccsu multiplies signed vs1 by unsigned vs2, and vwmaccus
+unsigned ``rs1`` by signed vs2.
+
+Divider
+~~~~~~~
+
+``kdy_div`` takes one EG and divides its active elements one at a time,
+lowest element first, with a restoring radix-4 recurrence. Each step
+compares the partial remainder with one, two and three times the divisor in
+parallel and keeps two quotient bits. An element is loaded (magnitudes and
+alignment), its triple divisor is formed, and SEW/2 steps follow, so an
+element takes SEW/2 + 2 cycles. The sign fix and the write into the result
+EG of one element overlap the load of the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SEW
+     - Cycles per element
+     - Accept to ``div_valid_o``, every element active
+   * - 8
+     - 6
+     - 98
+   * - 16
+     - 10
+     - 82
+   * - 32
+     - 18
+     - 74
+   * - 64
+     - 34
+     - 70
+
+In general ``div_valid_o`` rises ``n * (SEW/2 + 2) + 2`` cycles after the
+accepting cycle for ``n`` active elements, and one cycle after it when no
+element is active. ``div_ready_o`` is high only when the unit is empty, and
+a result waits in ``div_data_o`` until ``div_ready_i``. An element is active
+when the ``div_active_i`` bit of its lowest byte is set. Inactive elements
+return zero bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Quotient
+     - Remainder
+   * - divisor 0
+     - all ones
+     - the dividend
+   * - signed, dividend ``-2^(SEW-1)``, divisor -1
+     - the dividend
+     - 0
+
+FP divide and square root
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kdy_fpu_div`` computes one binary32 or binary64 quotient or square root
+at a time with a radix-2 restoring recurrence. Division and square root
+share one 58-bit subtractor, and each cycle gives one result bit. Operands
+are unpacked and subnormals normalized in the first cycle. The second
+cycle scales the first remainder so that the quotient starts with a one, or
+makes the radicand exponent even. After the steps, a tiny result is shifted
+to the subnormal range, the rounding increment is decided, and the result
+is packed. The unit holds a binary32 operand in the binary64 field
+positions, so both formats use the same datapath.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Result bits
+     - Accept to ``fdiv_valid_o``
+   * - binary32
+     - 25
+     - 31 cycles
+   * - binary64
+     - 54
+     - 60 cycles
+   * - NaN, infinity or zero operand, division by zero
+     - none
+     - 2 cycles
+
+Every RISC-V rounding mode (``fdiv_rm_i`` 0 to 4) is handled, and
+subnormal inputs and outputs are handled in hardware. A NaN result is the
+canonical NaN (``0x7fc00000``, ``0x7ff8000000000000``), and a binary32
+result has bits 63 to 32 zero. ``fdiv_flags_o`` is ``{NV, DZ, OF, UF,
+NX}``. UF follows tininess after rounding. For division and square root
+this equals tininess before rounding, because a quotient of two p-bit
+significands is never less than one ulp below a power of two unless it is
+exact, and a square root is never tiny.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Operands
+     - Result
+     - Flags
+   * - divide
+     - either operand NaN
+     - canonical NaN
+     - NV if either is signaling
+   * - divide
+     - 0/0 or infinity/infinity
+     - canonical NaN
+     - NV
+   * - divide
+     - finite non-zero / 0
+     - signed infinity
+     - DZ
+   * - divide
+     - infinity / finite
+     - signed infinity
+     - none
+   * - divide
+     - 0 / finite non-zero, or finite / infinity
+     - signed zero
+     - none
+   * - square root
+     - NaN
+     - canonical NaN
+     - NV if signaling
+   * - square root
+     - negative non-zero, including -infinity
+     - canonical NaN
+     - NV
+   * - square root
+     - -0, +0 or +infinity
+     - the operand
+     - none
+
 Memory path
 -----------
 

@@ -4,6 +4,9 @@
 GATESYN ?= gatesyn
 POPPY   ?= poppy
 
+# Commands of this flow that must be on PATH
+FLOW_TOOLS = $(GATESYN) $(POPPY)
+
 # Elaboration with the chip rules: no latch, loop, undriven or multiply driven net
 ELAB_CMD = set -o pipefail; \
   $(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(FILELIST) \
@@ -16,6 +19,7 @@ SIM_TOP_TESTS = VERILATOR="$(POPPY) verilate" dv/tb/run_tests.sh $(BUILD)/tb-sim
 SIM_UNIT_TEST = $(POPPY) sim -f dv/unit/$(1)/tb.f --top tb_$(1) --seed $(2)
 
 # Mutant runs on the simulator; {name} is the unit testbench
+MUTANT_UNIT_BUILD = $(POPPY) elab -f dv/unit/{name}/tb.f --top tb_{name}
 MUTANT_UNIT_TEST = $(POPPY) sim -f dv/unit/{name}/tb.f --top tb_{name} --seed 1
 MUTANT_TOP_TEST  = VERILATOR="$(POPPY) verilate" JOBS=1 STOP_ON_FAIL=1 dv/tb/run_tests.sh build/tb
 
@@ -26,5 +30,15 @@ SYNTH_CMD = set -o pipefail; rm -f $(SYNTH_DIR)/summary.rpt && \
     $(TOP) $(FILELIST) syn/$(TOP).sdc $(SYNTH_DIR) 2>&1 | tee $(SYNTH_DIR)/synth.log && \
   for section in 'Area' 'Macros' 'Timing' 'Worst paths' 'Worst path by unit'; do \
     grep -qx "== $$section" $(SYNTH_DIR)/summary.rpt \
+      || { echo "synth: missing section: $$section"; exit 1; }; \
+  done
+
+# One unit at the slow corner against its own area budget and no macros:
+# $(call SYNTH_UNIT_CMD,top,file list,constraints,output folder,area in um2)
+SYNTH_UNIT_CMD = set -o pipefail; rm -f $(4)/summary.rpt && \
+  $(GATESYN) --run-record $(4)/run.json tools/synth.tcl \
+    $(1) $(2) $(3) $(4) $(5) 0 2>&1 | tee $(4)/synth.log && \
+  for section in 'Area' 'Macros' 'Timing' 'Worst paths' 'Worst path by unit'; do \
+    grep -qx "== $$section" $(4)/summary.rpt \
       || { echo "synth: missing section: $$section"; exit 1; }; \
   done

@@ -58,6 +58,30 @@ localparam [5:0] KDY_ALU_MSLE  = 6'd30;
 localparam [5:0] KDY_ALU_MSGTU = 6'd31;
 localparam [5:0] KDY_ALU_MSGT  = 6'd32;
 
+// FMA operand modes
+localparam [1:0] KDY_FMA_MADD = 2'd0;
+localparam [1:0] KDY_FMA_MUL  = 2'd1;
+localparam [1:0] KDY_FMA_ADD  = 2'd2;
+
+// Multiplier operations
+localparam KDY_MUL_OP_W = 4;
+localparam [3:0] KDY_MUL_MUL     = 4'd0;
+localparam [3:0] KDY_MUL_MULH    = 4'd1;
+localparam [3:0] KDY_MUL_MULHU   = 4'd2;
+localparam [3:0] KDY_MUL_MULHSU  = 4'd3;
+localparam [3:0] KDY_MUL_WMUL    = 4'd4;
+localparam [3:0] KDY_MUL_WMULU   = 4'd5;
+localparam [3:0] KDY_MUL_WMULSU  = 4'd6;
+localparam [3:0] KDY_MUL_MACC    = 4'd7;
+localparam [3:0] KDY_MUL_NMSAC   = 4'd8;
+localparam [3:0] KDY_MUL_MADD    = 4'd9;
+localparam [3:0] KDY_MUL_NMSUB   = 4'd10;
+localparam [3:0] KDY_MUL_WMACC   = 4'd11;
+localparam [3:0] KDY_MUL_WMACCU  = 4'd12;
+localparam [3:0] KDY_MUL_WMACCSU = 4'd13;
+localparam [3:0] KDY_MUL_WMACCUS = 4'd14;
+localparam [3:0] KDY_MUL_SMUL    = 4'd15;
+
 // Memory access modes
 localparam [2:0] KDY_MEM_UNIT    = 3'd0;
 localparam [2:0] KDY_MEM_FF      = 3'd1;
@@ -73,15 +97,26 @@ localparam [1:0] KDY_PAGE_2M = 2'd1;
 localparam [1:0] KDY_PAGE_1G = 2'd2;
 
 // Scoreboard check ports
-localparam KDY_SB_ALU_A  = 0;
-localparam KDY_SB_ALU_B  = 1;
-localparam KDY_SB_ALU_C  = 2;
-localparam KDY_SB_ALU_V0 = 3;
-localparam KDY_SB_ALU_W  = 4;
-localparam KDY_SB_LDU_W  = 5;
-localparam KDY_SB_STU_R  = 6;
+localparam KDY_SB_ALU_A   = 0;
+localparam KDY_SB_ALU_B   = 1;
+localparam KDY_SB_ALU_C   = 2;
+localparam KDY_SB_ALU_V0  = 3;
+localparam KDY_SB_ALU_W   = 4;
+localparam KDY_SB_LDU_W   = 5;
+localparam KDY_SB_STU_R   = 6;
 localparam KDY_SB_ADR_V0L = 7;
 localparam KDY_SB_ADR_V0H = 8;
+localparam KDY_SB_ADR_IDX = 9;
+localparam KDY_SB_FPU_A   = 10;
+localparam KDY_SB_FPU_B   = 11;
+localparam KDY_SB_FPU_C   = 12;
+localparam KDY_SB_FPU_V0  = 13;
+localparam KDY_SB_FPU_W   = 14;
+localparam KDY_SB_PRM_A   = 15;
+localparam KDY_SB_PRM_B   = 16;
+localparam KDY_SB_PRM_C   = 17;
+localparam KDY_SB_PRM_V0  = 18;
+localparam KDY_SB_PRM_W   = 19;
 
 // Source slots of an in-flight entry
 localparam KDY_SRC_S1 = 0;
@@ -95,8 +130,17 @@ localparam KDY_VRF_RD_ALU_A = 0;
 localparam KDY_VRF_RD_ALU_B = 1;
 localparam KDY_VRF_RD_ALU_C = 2;
 localparam KDY_VRF_RD_STU   = 3;
+localparam KDY_VRF_RD_ADR   = 4;
+localparam KDY_VRF_RD_FPU_A = 5;
+localparam KDY_VRF_RD_FPU_B = 6;
+localparam KDY_VRF_RD_FPU_C = 7;
+localparam KDY_VRF_RD_PRM_A = 8;
+localparam KDY_VRF_RD_PRM_B = 9;
+localparam KDY_VRF_RD_PRM_C = 10;
 localparam KDY_VRF_WR_ALU   = 0;
 localparam KDY_VRF_WR_LDU   = 1;
+localparam KDY_VRF_WR_FPU   = 2;
+localparam KDY_VRF_WR_PRM   = 3;
 
 // Issue bus fields (offset and width)
 localparam KDY_ISS_PIPE      = 0;
