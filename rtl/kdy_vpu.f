@@ -8,6 +8,7 @@
 -f rtl/mul/mul.f
 -f rtl/div/div.f
 -f rtl/fpu/fpu_div.f
+-f rtl/prm/prm.f
 -f rtl/adr/adr.f
 -f rtl/lsu/lsu.f
 -f rtl/ldu/ldu.f

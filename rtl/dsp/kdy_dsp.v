@@ -108,6 +108,7 @@ module kdy_dsp (
   // Issue stage
   reg                     iss_valid_q;
   reg                     iss_illegal_q;
+  reg                     iss_vstart_zero_q;
   reg                     iss_cfg_q;
   reg                     iss_csr_q;
   reg                     iss_sfence_q;
@@ -225,6 +226,7 @@ module kdy_dsp (
   wire        dec_mem_st;
   wire [ 8:0] dec_whole_evl;
   wire        dec_csr_write;
+  wire        dec_vstart_zero;
 
   kdy_dsp_dec u_dec (
       .dec_insn_i      (head_insn),
@@ -259,7 +261,8 @@ module kdy_dsp (
       .dec_mem_nf_o    (dec_mem_nf),
       .dec_mem_st_o    (dec_mem_st),
       .dec_whole_evl_o (dec_whole_evl),
-      .dec_csr_write_o (dec_csr_write)
+      .dec_csr_write_o (dec_csr_write),
+      .dec_vstart_zero_o(dec_vstart_zero)
   );
 
   // Check legality against the effective vtype and size the groups
@@ -375,6 +378,7 @@ module kdy_dsp (
     if (!rst_ni) begin
       iss_valid_q <= 1'b0;
       iss_illegal_q <= 1'b0;
+      iss_vstart_zero_q <= 1'b0;
       iss_cfg_q <= 1'b0;
       iss_csr_q <= 1'b0;
       iss_sfence_q <= 1'b0;
@@ -386,6 +390,7 @@ module kdy_dsp (
     end else if (iss_load) begin
       iss_valid_q <= 1'b1;
       iss_illegal_q <= dec_illegal;
+      iss_vstart_zero_q <= dec_vstart_zero;
       iss_cfg_q <= dec_cfg;
       iss_csr_q <= dec_csr;
       iss_sfence_q <= dec_sfence;
@@ -417,13 +422,24 @@ module kdy_dsp (
   wire                iss_is_mem = (iss_pipe_q == KDY_PIPE_LDU) || (iss_pipe_q == KDY_PIPE_STU);
   wire [KDY_VL_W-1:0] mask_evl = (arch_vl + 9'd7) >> 3;
   reg  [KDY_VL_W-1:0] iss_evl;
+  wire iss_whole_move = (iss_pipe_q == KDY_PIPE_PRM) &&
+                        (iss_bus_q[KDY_ISS_INSN+12+:3] == KDY_F3_OPIVI) &&
+                        (iss_bus_q[KDY_ISS_INSN+26+:6] == KDY_F6_VSMUL);
+  wire [KDY_VL_W-1:0] move_evl = ({6'd0, iss_bus_q[KDY_ISS_INSN+15+:3]} + 9'd1) <<
+                                 (3'd5 - {1'b0, iss_bus_q[KDY_ISS_SEW+:2]});
+
   always @* begin
     iss_evl = arch_vl;
     if (iss_is_mem && iss_mem_mode == KDY_MEM_WHOLE) iss_evl = iss_whole_evl_q;
     if (iss_is_mem && iss_mem_mode == KDY_MEM_MASK) iss_evl = mask_evl;
+    if (iss_whole_move) iss_evl = move_evl;
   end
 
   wire iss_body_empty = ({1'b0, arch_vstart} >= iss_evl);
+
+  // Reductions and the mask-scan instructions trap unless vstart is zero. The check
+  // reads the live vstart, which a CSR write just ahead can still change.
+  wire iss_illegal = iss_illegal_q || (iss_vstart_zero_q && (arch_vstart != {KDY_VSTART_W{1'b0}}));
 
   // Classify late responses from the instruction word
   wire [5:0] iss_funct6 = iss_bus_q[KDY_ISS_INSN+26+:6];
@@ -443,10 +459,10 @@ module kdy_dsp (
                   ((iss_pipe_q == KDY_PIPE_PRM) && iss_opf);
 
   // A scalar result is read even from an empty body
-  wire [2:0] iss_pipe = (iss_illegal_q || (iss_body_empty && !iss_scalar_res)) ? KDY_PIPE_NONE :
+  wire [2:0] iss_pipe = (iss_illegal || (iss_body_empty && !iss_scalar_res)) ? KDY_PIPE_NONE :
                         iss_pipe_q;
-  wire iss_csr = !iss_illegal_q && iss_csr_q;
-  wire iss_sfence = !iss_illegal_q && iss_sfence_q;
+  wire iss_csr = !iss_illegal && iss_csr_q;
+  wire iss_sfence = !iss_illegal && iss_sfence_q;
 
   // Gate on room, translation, pending trap and drain
   reg pipe_room;
@@ -488,7 +504,7 @@ module kdy_dsp (
   always @* begin
     dsp_iss_rsp_kind_o = KDY_RSP_DONE;
     dsp_iss_rsp_data_o = 64'd0;
-    if (iss_illegal_q) begin
+    if (iss_illegal) begin
       dsp_iss_rsp_kind_o = KDY_RSP_TRAP;
       dsp_iss_rsp_data_o = {32'd0, iss_bus_q[KDY_ISS_INSN+:32]};
     end else if (iss_cfg_q) begin
@@ -506,9 +522,9 @@ module kdy_dsp (
   assign dsp_iss_rsp_vstart_o = arch_vstart;
 
   // Vector CSR state
-  wire vset_fire = iss_fire && !iss_illegal_q && iss_cfg_q;
+  wire vset_fire = iss_fire && !iss_illegal && iss_cfg_q;
   wire csr_fire = iss_fire && iss_csr;
-  wire clear_vstart = iss_fire && !iss_illegal_q && !iss_csr && !iss_sfence;
+  wire clear_vstart = iss_fire && !iss_illegal && !iss_csr && !iss_sfence;
 
   kdy_dsp_csr #(
       .VL_W    (KDY_VL_W),
@@ -555,7 +571,7 @@ module kdy_dsp (
       end
 
       if (kill_i) trap_pend_q <= 1'b0;
-      else if ((iss_fire && iss_illegal_q) || (adr_xlt_done_i && adr_xlt_trap_i))
+      else if ((iss_fire && iss_illegal) || (adr_xlt_done_i && adr_xlt_trap_i))
         trap_pend_q <= 1'b1;
     end
   end

@@ -33,7 +33,8 @@ module kdy_dsp_dec (
     output wire [ 2:0] dec_mem_nf_o,
     output wire        dec_mem_st_o,
     output reg  [ 8:0] dec_whole_evl_o,
-    output wire        dec_csr_write_o
+    output wire        dec_csr_write_o,
+    output wire        dec_vstart_zero_o
 );
 
   `include "kdy_cfg.vh"
@@ -62,9 +63,10 @@ module kdy_dsp_dec (
   localparam [4:0] CLS_ST_INDEX = 5'd18;
   localparam [4:0] CLS_LD_SEG = 5'd19;
   localparam [4:0] CLS_ST_SEG = 5'd20;
+  localparam [4:0] CLS_FRED = 5'd21;
 
   // Set a class bit here once its pipe is built
-  localparam [31:0] CLASS_BUILT = 32'b0000_0000_0000_0000_0110_0000_1111_1110;
+  localparam [31:0] CLASS_BUILT = 32'b0000_0000_0000_0000_0111_1110_1111_1110;
 
   // Operand shapes, also decoded in kdy_dsp_chk
   localparam [2:0] K_NONE = 3'd0;
@@ -515,7 +517,7 @@ module kdy_dsp_dec (
         end
         6'b000??1: begin
           known = form_v;
-          cls = CLS_RED;
+          cls = CLS_FRED;
           vd_kind = K_ELEM;
           vs1_kind = K_ELEM;
         end
@@ -588,7 +590,7 @@ module kdy_dsp_dec (
         end
         6'b110001, 6'b110011: begin
           known = form_v;
-          cls = CLS_RED;
+          cls = CLS_FRED;
           vd_kind = K_ELEM;
           vs1_kind = K_ELEM;
           needs_wide = 1'b1;
@@ -692,7 +694,7 @@ module kdy_dsp_dec (
     case (cls)
       CLS_IALU, CLS_FIXP, CLS_MULDIV, CLS_WIDEN: dec_pipe_o = KDY_PIPE_ALU;
       CLS_FP: dec_pipe_o = KDY_PIPE_FPU;
-      CLS_RED, CLS_PERM, CLS_MASK, CLS_SMOVE: dec_pipe_o = KDY_PIPE_PRM;
+      CLS_RED, CLS_FRED, CLS_PERM, CLS_MASK, CLS_SMOVE: dec_pipe_o = KDY_PIPE_PRM;
       CLS_LOAD, CLS_LD_STRIDE, CLS_LD_INDEX, CLS_LD_SEG: dec_pipe_o = KDY_PIPE_LDU;
       CLS_STORE, CLS_ST_STRIDE, CLS_ST_INDEX, CLS_ST_SEG: dec_pipe_o = KDY_PIPE_STU;
       default: dec_pipe_o = KDY_PIPE_NONE;
@@ -733,6 +735,13 @@ module kdy_dsp_dec (
   assign dec_forbid_vs2_o = forbid_vs2;
   assign dec_forbid_v0_o = forbid_v0;
   assign dec_csr_write_o = csr_writes;
+
+  // Flag the instructions that vstart must find at zero
+  wire opm_v = is_opv && (funct3 == KDY_F3_OPMVV);
+  assign dec_vstart_zero_o = (cls == CLS_RED) || (cls == CLS_FRED) ||
+                             (opm_v && (funct6 == 6'b010111)) ||
+                             (opm_v && (funct6 == 6'b010000) && vs1[4]) ||
+                             (opm_v && (funct6 == 6'b010100) && (vs1 != 5'b10001));
 
   // Derive the memory fields
   assign dec_mem_eew_o = (mem_mode == KDY_MEM_MASK) ? 2'd0 : mem_eew;

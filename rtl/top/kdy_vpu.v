@@ -313,66 +313,63 @@ module kdy_vpu (
   wire                              adr_rd_req;
   wire [KDY_EG_W-1:0]               adr_rd_eg;
 
+  // FP reduction service between the permute pipe and the FP lanes
+  wire                              prm_fpu_req_valid;
+  wire                              fpu_prm_req_ready;
+  wire [1:0]                        prm_fpu_req_op;
+  wire                              prm_fpu_req_dbl;
+  wire [2:0]                        prm_fpu_req_rm;
+  wire [63:0]                       prm_fpu_req_a;
+  wire [63:0]                       prm_fpu_req_b;
+  wire                              fpu_prm_rsp_valid;
+  wire [63:0]                       fpu_prm_rsp_data;
+  wire [4:0]                        fpu_prm_rsp_flags;
+
   // Tie off the pipes and ports not built yet
   wire                              fpu_age_ok;
   wire                              prm_age_ok;
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_sink = &{
     seq_fpu_valid,
-    seq_prm_valid,
     fpu_age_ok,
-    prm_age_ok,
-    chk_ok[KDY_SB_PRM_W:KDY_SB_ADR_IDX],
-    vrf_rd_gnt[KDY_VRF_RD_PRM_C:KDY_VRF_RD_ADR],
-    vrf_rd_data[KDY_VRF_RD_PORTS*KDY_DLEN-1:KDY_VRF_RD_ADR*KDY_DLEN],
-    vrf_wr_gnt[KDY_VRF_WR_PRM:KDY_VRF_WR_FPU]
+    chk_ok[KDY_SB_FPU_W:KDY_SB_ADR_IDX],
+    vrf_rd_gnt[KDY_VRF_RD_FPU_C:KDY_VRF_RD_ADR],
+    vrf_rd_data[KDY_VRF_RD_PRM_A*KDY_DLEN-1:KDY_VRF_RD_ADR*KDY_DLEN],
+    vrf_wr_gnt[KDY_VRF_WR_FPU],
+    prm_fpu_req_valid,
+    prm_fpu_req_op,
+    prm_fpu_req_dbl,
+    prm_fpu_req_rm,
+    prm_fpu_req_a,
+    prm_fpu_req_b
   };
   /* verilator lint_on UNUSEDSIGNAL */
   assign fpu_room          = 1'b0;
-  assign prm_room          = 1'b0;
   assign fpu_chk_valid     = 5'd0;
   assign fpu_chk_id        = {5 * KDY_IFT_ID_W{1'b0}};
   assign fpu_chk_eg        = {5 * KDY_EG_W{1'b0}};
   assign fpu_chk_write     = 5'd0;
-  assign prm_chk_valid     = 5'd0;
-  assign prm_chk_id        = {5 * KDY_IFT_ID_W{1'b0}};
-  assign prm_chk_eg        = {5 * KDY_EG_W{1'b0}};
-  assign prm_chk_write     = 5'd0;
   assign fpu_rd_req        = 3'd0;
   assign fpu_rd_eg         = {3 * KDY_EG_W{1'b0}};
-  assign prm_rd_req        = 3'd0;
-  assign prm_rd_eg         = {3 * KDY_EG_W{1'b0}};
   assign fpu_wr_req        = 1'b0;
   assign fpu_wr_eg         = {KDY_EG_W{1'b0}};
   assign fpu_wr_data       = {KDY_DLEN{1'b0}};
   assign fpu_wr_be         = {KDY_EG_BYTES{1'b0}};
-  assign prm_wr_req        = 1'b0;
-  assign prm_wr_eg         = {KDY_EG_W{1'b0}};
-  assign prm_wr_data       = {KDY_DLEN{1'b0}};
-  assign prm_wr_be         = {KDY_EG_BYTES{1'b0}};
   assign fpu_dst_upd_valid = 1'b0;
   assign fpu_dst_upd_id    = {KDY_IFT_ID_W{1'b0}};
   assign fpu_dst_upd_prog  = {KDY_EGCNT_W{1'b0}};
-  assign prm_dst_upd_valid = 1'b0;
-  assign prm_dst_upd_id    = {KDY_IFT_ID_W{1'b0}};
-  assign prm_dst_upd_prog  = {KDY_EGCNT_W{1'b0}};
   assign fpu_src_upd_valid = {KDY_SRCS{1'b0}};
   assign fpu_src_upd_id    = {KDY_IFT_ID_W{1'b0}};
   assign fpu_src_upd_prog  = {KDY_SRCS * KDY_EGCNT_W{1'b0}};
-  assign prm_src_upd_valid = {KDY_SRCS{1'b0}};
-  assign prm_src_upd_id    = {KDY_IFT_ID_W{1'b0}};
-  assign prm_src_upd_prog  = {KDY_SRCS * KDY_EGCNT_W{1'b0}};
   assign fpu_done_valid    = 1'b0;
   assign fpu_done_id       = {KDY_IFT_ID_W{1'b0}};
   assign fpu_done_fflags   = 5'd0;
-  assign prm_done_valid    = 1'b0;
-  assign prm_done_id       = {KDY_IFT_ID_W{1'b0}};
-  assign prm_done_fflags   = 5'd0;
-  assign prm_done_scalar   = 64'd0;
   assign fpu_age_id        = {KDY_IFT_ID_W{1'b0}};
-  assign prm_age_id        = {KDY_IFT_ID_W{1'b0}};
   assign fpu_idle          = 1'b1;
-  assign prm_idle          = 1'b1;
+  assign fpu_prm_req_ready = 1'b0;
+  assign fpu_prm_rsp_valid = 1'b0;
+  assign fpu_prm_rsp_data  = 64'd0;
+  assign fpu_prm_rsp_flags = 5'd0;
   assign adr_idx_chk_valid = 1'b0;
   assign adr_idx_chk_id    = {KDY_IFT_ID_W{1'b0}};
   assign adr_idx_chk_eg    = {KDY_EG_W{1'b0}};
@@ -584,6 +581,53 @@ module kdy_vpu (
       .alu_done_id_o       (alu_done_id),
       .alu_done_vxsat_o    (alu_done_vxsat),
       .alu_idle_o          (alu_idle)
+  );
+
+  kdy_prm u_prm (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .seq_prm_valid_i     (seq_prm_valid),
+      .seq_iss_id_i        (seq_iss_id),
+      .dsp_iss_bus_i       (dsp_iss_bus),
+      .prm_room_o          (prm_room),
+      .prm_chk_valid_o     (prm_chk_valid),
+      .prm_chk_id_o        (prm_chk_id),
+      .prm_chk_eg_o        (prm_chk_eg),
+      .prm_chk_write_o     (prm_chk_write),
+      .prm_chk_ok_i        (chk_ok[KDY_SB_PRM_W:KDY_SB_PRM_A]),
+      .prm_rd_req_o        (prm_rd_req),
+      .prm_rd_eg_o         (prm_rd_eg),
+      .prm_rd_gnt_i        (vrf_rd_gnt[KDY_VRF_RD_PRM_C:KDY_VRF_RD_PRM_A]),
+      .prm_rd_data_i       (vrf_rd_data[KDY_VRF_RD_PRM_A*KDY_DLEN+:3*KDY_DLEN]),
+      .prm_wr_req_o        (prm_wr_req),
+      .prm_wr_eg_o         (prm_wr_eg),
+      .prm_wr_data_o       (prm_wr_data),
+      .prm_wr_be_o         (prm_wr_be),
+      .prm_wr_gnt_i        (vrf_wr_gnt[KDY_VRF_WR_PRM]),
+      .vrf_v0_i            (vrf_v0),
+      .prm_dst_upd_valid_o (prm_dst_upd_valid),
+      .prm_dst_upd_id_o    (prm_dst_upd_id),
+      .prm_dst_upd_prog_o  (prm_dst_upd_prog),
+      .prm_src_upd_valid_o (prm_src_upd_valid),
+      .prm_src_upd_id_o    (prm_src_upd_id),
+      .prm_src_upd_prog_o  (prm_src_upd_prog),
+      .prm_done_valid_o    (prm_done_valid),
+      .prm_done_id_o       (prm_done_id),
+      .prm_done_fflags_o   (prm_done_fflags),
+      .prm_done_scalar_o   (prm_done_scalar),
+      .prm_idle_o          (prm_idle),
+      .prm_age_id_o        (prm_age_id),
+      .prm_age_ok_i        (prm_age_ok),
+      .prm_fpu_req_valid_o (prm_fpu_req_valid),
+      .fpu_prm_req_ready_i (fpu_prm_req_ready),
+      .prm_fpu_req_op_o    (prm_fpu_req_op),
+      .prm_fpu_req_dbl_o   (prm_fpu_req_dbl),
+      .prm_fpu_req_rm_o    (prm_fpu_req_rm),
+      .prm_fpu_req_a_o     (prm_fpu_req_a),
+      .prm_fpu_req_b_o     (prm_fpu_req_b),
+      .fpu_prm_rsp_valid_i (fpu_prm_rsp_valid),
+      .fpu_prm_rsp_data_i  (fpu_prm_rsp_data),
+      .fpu_prm_rsp_flags_i (fpu_prm_rsp_flags)
   );
 
   kdy_adr u_adr (
