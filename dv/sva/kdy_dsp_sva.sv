@@ -127,7 +127,11 @@ module kdy_dsp_sva #(
                    dsp_sfence_o |-> dsp_iss_valid_o && seq_ift_empty_i && stu_stt_empty_i);
   a_trap_no_pipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dsp_iss_valid_o && dsp_iss_rsp_kind_o != KDY_RSP_DONE |-> pipe == KDY_PIPE_NONE);
+                   dsp_iss_valid_o && dsp_iss_rsp_kind_o == KDY_RSP_TRAP |-> pipe == KDY_PIPE_NONE);
+  a_scalar_pipe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && dsp_iss_rsp_kind_o == KDY_RSP_SCALAR |->
+                   pipe == KDY_PIPE_NONE || pipe == KDY_PIPE_PRM);
 
   // Pending memory and idle
   a_pend_xlt :

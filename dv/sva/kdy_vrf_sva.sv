@@ -87,14 +87,23 @@ module kdy_vrf_sva #(
     a_rd_starve :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_wait[p] < RD_PORTS);
   end
-  a_alu_starve :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait[0] <= 1);
+  // An execution pipe loses at most once to each other writer
+  for (genvar p = 0; p < WR_PORTS; p++) begin : g_exe_wait
+    if (p != 1) begin : g_exe
+      a_exe_starve :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait[p] <= WR_PORTS - 1);
+    end
+  end
   a_ldu_starve :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait[1] <= WR_AGE);
 
 endmodule
 
-bind kdy_vrf kdy_vrf_sva u_vrf_sva (
+bind kdy_vrf kdy_vrf_sva #(
+    .RD_PORTS(KDY_VRF_RD_PORTS),
+    .WR_PORTS(KDY_VRF_WR_PORTS),
+    .WR_AGE  (KDY_VRF_WR_AGE)
+) u_vrf_sva (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .rd_req     (vrf_rd_req_i),
