@@ -840,6 +840,125 @@ exact, and a square root is never tiny.
      - the operand
      - none
 
+Permute pipe
+------------
+
+``kdy_prm`` executes the reductions, permutes, mask instructions and scalar
+moves. It holds a two-entry pipe queue, three operand fetch paths of the
+integer pipe's kind (``kdy_alu_fetch``), one execute stage that works on one
+instruction at a time, and a write register. The fetch paths read ahead into
+the next queued instruction while the execute stage finishes the current one,
+so a new instruction starts with its first source EGs already queued.
+
+Each instruction is decoded once, at issue, by ``kdy_prm_dec`` into a kind,
+the element bounds of its body, the EG range of each source walk, and for
+slides the EG offset and byte shift. The execute stage copies these controls
+into its own registers when it enters the queue slot, which costs one cycle
+per instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fetch path
+     - Source
+     - Used by
+   * - A (read 8, check 15)
+     - vs2, read in EG order
+     - every kind except gathers, ``vid`` and ``vmv.s.x``
+   * - B (read 9, check 16)
+     - vs1, read in EG order
+     - gather indices, the vcompress mask, mask logic, the reduction scalar
+   * - C (read 10, check 17)
+     - old destination
+     - mask logic and vmsbf/vmsif/vmsof
+
+vrgather reads its data EGs by index through read port 8 and check port 15,
+which the A fetch path gives up while a gather executes. Check port 18 covers
+v0 for the EG or element in work, and check port 19 covers each write.
+
+Rates. The execute stage moves at the following rates when its operands are
+ready and the write port is granted. ``make test`` measures them in the
+``permute_rate`` test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Rate
+   * - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
+       vfslide1down, vmv<nr>r.v
+     - one destination EG per cycle, plus one cycle at the start when the
+       slide amount is not a multiple of the EG's element count
+   * - vrgather.vv, .vx, .vi, vrgatherei16.vv
+     - one destination element per cycle
+   * - vcompress.vm
+     - one source element per cycle, then one cycle per destination EG
+       that is left to write
+   * - integer reductions
+     - one source EG per cycle, then one to four folding cycles and the
+       write
+   * - FP reductions
+     - one active element per round trip through the FP lanes, two round
+       trips for the widening forms
+   * - mask logic, vmsbf/vmsif/vmsof, vcpop.m, vfirst.m
+     - one mask EG per cycle
+   * - viota.m, vid.v
+     - one destination EG per cycle
+
+Slides. A slide whose amount is a multiple of the element count per EG
+copies one source EG into each destination EG. Any other amount keeps the
+previous source EG in a window register and funnels the pair, so each
+source EG is read once. vslidedown writes zero where the source index
+reaches VLMAX, vslideup leaves the elements below the amount with their
+byte enables low, and the slide1 forms insert the scalar at element 0 or
+``vl-1``. A binary32 scalar of vfslide1up, vfslide1down or vfmv.s.f that is
+not NaN-boxed is replaced by the canonical NaN at issue.
+
+Gathers. The element stage takes one index per cycle from the B fetch path
+(or the scalar for .vx and .vi), asks the scoreboard for the source EG that
+holds the indexed element, and requests it from the register file. The
+element arrives in the next cycle and is placed in an assembly register,
+which is written once the destination EG is complete. An index at or past
+VLMAX, or an inactive element, needs no read. The last element of a
+destination EG is sent only when the write register will be free, because
+the arriving element cannot be held.
+
+vcompress walks vs2 one element per cycle and packs the selected elements
+into the assembly register. It writes every destination EG from 0 to the
+last body EG, with byte enables on the packed elements only, so an all-zero
+mask writes each of those EGs with every byte enable low.
+
+Reductions. Integer reductions first load vs1[0] into element 0 of a
+128-bit accumulator whose other elements hold the operation's identity.
+Each vs2 EG then has its inactive elements replaced by the identity (the
+widening sums pair-add adjacent elements into double-width slots in the
+same stage) and is combined with the accumulator element by element in the
+next cycle (``kdy_prm_simd``). After the last EG the accumulator is folded
+in halves down to one element and written to element 0 of vd. No stage
+holds more than one 64-bit add or compare. FP reductions walk the active
+elements in element order and send one request per element to the FP
+lanes (``prm_fpu_req_*``), starting from vs1[0], so the unordered sums use
+exactly the order of the ordered ones. The flags of every response are
+ORed into ``prm_done_fflags``. An FP reduction waits for ``prm_age_ok``
+before its first request.
+
+Mask results. Mask logic and vmsbf/vmsif/vmsof read the old destination EG
+once, merge the body bits (for vmsbf/vmsif/vmsof the active bits) and write
+every byte that holds a body bit. The first set bit is carried across the
+two EGs of an e8, LMUL 8 mask.
+
+Scalar results. vcpop.m, vfirst.m, vmv.x.s and vfmv.f.s write no register.
+They end with a write-register entry that carries no write and puts the
+64-bit result on ``prm_done_scalar``. They read their source even when vl
+is 0, so dispatch sends them to the pipe whatever the body.
+
+Scoreboard. The pipe reports destination progress at every write but never
+reports source progress, so every source stays unread until the
+instruction is done. This covers the sources that gathers, slides and
+reductions read out of order, at the cost of holding a younger writer of an
+in-order source (mask logic, whole-register moves) until the instruction
+ends.
+
 Memory path
 -----------
 
