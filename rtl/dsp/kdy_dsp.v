@@ -229,39 +229,39 @@ module kdy_dsp (
   wire        dec_vstart_zero;
 
   kdy_dsp_dec u_dec (
-      .dec_insn_i      (head_insn),
-      .dec_fixed_bad_o (dec_fixed_bad),
-      .dec_vtype_dep_o (dec_vtype_dep),
-      .dec_built_o     (dec_built),
-      .dec_pipe_o      (dec_pipe),
-      .dec_cfg_o       (dec_cfg),
-      .dec_csr_o       (dec_csr),
-      .dec_sfence_o    (dec_sfence),
-      .dec_segment_o   (dec_segment),
-      .dec_op_o        (dec_op),
-      .dec_vd_src_o    (dec_vd_src),
-      .dec_opsrc_o     (dec_opsrc),
-      .dec_uimm_o      (dec_uimm),
-      .dec_v0_v_o      (dec_v0_v),
-      .dec_vd_kind_o   (dec_vd_kind),
-      .dec_vd_aux_o    (dec_vd_aux),
-      .dec_vd_dst_o    (dec_vd_dst),
-      .dec_vs1_kind_o  (dec_vs1_kind),
-      .dec_vs1_aux_o   (dec_vs1_aux),
-      .dec_vs2_kind_o  (dec_vs2_kind),
-      .dec_vs2_aux_o   (dec_vs2_aux),
-      .dec_wide_o      (dec_wide),
-      .dec_fp_o        (dec_fp),
-      .dec_fp_width_o  (dec_fp_width),
-      .dec_forbid_vs1_o(dec_forbid_vs1),
-      .dec_forbid_vs2_o(dec_forbid_vs2),
-      .dec_forbid_v0_o (dec_forbid_v0),
-      .dec_mem_eew_o   (dec_mem_eew),
-      .dec_mem_mode_o  (dec_mem_mode),
-      .dec_mem_nf_o    (dec_mem_nf),
-      .dec_mem_st_o    (dec_mem_st),
-      .dec_whole_evl_o (dec_whole_evl),
-      .dec_csr_write_o (dec_csr_write),
+      .dec_insn_i       (head_insn),
+      .dec_fixed_bad_o  (dec_fixed_bad),
+      .dec_vtype_dep_o  (dec_vtype_dep),
+      .dec_built_o      (dec_built),
+      .dec_pipe_o       (dec_pipe),
+      .dec_cfg_o        (dec_cfg),
+      .dec_csr_o        (dec_csr),
+      .dec_sfence_o     (dec_sfence),
+      .dec_segment_o    (dec_segment),
+      .dec_op_o         (dec_op),
+      .dec_vd_src_o     (dec_vd_src),
+      .dec_opsrc_o      (dec_opsrc),
+      .dec_uimm_o       (dec_uimm),
+      .dec_v0_v_o       (dec_v0_v),
+      .dec_vd_kind_o    (dec_vd_kind),
+      .dec_vd_aux_o     (dec_vd_aux),
+      .dec_vd_dst_o     (dec_vd_dst),
+      .dec_vs1_kind_o   (dec_vs1_kind),
+      .dec_vs1_aux_o    (dec_vs1_aux),
+      .dec_vs2_kind_o   (dec_vs2_kind),
+      .dec_vs2_aux_o    (dec_vs2_aux),
+      .dec_wide_o       (dec_wide),
+      .dec_fp_o         (dec_fp),
+      .dec_fp_width_o   (dec_fp_width),
+      .dec_forbid_vs1_o (dec_forbid_vs1),
+      .dec_forbid_vs2_o (dec_forbid_vs2),
+      .dec_forbid_v0_o  (dec_forbid_v0),
+      .dec_mem_eew_o    (dec_mem_eew),
+      .dec_mem_mode_o   (dec_mem_mode),
+      .dec_mem_nf_o     (dec_mem_nf),
+      .dec_mem_st_o     (dec_mem_st),
+      .dec_whole_evl_o  (dec_whole_evl),
+      .dec_csr_write_o  (dec_csr_write),
       .dec_vstart_zero_o(dec_vstart_zero)
   );
 
@@ -418,10 +418,10 @@ module kdy_dsp (
   end
 
   // Resolve the effective vl and the empty body with live vl and vstart
-  wire [         2:0] iss_mem_mode = iss_bus_q[KDY_ISS_MEM_MODE+:3];
-  wire                iss_is_mem = (iss_pipe_q == KDY_PIPE_LDU) || (iss_pipe_q == KDY_PIPE_STU);
+  wire [2:0] iss_mem_mode = iss_bus_q[KDY_ISS_MEM_MODE+:3];
+  wire iss_is_mem = (iss_pipe_q == KDY_PIPE_LDU) || (iss_pipe_q == KDY_PIPE_STU);
   wire [KDY_VL_W-1:0] mask_evl = (arch_vl + 9'd7) >> 3;
-  reg  [KDY_VL_W-1:0] iss_evl;
+  reg [KDY_VL_W-1:0] iss_evl;
   wire iss_whole_move = (iss_pipe_q == KDY_PIPE_PRM) &&
                         (iss_bus_q[KDY_ISS_INSN+12+:3] == KDY_F3_OPIVI) &&
                         (iss_bus_q[KDY_ISS_INSN+26+:6] == KDY_F6_VSMUL);
@@ -571,8 +571,7 @@ module kdy_dsp (
       end
 
       if (kill_i) trap_pend_q <= 1'b0;
-      else if ((iss_fire && iss_illegal) || (adr_xlt_done_i && adr_xlt_trap_i))
-        trap_pend_q <= 1'b1;
+      else if ((iss_fire && iss_illegal) || (adr_xlt_done_i && adr_xlt_trap_i)) trap_pend_q <= 1'b1;
     end
   end
 

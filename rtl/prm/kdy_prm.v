@@ -289,9 +289,8 @@ module kdy_prm (
   reg [VL_W-1:0] x_hi_q;
   reg [VL_W-1:0] x_vlmax_q;
   reg [VL_W-1:0] x_zero_from_q;
-  reg [3:0] x_shift_q;
   reg [CNT_W-1:0] x_offset_eg_q;
-  reg x_prime_q;
+  reg [4:0] x_slide_bytes_q;
   reg x_prime_zero_q;
   reg [CNT_W-1:0] x_d_last_q;
   reg x_need_a_q;
@@ -575,18 +574,14 @@ module kdy_prm (
                  ((x_kind_q != KDY_PRM_SLUP) | (x_d_q >= x_offset_eg_q));
   wire [DATA_W-1:0] slide_hi = a_avail ? a_head : {DATA_W{1'b0}};
   wire [2*DATA_W-1:0] slide_pair = {slide_hi, x_window_q};
-  wire [7:0] slide_bits = {1'b0, x_shift_q, 3'd0};
-  wire [2*DATA_W-1:0] slide_down = slide_pair >> slide_bits;
-  wire [2*DATA_W-1:0] slide_up = slide_pair << slide_bits;
+  wire [2*DATA_W-1:0] slide_all = slide_pair >> {x_slide_bytes_q, 3'd0};
   reg [DATA_W-1:0] slide_data;
   reg [VL_W-1:0] byte_elem;
   reg [3:0] byte_idx4;
   integer b;
 
   always @* begin
-    if (!x_prime_q) slide_data = slide_hi;
-    else if (x_kind_q == KDY_PRM_SLUP) slide_data = slide_up[DATA_W+:DATA_W];
-    else slide_data = slide_down[0+:DATA_W];
+    slide_data = slide_all[0+:DATA_W];
     for (b = 0; b < BYTES; b = b + 1) begin
       byte_idx4 = b[3:0];
       byte_elem = x_base + {5'd0, byte_idx4 >> x_sew_q};
@@ -599,20 +594,28 @@ module kdy_prm (
   end
 
   // Index and element-number results
-  wire [6:0] iota_off = x_base[6:0];
-  wire [DATA_W-1:0] iota_window = a_head >> iota_off;
-  wire [15:0] iota_bits = iota_window[15:0] & eg_active;
+  reg [15:0] iota_chunk;
+
+  always @* begin
+    iota_chunk = 16'd0;
+    for (row = 0; row < 8; row = row + 1) begin
+      if (x_base[6:4] == row[2:0]) iota_chunk = a_head[16*row+:16];
+    end
+  end
+
+  wire [15:0] iota_window = iota_chunk >> x_base[3:0];
+  wire [15:0] iota_bits = iota_window & eg_active;
   reg [VL_W-1:0] iota_val[0:15];
   reg [3:0] count_byte;
-  reg [VL_W-1:0] iota_run;
+  reg [4:0] iota_run;
   reg [DATA_W-1:0] count_data;
   reg [VL_W-1:0] count_val;
 
   always @* begin
-    iota_run = x_count_q;
+    iota_run = 5'd0;
     for (elem = 0; elem < 16; elem = elem + 1) begin
-      iota_val[elem] = iota_run;
-      iota_run = iota_run + {8'd0, iota_bits[elem]};
+      iota_val[elem] = x_count_q + {4'd0, iota_run};
+      iota_run = iota_run + {4'd0, iota_bits[elem]};
     end
     for (b = 0; b < BYTES; b = b + 1) begin
       count_byte = b[3:0];
@@ -674,7 +677,6 @@ module kdy_prm (
       .step_data_i  (a_head),
       .step_active_i(eg_active),
       .fold_i       (red_fold),
-      .fold_shift_i (x_fold_q),
       .busy_o       (red_busy),
       .acc_o        (red_acc)
   );
@@ -693,8 +695,11 @@ module kdy_prm (
   wire gather_vv = x_need_b_q;
   wire [3:0] x_slot_elem = x_elem_q[3:0] & x_epe_mask;
   wire x_elem_last = (x_elem_q == x_hi_q - 1'b1);
-  wire [63:0] gather_index = x_sub_q[0] ? elem_get(b_head, 2'd1, {1'b0, x_elem_q[2:0]}) :
-                                gather_vv ? elem_get(b_head, x_sew_q, x_slot_elem) : x_scalar_q;
+  wire [63:0] gather_index = x_sub_q[0] ? elem_get(
+      b_head, 2'd1, {1'b0, x_elem_q[2:0]}
+  ) : gather_vv ? elem_get(
+      b_head, x_sew_q, x_slot_elem
+  ) : x_scalar_q;
   wire gather_in_range = (gather_index[63:VL_W] == {(64 - VL_W) {1'b0}}) &
                          (gather_index[VL_W-1:0] < x_vlmax_q);
   wire gather_active = x_vm_q | v0_elem;
@@ -725,20 +730,26 @@ module kdy_prm (
 
   always @(posedge clk_i) begin
     if (gather_go) begin
-      g2_read_q      <= gather_read;
-      g2_active_q    <= gather_active;
-      g2_complete_q  <= gather_complete;
-      g2_last_q      <= x_elem_last;
-      g2_slot_q      <= x_slot_elem;
-      g2_src_slot_q  <= gather_index[3:0] & x_epe_mask;
-      g2_eg_q        <= x_dst_base_q + gather_d[EG_W-1:0];
-      g2_prog_q      <= gather_d[CNT_W-1:0] + 1'b1;
+      g2_read_q     <= gather_read;
+      g2_active_q   <= gather_active;
+      g2_complete_q <= gather_complete;
+      g2_last_q     <= x_elem_last;
+      g2_slot_q     <= x_slot_elem;
+      g2_src_slot_q <= gather_index[3:0] & x_epe_mask;
+      g2_eg_q       <= x_dst_base_q + gather_d[EG_W-1:0];
+      g2_prog_q     <= gather_d[CNT_W-1:0] + 1'b1;
     end
   end
 
-  wire [63:0] g2_value = g2_read_q ? elem_get(prm_rd_data_i[0+:DATA_W], x_sew_q, g2_src_slot_q) : 64'd0;
-  wire [DATA_W-1:0] g2_data = g2_active_q ? elem_put(asm_data_q, g2_value, x_sew_q, g2_slot_q) : asm_data_q;
-  wire [BYTES-1:0] g2_be = asm_be_q | (g2_active_q ? elem_bytes(16'd1 << g2_slot_q, x_sew_q) : 16'd0);
+  wire [63:0] g2_value = g2_read_q ? elem_get(
+      prm_rd_data_i[0+:DATA_W], x_sew_q, g2_src_slot_q
+  ) : 64'd0;
+  wire [DATA_W-1:0] g2_data = g2_active_q ? elem_put(
+      asm_data_q, g2_value, x_sew_q, g2_slot_q
+  ) : asm_data_q;
+  wire [BYTES-1:0] g2_be = asm_be_q | (g2_active_q ? elem_bytes(
+      16'd1 << g2_slot_q, x_sew_q
+  ) : 16'd0);
 
   // Step control of the execute stage
   wire x_eg_last = (x_d_q == x_d_last_q);
@@ -752,8 +763,9 @@ module kdy_prm (
   wire [3:0] compress_slot = x_count_q[3:0] & x_epe_mask;
   wire compress_sel = b_head[x_elem_q[6:0]];
   wire compress_fill = compress_sel & (compress_slot == x_epe_mask);
-  wire [DATA_W-1:0] compress_data = elem_put(asm_data_q, elem_get(a_head, x_sew_q, x_slot_elem),
-                                             x_sew_q, compress_slot);
+  wire [DATA_W-1:0] compress_data = elem_put(
+      asm_data_q, elem_get(a_head, x_sew_q, x_slot_elem), x_sew_q, compress_slot
+  );
   wire [BYTES-1:0] compress_be = asm_be_q | elem_bytes(16'd1 << compress_slot, x_sew_q);
   wire [1:0] result_width = x_red_kind ? red_width : x_sew_q;
   wire [BYTES-1:0] elem0_be = elem_bytes(16'd1, result_width);
@@ -824,9 +836,9 @@ module kdy_prm (
       PH_RUN: begin
         case (x_kind_q)
           KDY_PRM_MOVE, KDY_PRM_SLDN, KDY_PRM_SLUP: begin
-            x_go = (~a_avail | a_valid) & v0_ok & w_free;
-            push = x_go;
-            pop_a = x_go & a_avail;
+            x_go   = (~a_avail | a_valid) & v0_ok & w_free;
+            push   = x_go;
+            pop_a  = x_go & a_avail;
             x_turn = x_go & x_eg_last;
           end
           KDY_PRM_VID, KDY_PRM_IOTA, KDY_PRM_MVSX: begin
@@ -834,7 +846,7 @@ module kdy_prm (
             push = x_go;
             push_data = (x_kind_q == KDY_PRM_MVSX) ? {64'd0, x_scalar_q} : count_data;
             if (x_kind_q == KDY_PRM_MVSX) push_be = elem0_be;
-            pop_a = x_go & (x_kind_q == KDY_PRM_IOTA) & iota_mask_end;
+            pop_a  = x_go & (x_kind_q == KDY_PRM_IOTA) & iota_mask_end;
             x_turn = x_go & x_eg_last;
           end
           KDY_PRM_MLOGIC, KDY_PRM_MSET, KDY_PRM_CPOP, KDY_PRM_FIRST: begin
@@ -898,8 +910,8 @@ module kdy_prm (
           end
           default: begin
             // Gather steps run in the element stage above
-            x_go  = gather_go;
-            pop_b = gather_go & gather_vv & (gather_idx_end | x_elem_last);
+            x_go   = gather_go;
+            pop_b  = gather_go & gather_vv & (gather_idx_end | x_elem_last);
             x_turn = gather_go & x_elem_last;
           end
         endcase
@@ -978,31 +990,37 @@ module kdy_prm (
     end
   end
 
+  // A funnel moves the window pair down by the slide's byte shift, or by a
+  // whole EG for a slide-up and for a copy without a window
+  wire slot_up = (pq_kind_q[x_slot_q] == KDY_PRM_SLUP);
+  wire [4:0] slot_shift = {1'b0, pq_shift_q[x_slot_q]};
+  wire [4:0] slot_slide_bytes = !pq_prime_q[x_slot_q] ? 5'd16 :
+                                slot_up ? 5'd16 - slot_shift : slot_shift;
+
   // Load the instruction controls when the slot is entered
   always @(posedge clk_i) begin
     if (x_load) begin
-      x_kind_q       <= pq_kind_q[x_slot_q];
-      x_sub_q        <= pq_sub_q[x_slot_q];
-      x_wide_q       <= pq_wide_q[x_slot_q];
-      x_vm_q         <= pq_vm_q[x_slot_q];
-      x_sew_q        <= pq_sew_q[x_slot_q];
-      x_scalar_q     <= pq_scalar_q[x_slot_q];
-      x_lo_q         <= pq_lo_q[x_slot_q];
-      x_hi_q         <= pq_hi_q[x_slot_q];
-      x_vlmax_q      <= pq_vlmax_q[x_slot_q];
-      x_zero_from_q  <= pq_zero_from_q[x_slot_q];
-      x_shift_q      <= pq_shift_q[x_slot_q];
-      x_offset_eg_q  <= pq_offset_eg_q[x_slot_q];
-      x_prime_q      <= pq_prime_q[x_slot_q];
-      x_prime_zero_q <= pq_prime_zero_q[x_slot_q];
-      x_d_last_q     <= pq_d_last_q[x_slot_q];
-      x_need_a_q     <= pq_need_a_q[x_slot_q];
-      x_need_b_q     <= pq_need_b_q[x_slot_q];
-      x_a_last_q     <= pq_a_last_q[x_slot_q];
-      x_dst_base_q   <= pq_dst_base_q[x_slot_q];
-      x_s2_base_q    <= pq_s2_base_q[x_slot_q];
-      x_id_q         <= pq_id_q[x_slot_q];
-      x_frm_q        <= pq_frm_q[x_slot_q];
+      x_kind_q        <= pq_kind_q[x_slot_q];
+      x_sub_q         <= pq_sub_q[x_slot_q];
+      x_wide_q        <= pq_wide_q[x_slot_q];
+      x_vm_q          <= pq_vm_q[x_slot_q];
+      x_sew_q         <= pq_sew_q[x_slot_q];
+      x_scalar_q      <= pq_scalar_q[x_slot_q];
+      x_lo_q          <= pq_lo_q[x_slot_q];
+      x_hi_q          <= pq_hi_q[x_slot_q];
+      x_vlmax_q       <= pq_vlmax_q[x_slot_q];
+      x_zero_from_q   <= pq_zero_from_q[x_slot_q];
+      x_offset_eg_q   <= pq_offset_eg_q[x_slot_q];
+      x_slide_bytes_q <= slot_slide_bytes;
+      x_prime_zero_q  <= pq_prime_zero_q[x_slot_q];
+      x_d_last_q      <= pq_d_last_q[x_slot_q];
+      x_need_a_q      <= pq_need_a_q[x_slot_q];
+      x_need_b_q      <= pq_need_b_q[x_slot_q];
+      x_a_last_q      <= pq_a_last_q[x_slot_q];
+      x_dst_base_q    <= pq_dst_base_q[x_slot_q];
+      x_s2_base_q     <= pq_s2_base_q[x_slot_q];
+      x_id_q          <= pq_id_q[x_slot_q];
+      x_frm_q         <= pq_frm_q[x_slot_q];
     end
   end
 
@@ -1021,16 +1039,16 @@ module kdy_prm (
       x_fflags_q    <= 5'd0;
       asm_be_q      <= {BYTES{1'b0}};
     end else if (x_load) begin
-      x_d_q         <= pq_d_first_q[x_slot_q];
-      x_src_q       <= pq_a_first_q[x_slot_q];
-      x_elem_q      <= (pq_kind_q[x_slot_q] == KDY_PRM_GATHER) ? pq_lo_q[x_slot_q] : {VL_W{1'b0}};
-      x_first_q     <= 1'b1;
-      x_count_q     <= {VL_W{1'b0}};
-      x_found_q     <= 1'b0;
-      x_fold_q      <= 2'd0;
-      x_fstage_q    <= 1'b0;
-      x_fflags_q    <= 5'd0;
-      asm_be_q      <= {BYTES{1'b0}};
+      x_d_q      <= pq_d_first_q[x_slot_q];
+      x_src_q    <= pq_a_first_q[x_slot_q];
+      x_elem_q   <= (pq_kind_q[x_slot_q] == KDY_PRM_GATHER) ? pq_lo_q[x_slot_q] : {VL_W{1'b0}};
+      x_first_q  <= 1'b1;
+      x_count_q  <= {VL_W{1'b0}};
+      x_found_q  <= 1'b0;
+      x_fold_q   <= 2'd0;
+      x_fstage_q <= 1'b0;
+      x_fflags_q <= 5'd0;
+      asm_be_q   <= {BYTES{1'b0}};
     end else begin
       if ((push && !g2_valid_q) || (x_run && x_go && x_mask_kind)) x_d_q <= x_d_q + 1'b1;
       if (pop_a) x_src_q <= x_src_q + 1'b1;
@@ -1041,7 +1059,7 @@ module kdy_prm (
       end
       if (x_run && x_go) begin
         case (x_kind_q)
-          KDY_PRM_IOTA: x_count_q <= iota_run;
+          KDY_PRM_IOTA: x_count_q <= x_count_q + {4'd0, iota_run};
           KDY_PRM_CPOP: x_count_q <= cpop_total;
           KDY_PRM_COMPRESS: x_count_q <= x_count_q + {8'd0, compress_sel};
           default: ;
@@ -1154,8 +1172,8 @@ module kdy_prm (
 
   // Source progress goes unreported, and the wide shift results keep one half
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, fetch_prog_valid, fetch_prog_slot, fetch_prog, slide_down[255:128],
-                     slide_up[127:0], iota_window[127:16], gather_src_eg[8:6], gather_d[8:6],
+  wire unused_ok = &{1'b0, fetch_prog_valid, fetch_prog_slot, fetch_prog, slide_all[255:128],
+                     gather_src_eg[8:6], gather_d[8:6],
                      x_base_next[8:7]};
   /* verilator lint_on UNUSEDSIGNAL */
 

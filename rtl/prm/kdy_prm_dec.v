@@ -176,8 +176,8 @@ module kdy_prm_dec (
   end
 
   // Element bounds of the destination body
-  wire [VL_W-1:0] evl = {4'd0, dst_cnt} << epe_log;
-  wire [VL_W-1:0] vl_m1 = vl - 1'b1;
+  wire [ VL_W-1:0] evl = {4'd0, dst_cnt} << epe_log;
+  wire [ VL_W-1:0] vl_m1 = vl - 1'b1;
   wire [CNT_W-1:0] mask_last = {4'd0, vl_m1[7] & (vl != 9'd0)};
 
 
@@ -265,10 +265,10 @@ module kdy_prm_dec (
       end
       KDY_PRM_CPOP, KDY_PRM_FIRST: begin
         dec_d_first_o = 5'd0;
-        dec_d_last_o = mask_last;
-        dec_a_last_o = mask_last;
+        dec_d_last_o  = mask_last;
+        dec_a_last_o  = mask_last;
       end
-      KDY_PRM_VID: dec_need_a_o = 1'b0;
+      KDY_PRM_VID:  dec_need_a_o = 1'b0;
       KDY_PRM_IOTA: dec_a_last_o = mask_last;
       default: begin
         // Mask logic and vmsbf/vmsif/vmsof walk mask EGs

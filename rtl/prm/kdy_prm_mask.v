@@ -73,7 +73,7 @@ module kdy_prm_mask (
   // ones, which is the vmsbf and vmsif result for an empty source.
   wire [KDY_DLEN-1:0] lowest = src & (~src + 128'd1);
   wire [KDY_DLEN-1:0] below = lowest - 128'd1;
-  reg [KDY_DLEN-1:0] set_res;
+  reg  [KDY_DLEN-1:0] set_res;
 
   always @* begin
     if (found_i) set_res = {KDY_DLEN{1'b0}};

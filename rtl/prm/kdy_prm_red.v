@@ -13,7 +13,6 @@ module kdy_prm_red (
     step_data_i,
     step_active_i,
     fold_i,
-    fold_shift_i,
     busy_o,
     acc_o
 );
@@ -35,7 +34,6 @@ module kdy_prm_red (
   input wire [KDY_DLEN-1:0] step_data_i;
   input wire [KDY_EG_BYTES-1:0] step_active_i;
   input wire fold_i;
-  input wire [1:0] fold_shift_i;
   output wire busy_o;
   output wire [KDY_DLEN-1:0] acc_o;
 
@@ -142,25 +140,48 @@ module kdy_prm_red (
     end
   end
 
-  // Accumulate element-wise, then fold the halves together
+  // Accumulate element-wise, then fold the halves together. The operand
+  // select is kept one-hot in a register, because a decoded select on the
+  // accumulator's own shifts misses the cycle.
   reg [KDY_DLEN-1:0] acc_q;
-  reg [KDY_DLEN-1:0] fold_data;
+  reg [4:0] b_sel_q;
+  reg [3:0] fold_at_q;
   wire [KDY_DLEN-1:0] acc_next;
+  wire [3:0] fold_at_next = init_i ? 4'b0001 : (fold_i ? {fold_at_q[2:0], 1'b0} : fold_at_q);
 
-  always @* begin
-    case (fold_shift_i)
-      2'd0: fold_data = acc_q >> 64;
-      2'd1: fold_data = acc_q >> 32;
-      2'd2: fold_data = acc_q >> 16;
-      default: fold_data = acc_q >> 8;
-    endcase
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_at_q <= 4'b0001;
+      b_sel_q   <= 5'b00000;
+    end else begin
+      fold_at_q <= fold_at_next;
+      b_sel_q   <= {fold_at_next & {4{~step_i}}, step_i};
+    end
+  end
+
+  wire [KDY_DLEN-1:0] fold_data = ({KDY_DLEN{b_sel_q[0]}} & p_data_q) |
+                                  ({KDY_DLEN{b_sel_q[1]}} & (acc_q >> 64)) |
+                                  ({KDY_DLEN{b_sel_q[2]}} & (acc_q >> 32)) |
+                                  ({KDY_DLEN{b_sel_q[3]}} & (acc_q >> 16)) |
+                                  ({KDY_DLEN{b_sel_q[4]}} & (acc_q >> 8));
+
+  // Hold the accumulator controls from the scalar load on, which keeps the
+  // operation select off the accumulate path
+  reg [2:0] acc_op_q;
+  reg [1:0] acc_width_q;
+
+  always @(posedge clk_i) begin
+    if (init_i) begin
+      acc_op_q    <= acc_op;
+      acc_width_q <= acc_width;
+    end
   end
 
   kdy_prm_simd u_acc (
-      .op_i   (acc_op),
-      .width_i(acc_width),
+      .op_i   (acc_op_q),
+      .width_i(acc_width_q),
       .a_i    (acc_q),
-      .b_i    (p_valid_q ? p_data_q : fold_data),
+      .b_i    (fold_data),
       .res_o  (acc_next)
   );
 

@@ -81,8 +81,8 @@ module kdy_prm_simd (
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
       sum_byte = add_sum[9*j+1+:8];
-      a_byte = a_i[8*j+:8];
-      b_byte = b_i[8*j+:8];
+      a_byte   = a_i[8*j+:8];
+      b_byte   = b_i[8*j+:8];
       case (op_i)
         KDY_PRM_RED_SUM: res_o[8*j+:8] = sum_byte;
         KDY_PRM_RED_AND: res_o[8*j+:8] = a_byte & b_byte;
