@@ -116,7 +116,7 @@ synth-unit:
 	@echo "synth-unit: PASS"
 
 # Deliberate one-line faults, each on a copy of the tree
-MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,ram,seq,stu,vrf
+MUTANT_UNITS ?= adr,alu,axi,dsp,ldu,prm,ram,seq,stu,vrf
 
 mutants:
 	MUTANT_UNIT_BUILD='$(MUTANT_UNIT_BUILD)' MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' \

@@ -47,10 +47,12 @@ def applicable(text):
     return ops
 
 
-def candidates():
+def candidates(only=None):
     rows = []
     for path in sorted(glob.glob("rtl/*/*.v")):
         if path.startswith(("rtl/top/", "rtl/ram/fakeregfile")):
+            continue
+        if only and not re.search(only, path):
             continue
         for number, text in enumerate(open(path), 1):
             text = text.rstrip("\n")
@@ -77,7 +79,8 @@ def shuf(lines, count, seed):
 def main():
     seed, control_count, data_count = sys.argv[1], int(sys.argv[2]), int(sys.argv[3])
     first = int(sys.argv[4]) if len(sys.argv) > 4 else 1
-    rows = candidates()
+    only = sys.argv[5] if len(sys.argv) > 5 else None
+    rows = candidates(only)
     drawn = shuf([r for r in rows if r.startswith("control")], control_count, seed + "-control")
     drawn += shuf([r for r in rows if r.startswith("data")], data_count, seed + "-data")
     for index, row in enumerate(drawn, first):
