@@ -499,15 +499,20 @@ module kdy_prm (
   // Body and active elements of an EG step
   reg [15:0] eg_body;
   reg [15:0] eg_active;
-  reg [VL_W-1:0] elem_num;
   integer elem;
+
+  // Compare each element's offset in the EG with the bounds less the EG base,
+  // so no element needs an adder of its own
+  wire signed [VL_W:0] lo_rel = $signed({1'b0, x_lo_q}) - $signed({1'b0, x_base});
+  wire signed [VL_W:0] hi_rel = $signed({1'b0, x_hi_q}) - $signed({1'b0, x_base});
+  wire signed [VL_W:0] from_rel = $signed({1'b0, x_zero_from_q}) - $signed({1'b0, x_base});
 
   always @* begin
     for (elem = 0; elem < 16; elem = elem + 1) begin
-      elem_num = x_base + elem[VL_W-1:0];
-      eg_body[elem] = (elem[3:0] <= x_epe_mask) & (elem_num >= x_lo_q) & (elem_num < x_hi_q);
+      eg_body[elem] = (elem[3:0] <= x_epe_mask) & (lo_rel <= $signed({6'd0, elem[3:0]})) &
+          (hi_rel > $signed({6'd0, elem[3:0]}));
       eg_active[elem] = eg_body[elem] & (x_vm_q | v0_bits[elem]) &
-                        ((x_kind_q != KDY_PRM_SLUP) | (elem_num >= x_zero_from_q));
+                        ((x_kind_q != KDY_PRM_SLUP) | (from_rel <= $signed({6'd0, elem[3:0]})));
     end
   end
 

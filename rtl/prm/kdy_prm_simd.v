@@ -35,11 +35,15 @@ module kdy_prm_simd (
   end
 
   // Add or subtract with a spacer bit below each byte that cuts, injects or
-  // passes the carry
+  // passes the carry. The lanes add apart, because no element spans them,
+  // and the spacer at the upper lane's start takes the lower lane's carry.
+  localparam LANE_W = 9 * BYTES / 2;
   wire do_sub = (op_i != KDY_PRM_RED_SUM);
   reg [9*BYTES-1:0] add_x;
   reg [9*BYTES-1:0] add_y;
   reg [9*BYTES:0] add_sum;
+  reg [LANE_W:0] add_lo;
+  reg [LANE_W:0] add_hi;
 
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
@@ -48,7 +52,9 @@ module kdy_prm_simd (
       add_x[9*j+1+:8] = a_i[8*j+:8];
       add_y[9*j+1+:8] = do_sub ? ~b_i[8*j+:8] : b_i[8*j+:8];
     end
-    add_sum = {1'b0, add_x} + {1'b0, add_y};
+    add_lo  = {1'b0, add_x[0+:LANE_W]} + {1'b0, add_y[0+:LANE_W]};
+    add_hi  = {1'b0, add_x[LANE_W+:LANE_W]} + {1'b0, add_y[LANE_W+:LANE_W]};
+    add_sum = {add_hi[LANE_W:1], add_lo};
   end
 
   // Compare each element from the carry out of its top byte
@@ -93,5 +99,10 @@ module kdy_prm_simd (
       endcase
     end
   end
+
+  // The upper lane's spacer sum repeats the lower lane's carry out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, add_hi[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
