@@ -536,13 +536,15 @@ module kdy_prm (
     input [63:0] value;
     input [1:0] sew;
     input [3:0] idx;
-    reg [3:0] mask;
+    reg [2:0] mask;
+    reg [2:0] pick;
     integer b;
     begin
       elem_put = data;
-      mask = (4'd1 << sew) - 4'd1;
+      mask = (3'd1 << sew) - 3'd1;
       for (b = 0; b < BYTES; b = b + 1) begin
-        if ((b[3:0] >> sew) == idx) elem_put[8*b+:8] = value[8*(b[3:0]&mask)+:8];
+        pick = b[2:0] & mask;
+        if ((b[3:0] >> sew) == idx) elem_put[8*b+:8] = value[8*pick+:8];
       end
     end
   endfunction
@@ -583,17 +585,19 @@ module kdy_prm (
   reg [DATA_W-1:0] slide_data;
   reg [VL_W-1:0] byte_elem;
   reg [3:0] byte_idx4;
+  reg [2:0] scalar_pick;
   integer b;
 
   always @* begin
     slide_data = slide_all[0+:DATA_W];
     for (b = 0; b < BYTES; b = b + 1) begin
-      byte_idx4 = b[3:0];
-      byte_elem = x_base + {5'd0, byte_idx4 >> x_sew_q};
+      byte_idx4   = b[3:0];
+      byte_elem   = x_base + {5'd0, byte_idx4 >> x_sew_q};
+      scalar_pick = byte_idx4[2:0] & x_byte_mask[2:0];
       if ((x_kind_q == KDY_PRM_SLDN) && (byte_elem >= x_zero_from_q)) slide_data[8*b+:8] = 8'd0;
       if (x_sub_q[0] && (((x_kind_q == KDY_PRM_SLDN) && (byte_elem == x_hi_q - 1'b1)) ||
                          ((x_kind_q == KDY_PRM_SLUP) && (byte_elem == 9'd0)))) begin
-        slide_data[8*b+:8] = x_scalar_q[8*(byte_idx4&x_byte_mask)+:8];
+        slide_data[8*b+:8] = x_scalar_q[8*scalar_pick+:8];
       end
     end
   end

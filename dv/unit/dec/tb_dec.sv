@@ -245,14 +245,14 @@ module tb_dec;
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
       end
       6'b001100: begin
-        accept(GRP_PERM, 0);
+        accept(GRP_PERM, 1);
         shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
         exp.forbid_vs1 = form_vv;
         exp.forbid_vs2 = 1'b1;
         exp.uimm = form_vi;
       end
       6'b001110: begin
-        accept(GRP_PERM, 0);
+        accept(GRP_PERM, 1);
         if (form_vv) begin
           // vrgatherei16 takes a 16-bit index group whose shape has no code
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
@@ -267,7 +267,7 @@ module tb_dec;
       6'b001111: begin
         if (form_vv) reserve();
         else begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
           exp.uimm = form_vi;
         end
@@ -328,7 +328,7 @@ module tb_dec;
         if (form_vi) begin
           if (vs1 != 5'd0 && vs1 != 5'd1 && vs1 != 5'd3 && vs1 != 5'd7) reserve();
           else begin
-            accept(GRP_PERM, 0);
+            accept(GRP_PERM, 1);
             shape(SHAPE_WHOLE, SHAPE_NONE, SHAPE_WHOLE);
             exp.vd_aux = (vs1 == 5'd0) ? 2'd0 : (vs1 == 5'd1) ? 2'd1 : (vs1 == 5'd3) ? 2'd2 : 2'd3;
             exp.vs2_aux = exp.vd_aux;
@@ -350,7 +350,7 @@ module tb_dec;
       6'b110000, 6'b110001: begin
         if (!form_vv) reserve();
         else begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW);
           exp.wide = 1'b1;
         end
@@ -365,7 +365,7 @@ module tb_dec;
       6'b000000, 6'b000001, 6'b000010, 6'b000011,
       6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
         if (!form_vv) reserve();
-        else begin accept(GRP_PERM, 0); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); end
+        else begin accept(GRP_PERM, 1); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); end
       end
       6'b001000, 6'b001001, 6'b001010, 6'b001011: begin
         accept(GRP_INT, 1);
@@ -374,29 +374,29 @@ module tb_dec;
       6'b001110: begin
         if (form_vv) reserve();
         else begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
           exp.forbid_vs2 = 1'b1;
         end
       end
       6'b001111: begin
         if (form_vv) reserve();
-        else begin accept(GRP_PERM, 0); shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW); end
+        else begin accept(GRP_PERM, 1); shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW); end
       end
       6'b010000: begin
         if (form_vv) begin
           if (vs1 == 5'b00000) begin
-            accept(GRP_PERM, 0);
+            accept(GRP_PERM, 1);
             shape(SHAPE_NONE, SHAPE_NONE, SHAPE_ELEM);
             need_vm(1, vm);
           end else if (vs1 == 5'b10000 || vs1 == 5'b10001) begin
-            accept(GRP_PERM, 0);
+            accept(GRP_PERM, 1);
             shape(SHAPE_NONE, SHAPE_NONE, SHAPE_MASK);
           end else reserve();
         end else begin
           if (vs2 != 5'd0) reserve();
           else begin
-            accept(GRP_PERM, 0);
+            accept(GRP_PERM, 1);
             shape(SHAPE_ELEM, SHAPE_NONE, SHAPE_NONE);
             need_vm(1, vm);
           end
@@ -422,23 +422,23 @@ module tb_dec;
       6'b010100: begin
         if (!form_vv) reserve();
         else if (vs1 == 5'b00001 || vs1 == 5'b00010 || vs1 == 5'b00011) begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_MASK, SHAPE_NONE, SHAPE_MASK);
           exp.forbid_vs2 = 1'b1;
           exp.forbid_v0 = !vm;
         end else if (vs1 == 5'b10000) begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_MASK);
           exp.forbid_vs2 = 1'b1;
         end else if (vs1 == 5'b10001 && vs2 == 5'd0) begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_NONE);
         end else reserve();
       end
       6'b010111: begin
         if (!form_vv) reserve();
         else begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_SEW, SHAPE_MASK, SHAPE_SEW);
           exp.forbid_vs1 = 1'b1;
           exp.forbid_vs2 = 1'b1;
@@ -449,7 +449,7 @@ module tb_dec;
       6'b011100, 6'b011101, 6'b011110, 6'b011111: begin
         if (!form_vv) reserve();
         else begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_MASK, SHAPE_MASK, SHAPE_MASK);
           need_vm(1, vm);
         end
@@ -499,7 +499,7 @@ module tb_dec;
       6'b001110, 6'b001111: begin
         if (form_vv) reserve();
         else begin
-          accept(GRP_PERM, 0);
+          accept(GRP_PERM, 1);
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
           fp_op(FPOP_SEW);
           exp.forbid_vs2 = (f6 == 6'b001110);
@@ -509,7 +509,7 @@ module tb_dec;
         if (form_vv) begin
           if (vs1 != 5'd0) reserve();
           else begin
-            accept(GRP_PERM, 0);
+            accept(GRP_PERM, 1);
             shape(SHAPE_NONE, SHAPE_NONE, SHAPE_ELEM);
             fp_op(FPOP_SEW);
             need_vm(1, vm);
@@ -517,7 +517,7 @@ module tb_dec;
         end else begin
           if (vs2 != 5'd0) reserve();
           else begin
-            accept(GRP_PERM, 0);
+            accept(GRP_PERM, 1);
             shape(SHAPE_ELEM, SHAPE_NONE, SHAPE_NONE);
             fp_op(FPOP_SEW);
             need_vm(1, vm);
