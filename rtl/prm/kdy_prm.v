@@ -320,6 +320,7 @@ module kdy_prm (
   wire x_load = (x_phase_q == PH_IDLE) & pq_valid_q[x_slot_q];
   wire x_run = (x_phase_q == PH_RUN);
   wire x_gather = x_run & (x_kind_q == KDY_PRM_GATHER);
+  reg g1_valid_q;
 
   // Element geometry
   wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew_q};
@@ -353,7 +354,8 @@ module kdy_prm (
 
   wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
 
-  // vrgather reads its data EGs on port A, so the A fetch waits meanwhile
+  // vrgather reads its data EGs on port A, so the A fetch waits while a
+  // gather request is pending
   kdy_alu_fetch #(
       .DEPTH (3),
       .PTR_W (2),
@@ -378,10 +380,10 @@ module kdy_prm (
       .chk_valid_o (fetch_a_chk_valid),
       .chk_id_o    (fetch_a_chk_id),
       .chk_eg_o    (fetch_a_chk_eg),
-      .chk_ok_i    (prm_chk_ok_i[CHK_A] & ~x_gather),
+      .chk_ok_i    (prm_chk_ok_i[CHK_A] & ~g1_valid_q),
       .rd_req_o    (fetch_a_rd_req),
       .rd_eg_o     (fetch_a_rd_eg),
-      .rd_gnt_i    (prm_rd_gnt_i[0] & ~x_gather),
+      .rd_gnt_i    (prm_rd_gnt_i[0] & ~g1_valid_q),
       .rd_data_i   (prm_rd_data_i[0+:DATA_W]),
       .head_valid_o(a_valid),
       .head_data_o (a_head),
@@ -715,38 +717,69 @@ module kdy_prm (
   wire gather_read = gather_active & gather_in_range;
   wire [VL_W-1:0] gather_src_eg = gather_index[VL_W-1:0] >> x_epe_log;
   wire gather_complete = (x_slot_elem == x_epe_mask) | x_elem_last;
-  wire gather_room = ~gather_complete | (~(w_valid_q & ~w_leave) & ~(g2_valid_q & g2_complete_q));
-  wire gather_ready = x_gather & (~gather_vv | b_valid) & v0_ok & gather_room;
-  wire gather_go = gather_ready & (~gather_read | (prm_chk_ok_i[CHK_A] & prm_rd_gnt_i[0]));
   wire [VL_W-1:0] gather_d = x_elem_q >> x_epe_log;
   wire gather_idx_end = x_sub_q[0] ? (x_elem_q[2:0] == 3'd7) : (x_slot_elem == x_epe_mask);
 
-  assign prm_chk_valid_o[CHK_A] = x_gather ? gather_ready & gather_read : fetch_a_chk_valid;
-  assign prm_chk_id_o[CHK_A*ID_W+:ID_W] = x_gather ? x_id_q : fetch_a_chk_id;
-  assign prm_chk_eg_o[CHK_A*EG_W+:EG_W] = x_gather ? x_s2_base_q + gather_src_eg[EG_W-1:0] :
-                                                     fetch_a_chk_eg;
-  assign prm_rd_req_o[0] = x_gather ? gather_ready & gather_read & prm_chk_ok_i[CHK_A] :
-                                      fetch_a_rd_req;
-  assign prm_rd_eg_o[0+:EG_W] = x_gather ? prm_chk_eg_o[CHK_A*EG_W+:EG_W] : fetch_a_rd_eg;
+  // Request stage. The source EG of each element is registered before its
+  // scoreboard check, because the index select and the bound compare in front
+  // of the check and the bank arbiter miss the cycle.
+  reg g1_read_q;
+  reg g1_active_q;
+  reg g1_complete_q;
+  reg g1_last_q;
+  reg [3:0] g1_slot_q;
+  reg [3:0] g1_src_slot_q;
+  reg [EG_W-1:0] g1_src_eg_q;
+  reg [EG_W-1:0] g1_eg_q;
+  reg [CNT_W-1:0] g1_prog_q;
+
+  // Send the last element of an EG only while the write register is empty, because
+  // the arriving element cannot be held
+  wire g1_room = ~g1_complete_q | (~w_valid_q & ~(g2_valid_q & g2_complete_q));
+  wire g1_ready = g1_valid_q & g1_room;
+  wire g1_go = g1_ready & (~g1_read_q | (prm_chk_ok_i[CHK_A] & prm_rd_gnt_i[0]));
+  wire g1_free = ~g1_valid_q | g1_go;
+  wire gather_more = (x_elem_q != x_hi_q);
+  wire gather_go = x_gather & gather_more & (~gather_vv | b_valid) & v0_ok & g1_free;
+
+  assign prm_chk_valid_o[CHK_A] = g1_valid_q ? g1_ready & g1_read_q : fetch_a_chk_valid;
+  assign prm_chk_id_o[CHK_A*ID_W+:ID_W] = g1_valid_q ? x_id_q : fetch_a_chk_id;
+  assign prm_chk_eg_o[CHK_A*EG_W+:EG_W] = g1_valid_q ? g1_src_eg_q : fetch_a_chk_eg;
+  assign prm_rd_req_o[0] = g1_valid_q ? g1_ready & g1_read_q & prm_chk_ok_i[CHK_A] : fetch_a_rd_req;
+  assign prm_rd_eg_o[0+:EG_W] = g1_valid_q ? g1_src_eg_q : fetch_a_rd_eg;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      g1_valid_q <= 1'b0;
       g2_valid_q <= 1'b0;
     end else begin
-      g2_valid_q <= gather_go;
+      if (gather_go) g1_valid_q <= 1'b1;
+      else if (g1_go) g1_valid_q <= 1'b0;
+      g2_valid_q <= g1_go;
     end
   end
 
   always @(posedge clk_i) begin
     if (gather_go) begin
-      g2_read_q     <= gather_read;
-      g2_active_q   <= gather_active;
-      g2_complete_q <= gather_complete;
-      g2_last_q     <= x_elem_last;
-      g2_slot_q     <= x_slot_elem;
-      g2_src_slot_q <= gather_index[3:0] & x_epe_mask;
-      g2_eg_q       <= x_dst_base_q + gather_d[EG_W-1:0];
-      g2_prog_q     <= gather_d[CNT_W-1:0] + 1'b1;
+      g1_read_q     <= gather_read;
+      g1_active_q   <= gather_active;
+      g1_complete_q <= gather_complete;
+      g1_last_q     <= x_elem_last;
+      g1_slot_q     <= x_slot_elem;
+      g1_src_slot_q <= gather_index[3:0] & x_epe_mask;
+      g1_src_eg_q   <= x_s2_base_q + gather_src_eg[EG_W-1:0];
+      g1_eg_q       <= x_dst_base_q + gather_d[EG_W-1:0];
+      g1_prog_q     <= gather_d[CNT_W-1:0] + 1'b1;
+    end
+    if (g1_go) begin
+      g2_read_q     <= g1_read_q;
+      g2_active_q   <= g1_active_q;
+      g2_complete_q <= g1_complete_q;
+      g2_last_q     <= g1_last_q;
+      g2_slot_q     <= g1_slot_q;
+      g2_src_slot_q <= g1_src_slot_q;
+      g2_eg_q       <= g1_eg_q;
+      g2_prog_q     <= g1_prog_q;
     end
   end
 
@@ -921,7 +954,7 @@ module kdy_prm (
             // Gather steps run in the element stage above
             x_go   = gather_go;
             pop_b  = gather_go & gather_vv & (gather_idx_end | x_elem_last);
-            x_turn = gather_go & x_elem_last;
+            x_turn = g1_go & g1_last_q;
           end
         endcase
       end
