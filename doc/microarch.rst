@@ -914,14 +914,17 @@ byte enables low, and the slide1 forms insert the scalar at element 0 or
 ``vl-1``. A binary32 scalar of vfslide1up, vfslide1down or vfmv.s.f that is
 not NaN-boxed is replaced by the canonical NaN at issue.
 
-Gathers. The element stage takes one index per cycle from the B fetch path
-(or the scalar for .vx and .vi), asks the scoreboard for the source EG that
-holds the indexed element, and requests it from the register file. The
-element arrives in the next cycle and is placed in an assembly register,
-which is written once the destination EG is complete. An index at or past
-VLMAX, or an inactive element, needs no read. The last element of a
-destination EG is sent only when the write register will be free, because
-the arriving element cannot be held.
+Gathers. A gather runs in three stages, one element per cycle. The index
+stage takes one index from the B fetch path (or the scalar for .vx and .vi)
+and registers the address of the source EG that holds the indexed element.
+The request stage asks the scoreboard for that EG and requests it from the
+register file, and the element arrives in the next cycle and is placed in an
+assembly register, which is written once the destination EG is complete. An
+index at or past VLMAX, or an inactive element, needs no read. The last
+element of a destination EG leaves the request stage only while the write
+register is empty, because the arriving element cannot be held. The
+register in front of the request keeps the index select and the VLMAX
+compare out of the path through the scoreboard and the bank arbiter.
 
 vcompress walks vs2 one element per cycle and packs the selected elements
 into the assembly register. It writes every destination EG from 0 to the

@@ -768,7 +768,8 @@ module tb_dec;
         case (f3)
           KDY_F3_OPIVV, KDY_F3_OPIVX, KDY_F3_OPIVI: begin
             model_opi(f6, word[11:7], word[19:15], word[24:20], vm);
-            exp.op_care = exp.built;
+            // The operation field serves the integer pipe only
+            exp.op_care = exp.built && (exp.group != GRP_PERM);
             exp.op = opi_operation(f6, vm);
           end
           KDY_F3_OPMVV, KDY_F3_OPMVX: model_opm(f6, word[19:15], word[24:20], vm);
