@@ -326,7 +326,9 @@ module kdy_prm (
   wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew_q};
   wire [3:0] x_epe_mask = 4'hf >> x_sew_q;
   wire [3:0] x_byte_mask = (4'd1 << x_sew_q) - 4'd1;
-  wire x_red_kind = (x_kind_q == KDY_PRM_RED) | (x_kind_q == KDY_PRM_FRED);
+  reg x_red_kind_q;
+  reg x_slup_q;
+  wire x_red_kind = x_red_kind_q;
   wire x_elem_kind = (x_kind_q == KDY_PRM_GATHER) | (x_kind_q == KDY_PRM_COMPRESS) |
                      (x_kind_q == KDY_PRM_FRED);
   wire x_mask_kind = (x_kind_q == KDY_PRM_MLOGIC) | (x_kind_q == KDY_PRM_MSET) |
@@ -514,7 +516,7 @@ module kdy_prm (
       eg_body[elem] = (elem[3:0] <= x_epe_mask) & (lo_rel <= $signed({6'd0, elem[3:0]})) &
           (hi_rel > $signed({6'd0, elem[3:0]}));
       eg_active[elem] = eg_body[elem] & (x_vm_q | v0_bits[elem]) &
-                        ((x_kind_q != KDY_PRM_SLUP) | (from_rel <= $signed({6'd0, elem[3:0]})));
+                        (~x_slup_q | (from_rel <= $signed({6'd0, elem[3:0]})));
     end
   end
 
@@ -579,8 +581,7 @@ module kdy_prm (
   wire w_free = ~w_valid_q | w_leave;
 
   // Slide data
-  wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q) &
-                 ((x_kind_q != KDY_PRM_SLUP) | (x_d_q >= x_offset_eg_q));
+  wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q) & (~x_slup_q | (x_d_q >= x_offset_eg_q));
   wire [DATA_W-1:0] slide_hi = a_avail ? a_head : {DATA_W{1'b0}};
   wire [2*DATA_W-1:0] slide_pair = {slide_hi, x_window_q};
   wire [2*DATA_W-1:0] slide_all = slide_pair >> {x_slide_bytes_q, 3'd0};
@@ -1042,27 +1043,29 @@ module kdy_prm (
   // Load the instruction controls when the slot is entered
   always @(posedge clk_i) begin
     if (x_load) begin
-      x_kind_q        <= pq_kind_q[x_slot_q];
-      x_sub_q         <= pq_sub_q[x_slot_q];
-      x_wide_q        <= pq_wide_q[x_slot_q];
-      x_vm_q          <= pq_vm_q[x_slot_q];
-      x_sew_q         <= pq_sew_q[x_slot_q];
-      x_scalar_q      <= pq_scalar_q[x_slot_q];
-      x_lo_q          <= pq_lo_q[x_slot_q];
-      x_hi_q          <= pq_hi_q[x_slot_q];
-      x_vlmax_q       <= pq_vlmax_q[x_slot_q];
-      x_zero_from_q   <= pq_zero_from_q[x_slot_q];
-      x_offset_eg_q   <= pq_offset_eg_q[x_slot_q];
+      x_kind_q <= pq_kind_q[x_slot_q];
+      x_red_kind_q <= (pq_kind_q[x_slot_q] == KDY_PRM_RED) | (pq_kind_q[x_slot_q] == KDY_PRM_FRED);
+      x_slup_q <= slot_up;
+      x_sub_q <= pq_sub_q[x_slot_q];
+      x_wide_q <= pq_wide_q[x_slot_q];
+      x_vm_q <= pq_vm_q[x_slot_q];
+      x_sew_q <= pq_sew_q[x_slot_q];
+      x_scalar_q <= pq_scalar_q[x_slot_q];
+      x_lo_q <= pq_lo_q[x_slot_q];
+      x_hi_q <= pq_hi_q[x_slot_q];
+      x_vlmax_q <= pq_vlmax_q[x_slot_q];
+      x_zero_from_q <= pq_zero_from_q[x_slot_q];
+      x_offset_eg_q <= pq_offset_eg_q[x_slot_q];
       x_slide_bytes_q <= slot_slide_bytes;
-      x_prime_zero_q  <= pq_prime_zero_q[x_slot_q];
-      x_d_last_q      <= pq_d_last_q[x_slot_q];
-      x_need_a_q      <= pq_need_a_q[x_slot_q];
-      x_need_b_q      <= pq_need_b_q[x_slot_q];
-      x_a_last_q      <= pq_a_last_q[x_slot_q];
-      x_dst_base_q    <= pq_dst_base_q[x_slot_q];
-      x_s2_base_q     <= pq_s2_base_q[x_slot_q];
-      x_id_q          <= pq_id_q[x_slot_q];
-      x_frm_q         <= pq_frm_q[x_slot_q];
+      x_prime_zero_q <= pq_prime_zero_q[x_slot_q];
+      x_d_last_q <= pq_d_last_q[x_slot_q];
+      x_need_a_q <= pq_need_a_q[x_slot_q];
+      x_need_b_q <= pq_need_b_q[x_slot_q];
+      x_a_last_q <= pq_a_last_q[x_slot_q];
+      x_dst_base_q <= pq_dst_base_q[x_slot_q];
+      x_s2_base_q <= pq_s2_base_q[x_slot_q];
+      x_id_q <= pq_id_q[x_slot_q];
+      x_frm_q <= pq_frm_q[x_slot_q];
     end
   end
 
