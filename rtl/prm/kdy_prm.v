@@ -333,7 +333,8 @@ module kdy_prm (
                      (x_kind_q == KDY_PRM_FRED);
   wire x_mask_kind = (x_kind_q == KDY_PRM_MLOGIC) | (x_kind_q == KDY_PRM_MSET) |
                      (x_kind_q == KDY_PRM_CPOP) | (x_kind_q == KDY_PRM_FIRST);
-  wire [VL_W-1:0] x_base = {4'd0, x_red_kind ? x_src_q : x_d_q} << x_epe_log;
+  reg [VL_W-1:0] x_base_q;
+  wire [VL_W-1:0] x_base = x_base_q;
 
   // Operand fetch
   wire [DATA_W-1:0] a_head;
@@ -507,9 +508,9 @@ module kdy_prm (
 
   // Compare each element's offset in the EG with the bounds less the EG base,
   // so no element needs an adder of its own
-  wire signed [VL_W:0] lo_rel = $signed({1'b0, x_lo_q}) - $signed({1'b0, x_base});
-  wire signed [VL_W:0] hi_rel = $signed({1'b0, x_hi_q}) - $signed({1'b0, x_base});
-  wire signed [VL_W:0] from_rel = $signed({1'b0, x_zero_from_q}) - $signed({1'b0, x_base});
+  reg signed [VL_W:0] lo_rel;
+  reg signed [VL_W:0] hi_rel;
+  reg signed [VL_W:0] from_rel;
 
   always @* begin
     for (elem = 0; elem < 16; elem = elem + 1) begin
@@ -1040,11 +1041,34 @@ module kdy_prm (
   wire [4:0] slot_slide_bytes = !pq_prime_q[x_slot_q] ? 5'd16 :
                                 slot_up ? 5'd16 - slot_shift : slot_shift;
 
+  // Track the first element of the current EG and the element bounds relative
+  // to it in registers, which keeps an adder off the element masks
+  wire x_d_step = (push && !g2_valid_q) || (x_run && x_go && x_mask_kind);
+  wire x_base_step = x_red_kind ? pop_a : x_d_step;
+  wire [VL_W-1:0] x_epe = 9'd16 >> x_sew_q;
+  wire slot_red = (pq_kind_q[x_slot_q] == KDY_PRM_RED) | (pq_kind_q[x_slot_q] == KDY_PRM_FRED);
+  wire [CNT_W-1:0] slot_first = slot_red ? pq_a_first_q[x_slot_q] : pq_d_first_q[x_slot_q];
+  wire [VL_W-1:0] slot_base = {4'd0, slot_first} << (3'd4 - {1'b0, pq_sew_q[x_slot_q]});
+
+  always @(posedge clk_i) begin
+    if (x_load) begin
+      x_base_q <= slot_base;
+      lo_rel   <= $signed({1'b0, pq_lo_q[x_slot_q]}) - $signed({1'b0, slot_base});
+      hi_rel   <= $signed({1'b0, pq_hi_q[x_slot_q]}) - $signed({1'b0, slot_base});
+      from_rel <= $signed({1'b0, pq_zero_from_q[x_slot_q]}) - $signed({1'b0, slot_base});
+    end else if (x_base_step) begin
+      x_base_q <= x_base_q + x_epe;
+      lo_rel   <= lo_rel - $signed({1'b0, x_epe});
+      hi_rel   <= hi_rel - $signed({1'b0, x_epe});
+      from_rel <= from_rel - $signed({1'b0, x_epe});
+    end
+  end
+
   // Load the instruction controls when the slot is entered
   always @(posedge clk_i) begin
     if (x_load) begin
       x_kind_q <= pq_kind_q[x_slot_q];
-      x_red_kind_q <= (pq_kind_q[x_slot_q] == KDY_PRM_RED) | (pq_kind_q[x_slot_q] == KDY_PRM_FRED);
+      x_red_kind_q <= slot_red;
       x_slup_q <= slot_up;
       x_sub_q <= pq_sub_q[x_slot_q];
       x_wide_q <= pq_wide_q[x_slot_q];
@@ -1095,7 +1119,7 @@ module kdy_prm (
       x_fflags_q <= 5'd0;
       asm_be_q   <= {BYTES{1'b0}};
     end else begin
-      if ((push && !g2_valid_q) || (x_run && x_go && x_mask_kind)) x_d_q <= x_d_q + 1'b1;
+      if (x_d_step) x_d_q <= x_d_q + 1'b1;
       if (pop_a) x_src_q <= x_src_q + 1'b1;
       if (x_go && (x_kind_q == KDY_PRM_RED || x_kind_q == KDY_PRM_FRED)) x_first_q <= 1'b0;
       if ((x_run && x_go && x_kind_q == KDY_PRM_COMPRESS) || (x_run && x_go && x_kind_q == KDY_PRM_FRED && !x_first_q) ||
