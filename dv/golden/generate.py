@@ -764,6 +764,9 @@ BUILT = [
     "widening",
     "multiply_divide",
     "fp",
+    "reduction",
+    "permute",
+    "mask",
 ]
 
 

@@ -289,9 +289,8 @@ module kdy_prm (
   reg [VL_W-1:0] x_hi_q;
   reg [VL_W-1:0] x_vlmax_q;
   reg [VL_W-1:0] x_zero_from_q;
-  reg [3:0] x_shift_q;
   reg [CNT_W-1:0] x_offset_eg_q;
-  reg x_prime_q;
+  reg [4:0] x_slide_bytes_q;
   reg x_prime_zero_q;
   reg [CNT_W-1:0] x_d_last_q;
   reg x_need_a_q;
@@ -321,17 +320,21 @@ module kdy_prm (
   wire x_load = (x_phase_q == PH_IDLE) & pq_valid_q[x_slot_q];
   wire x_run = (x_phase_q == PH_RUN);
   wire x_gather = x_run & (x_kind_q == KDY_PRM_GATHER);
+  reg g1_valid_q;
 
   // Element geometry
   wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew_q};
   wire [3:0] x_epe_mask = 4'hf >> x_sew_q;
   wire [3:0] x_byte_mask = (4'd1 << x_sew_q) - 4'd1;
-  wire x_red_kind = (x_kind_q == KDY_PRM_RED) | (x_kind_q == KDY_PRM_FRED);
+  reg x_red_kind_q;
+  reg x_slup_q;
+  wire x_red_kind = x_red_kind_q;
   wire x_elem_kind = (x_kind_q == KDY_PRM_GATHER) | (x_kind_q == KDY_PRM_COMPRESS) |
                      (x_kind_q == KDY_PRM_FRED);
   wire x_mask_kind = (x_kind_q == KDY_PRM_MLOGIC) | (x_kind_q == KDY_PRM_MSET) |
                      (x_kind_q == KDY_PRM_CPOP) | (x_kind_q == KDY_PRM_FIRST);
-  wire [VL_W-1:0] x_base = {4'd0, x_red_kind ? x_src_q : x_d_q} << x_epe_log;
+  reg [VL_W-1:0] x_base_q;
+  wire [VL_W-1:0] x_base = x_base_q;
 
   // Operand fetch
   wire [DATA_W-1:0] a_head;
@@ -354,7 +357,8 @@ module kdy_prm (
 
   wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
 
-  // vrgather reads its data EGs on port A, so the A fetch waits meanwhile
+  // vrgather reads its data EGs on port A, so the A fetch waits while a
+  // gather request is pending
   kdy_alu_fetch #(
       .DEPTH (3),
       .PTR_W (2),
@@ -379,10 +383,10 @@ module kdy_prm (
       .chk_valid_o (fetch_a_chk_valid),
       .chk_id_o    (fetch_a_chk_id),
       .chk_eg_o    (fetch_a_chk_eg),
-      .chk_ok_i    (prm_chk_ok_i[CHK_A] & ~x_gather),
+      .chk_ok_i    (prm_chk_ok_i[CHK_A] & ~g1_valid_q),
       .rd_req_o    (fetch_a_rd_req),
       .rd_eg_o     (fetch_a_rd_eg),
-      .rd_gnt_i    (prm_rd_gnt_i[0] & ~x_gather),
+      .rd_gnt_i    (prm_rd_gnt_i[0] & ~g1_valid_q),
       .rd_data_i   (prm_rd_data_i[0+:DATA_W]),
       .head_valid_o(a_valid),
       .head_data_o (a_head),
@@ -500,15 +504,20 @@ module kdy_prm (
   // Body and active elements of an EG step
   reg [15:0] eg_body;
   reg [15:0] eg_active;
-  reg [VL_W-1:0] elem_num;
   integer elem;
+
+  // Compare each element's offset in the EG with the bounds less the EG base,
+  // so no element needs an adder of its own
+  reg signed [VL_W:0] lo_rel;
+  reg signed [VL_W:0] hi_rel;
+  reg signed [VL_W:0] from_rel;
 
   always @* begin
     for (elem = 0; elem < 16; elem = elem + 1) begin
-      elem_num = x_base + elem[VL_W-1:0];
-      eg_body[elem] = (elem[3:0] <= x_epe_mask) & (elem_num >= x_lo_q) & (elem_num < x_hi_q);
+      eg_body[elem] = (elem[3:0] <= x_epe_mask) & (lo_rel <= $signed({6'd0, elem[3:0]})) &
+          (hi_rel > $signed({6'd0, elem[3:0]}));
       eg_active[elem] = eg_body[elem] & (x_vm_q | v0_bits[elem]) &
-                        ((x_kind_q != KDY_PRM_SLUP) | (elem_num >= x_zero_from_q));
+                        (~x_slup_q | (from_rel <= $signed({6'd0, elem[3:0]})));
     end
   end
 
@@ -532,13 +541,15 @@ module kdy_prm (
     input [63:0] value;
     input [1:0] sew;
     input [3:0] idx;
-    reg [3:0] mask;
+    reg [2:0] mask;
+    reg [2:0] pick;
     integer b;
     begin
       elem_put = data;
-      mask = (4'd1 << sew) - 4'd1;
+      mask = (3'd1 << sew) - 3'd1;
       for (b = 0; b < BYTES; b = b + 1) begin
-        if ((b[3:0] >> sew) == idx) elem_put[8*b+:8] = value[8*(b[3:0]&mask)+:8];
+        pick = b[2:0] & mask;
+        if ((b[3:0] >> sew) == idx) elem_put[8*b+:8] = value[8*pick+:8];
       end
     end
   endfunction
@@ -571,48 +582,53 @@ module kdy_prm (
   wire w_free = ~w_valid_q | w_leave;
 
   // Slide data
-  wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q) &
-                 ((x_kind_q != KDY_PRM_SLUP) | (x_d_q >= x_offset_eg_q));
+  wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q) & (~x_slup_q | (x_d_q >= x_offset_eg_q));
   wire [DATA_W-1:0] slide_hi = a_avail ? a_head : {DATA_W{1'b0}};
   wire [2*DATA_W-1:0] slide_pair = {slide_hi, x_window_q};
-  wire [7:0] slide_bits = {1'b0, x_shift_q, 3'd0};
-  wire [2*DATA_W-1:0] slide_down = slide_pair >> slide_bits;
-  wire [2*DATA_W-1:0] slide_up = slide_pair << slide_bits;
+  wire [2*DATA_W-1:0] slide_all = slide_pair >> {x_slide_bytes_q, 3'd0};
   reg [DATA_W-1:0] slide_data;
   reg [VL_W-1:0] byte_elem;
   reg [3:0] byte_idx4;
+  reg [2:0] scalar_pick;
   integer b;
 
   always @* begin
-    if (!x_prime_q) slide_data = slide_hi;
-    else if (x_kind_q == KDY_PRM_SLUP) slide_data = slide_up[DATA_W+:DATA_W];
-    else slide_data = slide_down[0+:DATA_W];
+    slide_data = slide_all[0+:DATA_W];
     for (b = 0; b < BYTES; b = b + 1) begin
-      byte_idx4 = b[3:0];
-      byte_elem = x_base + {5'd0, byte_idx4 >> x_sew_q};
+      byte_idx4   = b[3:0];
+      byte_elem   = x_base + {5'd0, byte_idx4 >> x_sew_q};
+      scalar_pick = byte_idx4[2:0] & x_byte_mask[2:0];
       if ((x_kind_q == KDY_PRM_SLDN) && (byte_elem >= x_zero_from_q)) slide_data[8*b+:8] = 8'd0;
       if (x_sub_q[0] && (((x_kind_q == KDY_PRM_SLDN) && (byte_elem == x_hi_q - 1'b1)) ||
                          ((x_kind_q == KDY_PRM_SLUP) && (byte_elem == 9'd0)))) begin
-        slide_data[8*b+:8] = x_scalar_q[8*(byte_idx4&x_byte_mask)+:8];
+        slide_data[8*b+:8] = x_scalar_q[8*scalar_pick+:8];
       end
     end
   end
 
   // Index and element-number results
-  wire [6:0] iota_off = x_base[6:0];
-  wire [DATA_W-1:0] iota_window = a_head >> iota_off;
-  wire [15:0] iota_bits = iota_window[15:0] & eg_active;
+  reg [15:0] iota_chunk;
+
+  always @* begin
+    iota_chunk = 16'd0;
+    for (row = 0; row < 8; row = row + 1) begin
+      if (x_base[6:4] == row[2:0]) iota_chunk = a_head[16*row+:16];
+    end
+  end
+
+  wire [15:0] iota_window = iota_chunk >> x_base[3:0];
+  wire [15:0] iota_bits = iota_window & eg_active;
   reg [VL_W-1:0] iota_val[0:15];
   reg [3:0] count_byte;
-  reg [VL_W-1:0] iota_run;
+  reg [4:0] iota_run;
   reg [DATA_W-1:0] count_data;
   reg [VL_W-1:0] count_val;
 
   always @* begin
-    iota_run = x_count_q;
+    iota_run = 5'd0;
     for (elem = 0; elem < 16; elem = elem + 1) begin
-      iota_val[elem] = iota_run;
-      iota_run = iota_run + {8'd0, iota_bits[elem]};
+      iota_val[elem] = x_count_q + {4'd0, iota_run};
+      iota_run = iota_run + {4'd0, iota_bits[elem]};
     end
     for (b = 0; b < BYTES; b = b + 1) begin
       count_byte = b[3:0];
@@ -674,7 +690,6 @@ module kdy_prm (
       .step_data_i  (a_head),
       .step_active_i(eg_active),
       .fold_i       (red_fold),
-      .fold_shift_i (x_fold_q),
       .busy_o       (red_busy),
       .acc_o        (red_acc)
   );
@@ -693,52 +708,92 @@ module kdy_prm (
   wire gather_vv = x_need_b_q;
   wire [3:0] x_slot_elem = x_elem_q[3:0] & x_epe_mask;
   wire x_elem_last = (x_elem_q == x_hi_q - 1'b1);
-  wire [63:0] gather_index = x_sub_q[0] ? elem_get(b_head, 2'd1, {1'b0, x_elem_q[2:0]}) :
-                                gather_vv ? elem_get(b_head, x_sew_q, x_slot_elem) : x_scalar_q;
+  wire [63:0] gather_index = x_sub_q[0] ? elem_get(
+      b_head, 2'd1, {1'b0, x_elem_q[2:0]}
+  ) : gather_vv ? elem_get(
+      b_head, x_sew_q, x_slot_elem
+  ) : x_scalar_q;
   wire gather_in_range = (gather_index[63:VL_W] == {(64 - VL_W) {1'b0}}) &
                          (gather_index[VL_W-1:0] < x_vlmax_q);
   wire gather_active = x_vm_q | v0_elem;
   wire gather_read = gather_active & gather_in_range;
   wire [VL_W-1:0] gather_src_eg = gather_index[VL_W-1:0] >> x_epe_log;
   wire gather_complete = (x_slot_elem == x_epe_mask) | x_elem_last;
-  wire gather_room = ~gather_complete | (~(w_valid_q & ~w_leave) & ~(g2_valid_q & g2_complete_q));
-  wire gather_ready = x_gather & (~gather_vv | b_valid) & v0_ok & gather_room;
-  wire gather_go = gather_ready & (~gather_read | (prm_chk_ok_i[CHK_A] & prm_rd_gnt_i[0]));
   wire [VL_W-1:0] gather_d = x_elem_q >> x_epe_log;
   wire gather_idx_end = x_sub_q[0] ? (x_elem_q[2:0] == 3'd7) : (x_slot_elem == x_epe_mask);
 
-  assign prm_chk_valid_o[CHK_A] = x_gather ? gather_ready & gather_read : fetch_a_chk_valid;
-  assign prm_chk_id_o[CHK_A*ID_W+:ID_W] = x_gather ? x_id_q : fetch_a_chk_id;
-  assign prm_chk_eg_o[CHK_A*EG_W+:EG_W] = x_gather ? x_s2_base_q + gather_src_eg[EG_W-1:0] :
-                                                     fetch_a_chk_eg;
-  assign prm_rd_req_o[0] = x_gather ? gather_ready & gather_read & prm_chk_ok_i[CHK_A] :
-                                      fetch_a_rd_req;
-  assign prm_rd_eg_o[0+:EG_W] = x_gather ? prm_chk_eg_o[CHK_A*EG_W+:EG_W] : fetch_a_rd_eg;
+  // Request stage. The source EG of each element is registered before its
+  // scoreboard check, because the index select and the bound compare in front
+  // of the check and the bank arbiter miss the cycle.
+  reg g1_read_q;
+  reg g1_active_q;
+  reg g1_complete_q;
+  reg g1_last_q;
+  reg [3:0] g1_slot_q;
+  reg [3:0] g1_src_slot_q;
+  reg [EG_W-1:0] g1_src_eg_q;
+  reg [EG_W-1:0] g1_eg_q;
+  reg [CNT_W-1:0] g1_prog_q;
+
+  // Send the last element of an EG only while the write register is empty, because
+  // the arriving element cannot be held
+  wire g1_room = ~g1_complete_q | (~w_valid_q & ~(g2_valid_q & g2_complete_q));
+  wire g1_ready = g1_valid_q & g1_room;
+  wire g1_go = g1_ready & (~g1_read_q | (prm_chk_ok_i[CHK_A] & prm_rd_gnt_i[0]));
+  wire g1_free = ~g1_valid_q | g1_go;
+  wire gather_more = (x_elem_q != x_hi_q);
+  wire gather_go = x_gather & gather_more & (~gather_vv | b_valid) & v0_ok & g1_free;
+
+  assign prm_chk_valid_o[CHK_A] = g1_valid_q ? g1_ready & g1_read_q : fetch_a_chk_valid;
+  assign prm_chk_id_o[CHK_A*ID_W+:ID_W] = g1_valid_q ? x_id_q : fetch_a_chk_id;
+  assign prm_chk_eg_o[CHK_A*EG_W+:EG_W] = g1_valid_q ? g1_src_eg_q : fetch_a_chk_eg;
+  assign prm_rd_req_o[0] = g1_valid_q ? g1_ready & g1_read_q & prm_chk_ok_i[CHK_A] : fetch_a_rd_req;
+  assign prm_rd_eg_o[0+:EG_W] = g1_valid_q ? g1_src_eg_q : fetch_a_rd_eg;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      g1_valid_q <= 1'b0;
       g2_valid_q <= 1'b0;
     end else begin
-      g2_valid_q <= gather_go;
+      if (gather_go) g1_valid_q <= 1'b1;
+      else if (g1_go) g1_valid_q <= 1'b0;
+      g2_valid_q <= g1_go;
     end
   end
 
   always @(posedge clk_i) begin
     if (gather_go) begin
-      g2_read_q      <= gather_read;
-      g2_active_q    <= gather_active;
-      g2_complete_q  <= gather_complete;
-      g2_last_q      <= x_elem_last;
-      g2_slot_q      <= x_slot_elem;
-      g2_src_slot_q  <= gather_index[3:0] & x_epe_mask;
-      g2_eg_q        <= x_dst_base_q + gather_d[EG_W-1:0];
-      g2_prog_q      <= gather_d[CNT_W-1:0] + 1'b1;
+      g1_read_q     <= gather_read;
+      g1_active_q   <= gather_active;
+      g1_complete_q <= gather_complete;
+      g1_last_q     <= x_elem_last;
+      g1_slot_q     <= x_slot_elem;
+      g1_src_slot_q <= gather_index[3:0] & x_epe_mask;
+      g1_src_eg_q   <= x_s2_base_q + gather_src_eg[EG_W-1:0];
+      g1_eg_q       <= x_dst_base_q + gather_d[EG_W-1:0];
+      g1_prog_q     <= gather_d[CNT_W-1:0] + 1'b1;
+    end
+    if (g1_go) begin
+      g2_read_q     <= g1_read_q;
+      g2_active_q   <= g1_active_q;
+      g2_complete_q <= g1_complete_q;
+      g2_last_q     <= g1_last_q;
+      g2_slot_q     <= g1_slot_q;
+      g2_src_slot_q <= g1_src_slot_q;
+      g2_eg_q       <= g1_eg_q;
+      g2_prog_q     <= g1_prog_q;
     end
   end
 
-  wire [63:0] g2_value = g2_read_q ? elem_get(prm_rd_data_i[0+:DATA_W], x_sew_q, g2_src_slot_q) : 64'd0;
-  wire [DATA_W-1:0] g2_data = g2_active_q ? elem_put(asm_data_q, g2_value, x_sew_q, g2_slot_q) : asm_data_q;
-  wire [BYTES-1:0] g2_be = asm_be_q | (g2_active_q ? elem_bytes(16'd1 << g2_slot_q, x_sew_q) : 16'd0);
+  wire [63:0] g2_value = g2_read_q ? elem_get(
+      prm_rd_data_i[0+:DATA_W], x_sew_q, g2_src_slot_q
+  ) : 64'd0;
+  wire [DATA_W-1:0] g2_data = g2_active_q ? elem_put(
+      asm_data_q, g2_value, x_sew_q, g2_slot_q
+  ) : asm_data_q;
+  wire [BYTES-1:0] g2_be = asm_be_q | (g2_active_q ? elem_bytes(
+      16'd1 << g2_slot_q, x_sew_q
+  ) : 16'd0);
 
   // Step control of the execute stage
   wire x_eg_last = (x_d_q == x_d_last_q);
@@ -752,8 +807,9 @@ module kdy_prm (
   wire [3:0] compress_slot = x_count_q[3:0] & x_epe_mask;
   wire compress_sel = b_head[x_elem_q[6:0]];
   wire compress_fill = compress_sel & (compress_slot == x_epe_mask);
-  wire [DATA_W-1:0] compress_data = elem_put(asm_data_q, elem_get(a_head, x_sew_q, x_slot_elem),
-                                             x_sew_q, compress_slot);
+  wire [DATA_W-1:0] compress_data = elem_put(
+      asm_data_q, elem_get(a_head, x_sew_q, x_slot_elem), x_sew_q, compress_slot
+  );
   wire [BYTES-1:0] compress_be = asm_be_q | elem_bytes(16'd1 << compress_slot, x_sew_q);
   wire [1:0] result_width = x_red_kind ? red_width : x_sew_q;
   wire [BYTES-1:0] elem0_be = elem_bytes(16'd1, result_width);
@@ -824,9 +880,9 @@ module kdy_prm (
       PH_RUN: begin
         case (x_kind_q)
           KDY_PRM_MOVE, KDY_PRM_SLDN, KDY_PRM_SLUP: begin
-            x_go = (~a_avail | a_valid) & v0_ok & w_free;
-            push = x_go;
-            pop_a = x_go & a_avail;
+            x_go   = (~a_avail | a_valid) & v0_ok & w_free;
+            push   = x_go;
+            pop_a  = x_go & a_avail;
             x_turn = x_go & x_eg_last;
           end
           KDY_PRM_VID, KDY_PRM_IOTA, KDY_PRM_MVSX: begin
@@ -834,7 +890,7 @@ module kdy_prm (
             push = x_go;
             push_data = (x_kind_q == KDY_PRM_MVSX) ? {64'd0, x_scalar_q} : count_data;
             if (x_kind_q == KDY_PRM_MVSX) push_be = elem0_be;
-            pop_a = x_go & (x_kind_q == KDY_PRM_IOTA) & iota_mask_end;
+            pop_a  = x_go & (x_kind_q == KDY_PRM_IOTA) & iota_mask_end;
             x_turn = x_go & x_eg_last;
           end
           KDY_PRM_MLOGIC, KDY_PRM_MSET, KDY_PRM_CPOP, KDY_PRM_FIRST: begin
@@ -898,9 +954,9 @@ module kdy_prm (
           end
           default: begin
             // Gather steps run in the element stage above
-            x_go  = gather_go;
-            pop_b = gather_go & gather_vv & (gather_idx_end | x_elem_last);
-            x_turn = gather_go & x_elem_last;
+            x_go   = gather_go;
+            pop_b  = gather_go & gather_vv & (gather_idx_end | x_elem_last);
+            x_turn = g1_go & g1_last_q;
           end
         endcase
       end
@@ -978,31 +1034,62 @@ module kdy_prm (
     end
   end
 
+  // A funnel moves the window pair down by the slide's byte shift, or by a
+  // whole EG for a slide-up and for a copy without a window
+  wire slot_up = (pq_kind_q[x_slot_q] == KDY_PRM_SLUP);
+  wire [4:0] slot_shift = {1'b0, pq_shift_q[x_slot_q]};
+  wire [4:0] slot_slide_bytes = !pq_prime_q[x_slot_q] ? 5'd16 :
+                                slot_up ? 5'd16 - slot_shift : slot_shift;
+
+  // Track the first element of the current EG and the element bounds relative
+  // to it in registers, which keeps an adder off the element masks
+  wire x_d_step = (push && !g2_valid_q) || (x_run && x_go && x_mask_kind);
+  wire x_base_step = x_red_kind ? pop_a : x_d_step;
+  wire [VL_W-1:0] x_epe = 9'd16 >> x_sew_q;
+  wire slot_red = (pq_kind_q[x_slot_q] == KDY_PRM_RED) | (pq_kind_q[x_slot_q] == KDY_PRM_FRED);
+  wire [CNT_W-1:0] slot_first = slot_red ? pq_a_first_q[x_slot_q] : pq_d_first_q[x_slot_q];
+  wire [VL_W-1:0] slot_base = {4'd0, slot_first} << (3'd4 - {1'b0, pq_sew_q[x_slot_q]});
+
+  always @(posedge clk_i) begin
+    if (x_load) begin
+      x_base_q <= slot_base;
+      lo_rel   <= $signed({1'b0, pq_lo_q[x_slot_q]}) - $signed({1'b0, slot_base});
+      hi_rel   <= $signed({1'b0, pq_hi_q[x_slot_q]}) - $signed({1'b0, slot_base});
+      from_rel <= $signed({1'b0, pq_zero_from_q[x_slot_q]}) - $signed({1'b0, slot_base});
+    end else if (x_base_step) begin
+      x_base_q <= x_base_q + x_epe;
+      lo_rel   <= lo_rel - $signed({1'b0, x_epe});
+      hi_rel   <= hi_rel - $signed({1'b0, x_epe});
+      from_rel <= from_rel - $signed({1'b0, x_epe});
+    end
+  end
+
   // Load the instruction controls when the slot is entered
   always @(posedge clk_i) begin
     if (x_load) begin
-      x_kind_q       <= pq_kind_q[x_slot_q];
-      x_sub_q        <= pq_sub_q[x_slot_q];
-      x_wide_q       <= pq_wide_q[x_slot_q];
-      x_vm_q         <= pq_vm_q[x_slot_q];
-      x_sew_q        <= pq_sew_q[x_slot_q];
-      x_scalar_q     <= pq_scalar_q[x_slot_q];
-      x_lo_q         <= pq_lo_q[x_slot_q];
-      x_hi_q         <= pq_hi_q[x_slot_q];
-      x_vlmax_q      <= pq_vlmax_q[x_slot_q];
-      x_zero_from_q  <= pq_zero_from_q[x_slot_q];
-      x_shift_q      <= pq_shift_q[x_slot_q];
-      x_offset_eg_q  <= pq_offset_eg_q[x_slot_q];
-      x_prime_q      <= pq_prime_q[x_slot_q];
+      x_kind_q <= pq_kind_q[x_slot_q];
+      x_red_kind_q <= slot_red;
+      x_slup_q <= slot_up;
+      x_sub_q <= pq_sub_q[x_slot_q];
+      x_wide_q <= pq_wide_q[x_slot_q];
+      x_vm_q <= pq_vm_q[x_slot_q];
+      x_sew_q <= pq_sew_q[x_slot_q];
+      x_scalar_q <= pq_scalar_q[x_slot_q];
+      x_lo_q <= pq_lo_q[x_slot_q];
+      x_hi_q <= pq_hi_q[x_slot_q];
+      x_vlmax_q <= pq_vlmax_q[x_slot_q];
+      x_zero_from_q <= pq_zero_from_q[x_slot_q];
+      x_offset_eg_q <= pq_offset_eg_q[x_slot_q];
+      x_slide_bytes_q <= slot_slide_bytes;
       x_prime_zero_q <= pq_prime_zero_q[x_slot_q];
-      x_d_last_q     <= pq_d_last_q[x_slot_q];
-      x_need_a_q     <= pq_need_a_q[x_slot_q];
-      x_need_b_q     <= pq_need_b_q[x_slot_q];
-      x_a_last_q     <= pq_a_last_q[x_slot_q];
-      x_dst_base_q   <= pq_dst_base_q[x_slot_q];
-      x_s2_base_q    <= pq_s2_base_q[x_slot_q];
-      x_id_q         <= pq_id_q[x_slot_q];
-      x_frm_q        <= pq_frm_q[x_slot_q];
+      x_d_last_q <= pq_d_last_q[x_slot_q];
+      x_need_a_q <= pq_need_a_q[x_slot_q];
+      x_need_b_q <= pq_need_b_q[x_slot_q];
+      x_a_last_q <= pq_a_last_q[x_slot_q];
+      x_dst_base_q <= pq_dst_base_q[x_slot_q];
+      x_s2_base_q <= pq_s2_base_q[x_slot_q];
+      x_id_q <= pq_id_q[x_slot_q];
+      x_frm_q <= pq_frm_q[x_slot_q];
     end
   end
 
@@ -1021,24 +1108,27 @@ module kdy_prm (
       x_fflags_q    <= 5'd0;
       asm_be_q      <= {BYTES{1'b0}};
     end else if (x_load) begin
-      x_d_q         <= pq_d_first_q[x_slot_q];
-      x_src_q       <= pq_a_first_q[x_slot_q];
-      x_elem_q      <= (pq_kind_q[x_slot_q] == KDY_PRM_GATHER) ? pq_lo_q[x_slot_q] : {VL_W{1'b0}};
-      x_first_q     <= 1'b1;
-      x_count_q     <= {VL_W{1'b0}};
-      x_found_q     <= 1'b0;
-      x_fold_q      <= 2'd0;
-      x_fstage_q    <= 1'b0;
-      x_fflags_q    <= 5'd0;
-      asm_be_q      <= {BYTES{1'b0}};
+      x_d_q      <= pq_d_first_q[x_slot_q];
+      x_src_q    <= pq_a_first_q[x_slot_q];
+      x_elem_q   <= (pq_kind_q[x_slot_q] == KDY_PRM_GATHER) ? pq_lo_q[x_slot_q] : {VL_W{1'b0}};
+      x_first_q  <= 1'b1;
+      x_count_q  <= {VL_W{1'b0}};
+      x_found_q  <= 1'b0;
+      x_fold_q   <= 2'd0;
+      x_fstage_q <= 1'b0;
+      x_fflags_q <= 5'd0;
+      asm_be_q   <= {BYTES{1'b0}};
     end else begin
-      if (push && !g2_valid_q) x_d_q <= x_d_q + 1'b1;
+      if (x_d_step) x_d_q <= x_d_q + 1'b1;
       if (pop_a) x_src_q <= x_src_q + 1'b1;
       if (x_go && (x_kind_q == KDY_PRM_RED || x_kind_q == KDY_PRM_FRED)) x_first_q <= 1'b0;
-      if ((x_run && x_go && !x_first_q && x_elem_kind) || gather_go) x_elem_q <= x_elem_q + 1'b1;
+      if ((x_run && x_go && x_kind_q == KDY_PRM_COMPRESS) || (x_run && x_go && x_kind_q == KDY_PRM_FRED && !x_first_q) ||
+          gather_go) begin
+        x_elem_q <= x_elem_q + 1'b1;
+      end
       if (x_run && x_go) begin
         case (x_kind_q)
-          KDY_PRM_IOTA: x_count_q <= iota_run;
+          KDY_PRM_IOTA: x_count_q <= x_count_q + {4'd0, iota_run};
           KDY_PRM_CPOP: x_count_q <= cpop_total;
           KDY_PRM_COMPRESS: x_count_q <= x_count_q + {8'd0, compress_sel};
           default: ;
@@ -1151,8 +1241,8 @@ module kdy_prm (
 
   // Source progress goes unreported, and the wide shift results keep one half
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, fetch_prog_valid, fetch_prog_slot, fetch_prog, slide_down[255:128],
-                     slide_up[127:0], iota_window[127:16], gather_src_eg[8:6], gather_d[8:6],
+  wire unused_ok = &{1'b0, fetch_prog_valid, fetch_prog_slot, fetch_prog, slide_all[255:128],
+                     gather_src_eg[8:6], gather_d[8:6],
                      x_base_next[8:7]};
   /* verilator lint_on UNUSEDSIGNAL */
 
