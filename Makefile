@@ -155,7 +155,7 @@ synth-unit:
 	@echo "synth-unit: PASS"
 
 # Deliberate one-line faults, each on a copy of the tree
-MUTANT_UNITS ?= adr,alu,axi,dsp,fpu,ldu,prm,ram,seq,stu,vrf
+MUTANT_UNITS ?= adr,alu,axi,div,dsp,fpu,ldu,mul,prm,ram,seq,stu,vrf
 
 mutants:
 	MUTANT_UNIT_BUILD='$(MUTANT_UNIT_BUILD)' MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' \
