@@ -494,7 +494,7 @@ module tb_dec;
       end
       6'b000001, 6'b000011, 6'b000101, 6'b000111: begin
         if (!form_vv) reserve();
-        else begin accept(GRP_PERM, 0); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); fp_op(FPOP_SEW); end
+        else begin accept(GRP_PERM, 1); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); fp_op(FPOP_SEW); end
       end
       6'b001110, 6'b001111: begin
         if (form_vv) reserve();
@@ -604,7 +604,7 @@ module tb_dec;
       end
       6'b110001, 6'b110011: begin
         if (!form_vv) reserve();
-        else begin accept(GRP_PERM, 0); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); exp.wide = 1'b1; fp_op(FPOP_BOTH); end
+        else begin accept(GRP_PERM, 1); shape(SHAPE_ELEM, SHAPE_ELEM, SHAPE_SEW); exp.wide = 1'b1; fp_op(FPOP_BOTH); end
       end
       default: reserve();
     endcase
