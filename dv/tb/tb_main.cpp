@@ -182,6 +182,7 @@ class Bench {
   bool restart_prologue_ = false;
   size_t restart_pc_ = 0;
   bool last_rsp_valid_ = false;
+  bool diverged_ = false;
   kdy::Response last_rsp_;
   unsigned rsp_kind_last_ = 0;
   Query query_;
@@ -493,6 +494,8 @@ void Bench::accept_response() {
   if (want.kind == kdy::RSP_SCALAR) match = match && seen.scalar == want.scalar;
   if (want.kind == kdy::RSP_TRAP)
     match = match && seen.cause == want.cause && seen.tval == want.tval && seen.vstart == want.vstart;
+  // Stop at an unexpected trap, because the core model has no kill to send
+  if (seen.kind == kdy::RSP_TRAP && want.kind != kdy::RSP_TRAP) diverged_ = true;
   if (!match)
     fail("response to 0x%08x (step %zu): kind %u scalar 0x%llx cause %u tval 0x%llx vstart %u vxsat %u, expected "
          "kind %u scalar 0x%llx cause %u tval 0x%llx vstart %u vxsat %u",
@@ -706,6 +709,10 @@ int Bench::run() {
     if (cycle > options_.watchdog) {
       fail("watchdog expired at step %zu with %zu responses outstanding", pc_, responses_.size());
       report_hang();
+      break;
+    }
+    if (diverged_) {
+      std::printf("[tb] the unit trapped where the model did not, so the rest of the program is not run\n");
       break;
     }
 
