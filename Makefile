@@ -98,17 +98,21 @@ synth:
 	$(SYNTH_CMD)
 	@echo "synth: PASS"
 
-# One arithmetic unit alone at the slow corner (outside CI), for example
-# make synth-unit UNIT=kdy_div UNIT_LIST="rtl/arith/arith.f rtl/div/div.f"
-UNIT      ?= kdy_mul
-UNIT_LIST ?= rtl/mul/mul.f
-UNIT_DIR   = $(BUILD)/synth-$(UNIT)
+# One unit on its own at the slow corner (outside CI), against its own
+# constraints, for example
+#   make synth-unit UNIT=kdy_fpu_fma UNIT_FILES=rtl/fpu/fpu.f UNIT_AREA=12000
+#   make synth-unit UNIT=kdy_div UNIT_FILES="rtl/arith/arith.f rtl/div/div.f" \
+#     UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=6000
+UNIT       ?= kdy_fpu_fma
+UNIT_FILES ?= rtl/fpu/fpu.f
+UNIT_AREA  ?= 12000
+UNIT_SDC   ?= syn/$(UNIT).sdc
+UNIT_DIR    = $(BUILD)/synth-$(UNIT)
 
 synth-unit:
 	@mkdir -p $(UNIT_DIR)
-	@printf '+incdir+rtl/include\n' > $(UNIT_DIR)/files.f
-	@printf -- '-f %s\n' $(UNIT_LIST) >> $(UNIT_DIR)/files.f
-	$(SYNTH_UNIT_CMD)
+	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_FILES) > $(UNIT_DIR)/files.f
+	$(call SYNTH_UNIT_CMD,$(UNIT),$(UNIT_DIR)/files.f,$(UNIT_SDC),$(UNIT_DIR),$(UNIT_AREA))
 	@echo "synth-unit: PASS"
 
 # Deliberate one-line faults, each on a copy of the tree

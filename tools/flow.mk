@@ -33,11 +33,12 @@ SYNTH_CMD = set -o pipefail; rm -f $(SYNTH_DIR)/summary.rpt && \
       || { echo "synth: missing section: $$section"; exit 1; }; \
   done
 
-# One unit alone, without the RAM macros; UNIT_DIR holds its file list
-SYNTH_UNIT_CMD = set -o pipefail; rm -f $(UNIT_DIR)/summary.rpt && \
-  SYNTH_MACRO_COUNT=0 $(GATESYN) --run-record $(UNIT_DIR)/run.json tools/synth.tcl \
-    $(UNIT) $(UNIT_DIR)/files.f syn/kdy_unit.sdc $(UNIT_DIR) 2>&1 | tee $(UNIT_DIR)/synth.log && \
-  for section in 'Area' 'Timing' 'Worst paths'; do \
-    grep -qx "== $$section" $(UNIT_DIR)/summary.rpt \
+# One unit at the slow corner against its own area budget and no macros:
+# $(call SYNTH_UNIT_CMD,top,file list,constraints,output folder,area in um2)
+SYNTH_UNIT_CMD = set -o pipefail; rm -f $(4)/summary.rpt && \
+  $(GATESYN) --run-record $(4)/run.json tools/synth.tcl \
+    $(1) $(2) $(3) $(4) $(5) 0 2>&1 | tee $(4)/synth.log && \
+  for section in 'Area' 'Macros' 'Timing' 'Worst paths' 'Worst path by unit'; do \
+    grep -qx "== $$section" $(4)/summary.rpt \
       || { echo "synth: missing section: $$section"; exit 1; }; \
   done
