@@ -8,7 +8,7 @@ namespace kdy {
 
 namespace {
 
-constexpr unsigned kOpivv = 0, kOpfvv = 1, kOpmvv = 2, kOpivi = 3, kOpivx = 4,
+constexpr unsigned kOpivv = 0, kOpfvv = 1, kOpmvv = 2, kOpivx = 4,
                    kOpfvf = 5, kOpmvx = 6;
 
 constexpr uint64_t kCanonicalNan32 = 0x7fc00000ull;

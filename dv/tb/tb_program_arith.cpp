@@ -165,14 +165,13 @@ void random_narrow(Builder& b, unsigned sew, int lmul_log, ArithState& state) {
   state.recent = vd;
 }
 
-void random_reduction(Builder& b, unsigned sew, int lmul_log, ArithState& state) {
+void random_reduction(Builder& b, int lmul_log, ArithState& state) {
   bool widening = b.chance(0.2);
   unsigned funct6 = widening ? 0x30 + static_cast<unsigned>(b.pick(2)) : static_cast<unsigned>(b.pick(8));
   unsigned vs2 = pick_source(b, lmul_log, state);
   unsigned vs1 = static_cast<unsigned>(b.pick(32));
   unsigned vd = b.chance(0.2) ? vs1 : static_cast<unsigned>(b.pick(32));
   op(b, funct6, widening ? OPIVV : OPMVV, vd, vs2, vs1, b.chance(0.3));
-  (void)sew;
   state.recent = vd;
 }
 
@@ -187,8 +186,7 @@ void random_gather(Builder& b, unsigned sew, int lmul_log, ArithState& state) {
   std::vector<Group> sources = {{vs2, regs}};
   if (kind == 0 || kind == 3) sources.push_back({vs1, regs_of(index_log)});
   unsigned vd = pick_dest(b, lmul_log, sources, masked);
-  uint64_t vlmax = 256ull << 3;
-  uint64_t index = b.chance(0.8) ? b.pick(vlmax) : b.random()();
+  uint64_t index = b.chance(0.8) ? b.pick(2048) : b.random()();
   switch (kind) {
     case 0: op(b, 0x0C, OPIVV, vd, vs2, vs1, masked); break;
     case 1: op(b, 0x0C, OPIVX, vd, vs2, vs1, masked, index); break;
@@ -300,7 +298,7 @@ void random_arith(Builder& builder, unsigned sew, unsigned lmul_code, ArithState
   } else if (roll < 51) {
     random_narrow(builder, sew, lmul_log, state);
   } else if (roll < 60) {
-    random_reduction(builder, sew, lmul_log, state);
+    random_reduction(builder, lmul_log, state);
   } else if (roll < 67) {
     random_gather(builder, sew, lmul_log, state);
   } else if (roll < 76) {
