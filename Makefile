@@ -61,12 +61,13 @@ test:
 	@$(MAKE) --no-print-directory -j5 unit-tests model-test top-tests unit-tests-sim top-tests-sim
 	@echo "test: PASS"
 
-unit-tests:
-	@mkdir -p $(BUILD)/unit
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-test-,$(UNIT_TESTS))
-
 # A unit testbench that reads vectors finds them at +vectors=
 UNIT_VECTORS = $(abspath $(BUILD))/unit/$(1).vectors
+
+# Generate the vectors here, so that the unit and simulator runs share one copy
+unit-tests: $(call UNIT_VECTORS,fma)
+	@mkdir -p $(BUILD)/unit
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-test-,$(UNIT_TESTS))
 
 unit-test-%:
 	@echo "unit test: $*"
