@@ -73,6 +73,11 @@ each target one rule.
        random frm (rarely 5 to 7) and vstart; ``random_fp_red`` adds the FP
        reductions
      - results and flags of the model
+   * - ``random_fp_reset``
+     - a generated FP program with four resets in mid-traffic, each followed
+       by a dispatch in the first cycle
+     - the dispatch in the first cycle after reset is taken, and every
+       later response and register write matches the model
 
 Planned cases
 -------------

@@ -1507,6 +1507,12 @@ const std::map<std::string, TestBuilder>& tests() {
       {"fp_age", test_fp_age},
       {"random_fp", [](Builder& b) { random_fp(b, 800, false); }},
       {"random_fp_red", [](Builder& b) { random_fp(b, 600, true); }},
+      {"random_fp_reset",
+       [](Builder& b) {
+         b.program.resets = 4;
+         b.program.dispatch_after_reset = true;
+         random_fp(b, 600, false);
+       }},
   };
   return table;
 }
