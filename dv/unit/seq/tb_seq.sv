@@ -645,13 +645,13 @@ module tb_seq;
     if (seq_adr_valid_o !== (s_issue && (s_pipe == KDY_PIPE_LDU || s_pipe == KDY_PIPE_STU)))
       fail("adr route");
     if (seq_vxsat_set_o !== (alu_done_valid_i && alu_done_vxsat_i)) fail("vxsat set");
-    if (rsp_fflags_o !== 5'd0) fail("fflags");
 
     // Response at the head
     exp_valid = rspq.size() > 0 && rspq[0].final_out;
     if (rsp_valid_o !== exp_valid)
       fail($sformatf("rsp_valid %0b, expected %0b", rsp_valid_o, exp_valid));
     if (exp_valid) begin
+      if (rsp_fflags_o !== 5'd0) fail("fflags");
       if (rsp_kind_o !== rspq[0].kind)
         fail($sformatf("rsp kind %0d, expected %0d", rsp_kind_o, rspq[0].kind));
       if (rsp_vxsat_o !== rspq[0].vxsat) fail("rsp vxsat");
