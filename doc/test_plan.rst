@@ -197,28 +197,6 @@ each target one rule.
      - the dispatch in the first cycle after reset is taken, and every
        later response and register write matches the model
 
-Planned cases
--------------
-
-The cases below belong to parts that are not built yet. Their rules are in
-the interface specification or the architecture, and each becomes a test in
-the landing that builds its part.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Expected outcome
-     - Part
-   * - ``vsetivli t0,0,e32,m1`` then ``vfirst.m a0,v0``, ``vcpop.m`` and
-       ``vmv.x.s``
-     - scalar results -1, 0 and element 0, with no register write
-     - permute pipe
-   * - ``vcompress``, reductions, ``viota``, ``vcpop.m``, ``vfirst.m`` and
-       ``vmsbf/sif/sof`` with vstart not 0
-     - illegal instruction
-     - permute pipe
-
 Arithmetic and permute cases
 ----------------------------
 
