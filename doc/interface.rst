@@ -551,9 +551,21 @@ once. The segment address is:
        (the width field, independent of SEW)
 
 A zero stride performs exactly one access per active element, and so does
-a strided access with rs2 = x0. Every field is read or written with its own
-transfer of the data EEW. Within one load, a byte that is read again is not
-read until its earlier read has returned.
+a strided access with rs2 = x0. Within one load, a byte that is read again
+is not read until its earlier read has returned.
+
+Consecutive active elements of a strided or indexed access with nf = 1 can
+be coalesced into one line when each lies exactly EEW bytes times its index
+distance above the previous one, in the same 64-byte line (a stride equal
+to EEW, or indices that step by EEW). A coalesced line moves like a
+unit-stride line. Its fully active 16-byte beats are read with size 16 and
+its other bytes with element-sized transfers, and each write beat strobes
+exactly its active bytes. Every other field is read or written with its own
+transfer of the data EEW. A verifier can therefore rely on the following:
+
+* a read transfer carries exactly one field, or sixteen bytes that are all
+  active bytes of one access,
+* a write beat strobes only whole fields of one access.
 
 A segment is checked whole before any of its fields is accessed. The checks
 of the table above apply to the segment address (alignment), then to the
@@ -585,7 +597,9 @@ Ordering
        stores with duplicate addresses too.
    * - the elements of a strided, indexed or segment access
      - AR or AW requests are issued in element order, and the fields of a
-       segment in field order, for unordered indexed accesses too
+       segment in field order, for unordered indexed accesses too. A
+       coalesced burst carries its elements at ascending addresses, which
+       is their element order
    * - two vector loads of one byte
      - the younger load never returns an older value than the older load
    * - a vector instruction and an older vset or fault-only-first trim

@@ -840,6 +840,14 @@ five registered stages:
   checks the next page, so a crossing segment takes two cycles.
 * The emit stage sends one request per field, with the field's bytes
   enabled and ``dst_off`` placing them at element ``i`` of field ``f``.
+  With nf = 1 it coalesces. An element that passes the check while the
+  stage holds an element of the same virtual line with the same
+  ``dst_off`` (a stride of EEW, or indices stepping by EEW) is merged into
+  the held request instead of taking the stage. The held request leaves as
+  soon as the output register is free and no merge happens in that cycle,
+  so a line coalesces while its elements arrive one per cycle and a gap in
+  the walk sends what has been merged so far. Elements with one
+  ``dst_off`` never share a byte, and a line lies in one page.
 
 The last field of the walk carries ``last``. A walk that ends on inactive
 elements, or with a fault, closes with an empty request. The ports of the
@@ -878,9 +886,9 @@ bytes.
 The burst queue keeps one entry per reorder-buffer slot, which is why a
 slot is not reused before the load unit has taken its last transfer.
 Narrow bursts never leave their 16-byte beat. The unit issues one burst per
-cycle. Between LRQ entries it leaves one idle cycle, except for the entries
-of strided, indexed and segment accesses, which are one burst each and
-follow each other without a gap. It buffers up to two returned transfers,
+cycle. Between LRQ entries it leaves one idle cycle, except after the last
+burst of an entry of a strided, indexed or segment access, which the next
+entry follows without a gap. It buffers up to two returned transfers,
 so RREADY never waits for a register-file grant, and queues up to two EG
 writes, so the write grant does not reach the assembly registers. A full LRQ accepts a request
 in the cycle its head entry frees, and the request takes that entry. A

@@ -17,8 +17,9 @@ Each case below is a top-level test in ``dv/tb/tests.txt``. The model gives
 the expected registers, bytes and responses. The harness also checks that
 the AR and W beats of every strided, indexed and segment access carry its
 fields in element order and then field order, ordered and unordered
-indexed alike, that each read transfer and W beat moves exactly one field,
-and that a byte is not read again while its earlier read is outstanding,
+indexed alike, that each read transfer moves exactly one field or sixteen
+active bytes of one access, that each W beat strobes only whole fields of
+one access, and that a byte is not read again while its earlier read is outstanding,
 within one load as well.
 
 .. list-table::
@@ -90,6 +91,11 @@ within one load as well.
        back from a quiet unit, against the fixed 24-cycle memory
      - at least 0.5 elements per cycle between the first and the last
        register-file write of the three loads
+   * - ``stride_coalesce``
+     - ``vlse`` and ``vsse`` at EEW 8 to 64 and m8 with a stride of one
+       element, from line-aligned bases, unmasked
+     - one AR burst and one AW burst per 64-byte line, four of each per
+       access
    * - ``random_access``, ``random_access_xlate``,
        ``random_access_errors``, ``reset_access``
      - the generated programs of ``random``, ``random_xlate``,

@@ -19,6 +19,9 @@ constexpr unsigned RATE_LOADS = 3;
 constexpr double RATE_LIMIT = 0.5;
 constexpr unsigned FF_ELEMENT = 37;
 constexpr unsigned STRIDE_REG = 13;
+constexpr uint64_t COALESCE_BASE = PLAIN_BASE + 0xE0000ull;
+constexpr uint64_t COALESCE_SPACING = 0x1000ull;
+constexpr unsigned COALESCE_WIDTHS = 4;
 
 unsigned log2_of(unsigned value) {
   return static_cast<unsigned>(__builtin_ctz(value));
@@ -455,6 +458,39 @@ void test_vluxei32_rate(Builder& b) {
   };
 }
 
+// Count the bursts of strided accesses whose stride is the element size, which fill whole lines
+void test_stride_coalesce(Builder& b) {
+  b.program.query_rate = 0.0;
+  const unsigned widths[COALESCE_WIDTHS] = {8, 16, 32, 64};
+  for (unsigned width = 0; width < COALESCE_WIDTHS; ++width) {
+    uint64_t base = COALESCE_BASE + width * COALESCE_SPACING;
+    b.set(widths[width], 3, 1000);
+    b.strided(false, widths[width], 8, base, STRIDE_REG, widths[width] / 8, false);
+    b.strided(true, widths[width], 8, base + COALESCE_SPACING / 2, STRIDE_REG, widths[width] / 8, false);
+  }
+
+  // Expect one burst per line, as a unit-stride access of the same group makes
+  b.program.measure = [](const Timeline& timeline) -> std::string {
+    const unsigned lines = 256 / 64;
+    for (unsigned width = 0; width < COALESCE_WIDTHS; ++width) {
+      uint64_t load_base = COALESCE_BASE + width * COALESCE_SPACING;
+      uint64_t store_base = load_base + COALESCE_SPACING / 2;
+      unsigned reads = 0;
+      unsigned writes = 0;
+      for (const BusEvent& event : timeline.bus) {
+        reads += event.channel == Channel::AR && event.address >= load_base && event.address < load_base + 256;
+        writes += event.channel == Channel::AW && event.address >= store_base && event.address < store_base + 256;
+      }
+      std::printf("[tb] stride_coalesce: EEW %u, %u AR and %u AW over %u lines\n", 8u << width, reads, writes,
+                  lines);
+      if (reads != lines || writes != lines)
+        return "strided accesses at EEW " + std::to_string(8u << width) + " made " + std::to_string(reads) +
+               " AR and " + std::to_string(writes) + " AW bursts over " + std::to_string(lines) + " lines";
+    }
+    return "";
+  };
+}
+
 // Give indexed accesses an empty body (vl 0, or vstart at or past vl) behind loads of other registers
 void test_index_empty_body(Builder& b) {
   for (unsigned trial = 0; trial < 32; ++trial) {
@@ -550,6 +586,7 @@ void add_access_tests(std::map<std::string, TestBuilder>& table) {
   table["reset_access"] = test_reset_access;
   table["index_empty_body"] = test_index_empty_body;
   table["segment_chain"] = test_segment_chain;
+  table["stride_coalesce"] = test_stride_coalesce;
 }
 
 }  // namespace tb

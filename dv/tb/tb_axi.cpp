@@ -83,19 +83,30 @@ void Expectations::check_order(const std::vector<ByteExpect>& burst, const char*
   }
 }
 
-// Fail when one transfer of a strided, indexed or segment access is not exactly one field of one element
-void Expectations::check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, const char* channel,
-                                  uint64_t address) {
+// Fail when one transfer of a strided, indexed or segment access carries anything but whole fields of
+// that access: one field, a read of sixteen active bytes, or a write beat strobing whole fields
+void Expectations::check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, bool write,
+                                  const char* channel, uint64_t address) {
   if (transfer.empty()) return;
   auto order = element_order_.find(transfer.front().serial);
   if (order == element_order_.end()) return;
-  bool single = bytes == order->second.field_bytes;
-  for (const ByteExpect& expect : transfer)
-    single = single && expect.serial == transfer.front().serial && expect.element == transfer.front().element &&
-             expect.field == transfer.front().field;
-  if (!single)
-    fail("%s at 0x%llx moves %u bytes that are not one field of one element (field EEW %u bytes)", channel,
-         static_cast<unsigned long long>(address), bytes, order->second.field_bytes);
+  unsigned field_bytes = order->second.field_bytes;
+
+  // Count the bytes of each field the transfer touches
+  std::unordered_map<uint64_t, unsigned> field_count;
+  bool one_access = true;
+  for (const ByteExpect& expect : transfer) {
+    one_access = one_access && expect.serial == transfer.front().serial;
+    ++field_count[expect.element * 8 + expect.field];
+  }
+  bool whole = one_access && transfer.size() == bytes;
+  for (const auto& [key, count] : field_count) whole = whole && count == field_bytes;
+
+  bool single = whole && field_count.size() == 1;
+  bool full_read = whole && bytes == 16;
+  if (!(single || full_read || (whole && write)))
+    fail("%s at 0x%llx moves %u bytes that are not whole fields of one access (field EEW %u bytes)", channel,
+         static_cast<unsigned long long>(address), bytes, field_bytes);
 }
 
 void Expectations::release_line(uint64_t pa) {
@@ -301,7 +312,7 @@ void AxiSlave::write_beat() {
   }
 
   expect_.check_order(taken, "W beat", container);
-  expect_.check_transfer(taken, static_cast<unsigned>(taken.size()), "W beat", container);
+  expect_.check_transfer(taken, static_cast<unsigned>(taken.size()), true, "W beat", container);
 
   burst->data_at = cycle + 1 + data_gap(burst->data_gap);
   if (++burst->beats > burst->length) {
@@ -383,7 +394,7 @@ void AxiSlave::sample() {
         }
         ++reading_[pa];
       }
-      expect_.check_transfer(transfer, static_cast<unsigned>(end - begin), "AR", ar.address);
+      expect_.check_transfer(transfer, static_cast<unsigned>(end - begin), false, "AR", ar.address);
       wanted.insert(wanted.end(), transfer.begin(), transfer.end());
     }
     expect_.check_order(wanted, "AR", ar.address);

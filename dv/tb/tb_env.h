@@ -36,7 +36,8 @@ class Expectations {
   bool peek(uint64_t pa, bool write, size_t depth, ByteExpect& expect) const;
   void keep_order(uint64_t serial, unsigned field_bytes) { element_order_[serial] = {0, field_bytes}; }
   void check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address);
-  void check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, const char* channel, uint64_t address);
+  void check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, bool write, const char* channel,
+                      uint64_t address);
   void release_line(uint64_t pa);
   bool line_busy(uint64_t pa) const;
   bool empty() const { return pending_ == 0 && busy_lines_.empty(); }

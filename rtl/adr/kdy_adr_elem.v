@@ -193,6 +193,9 @@ module kdy_adr_elem (
   reg [KDY_PPN_W-1:0] e_ppn_a_q;
   reg [KDY_PPN_W-1:0] e_ppn_b_q;
   reg e_open_q;
+  reg [KDY_VA_W-7:0] e_vline_q;
+  reg [8:0] e_rel_q;
+  reg [KDY_LINE_BYTES-1:0] e_merge_q;
 
   // Output register
   reg o_valid_q;
@@ -281,8 +284,16 @@ module kdy_adr_elem (
   wire walk_back = (c_state_q == CS_WRSP) & ptw_rsp_valid_i;
   wire c_fault = (c_look & look_fault) | (walk_back & walk_fault);
   wire e_free;
-  wire c_pass = c_look & look_pass & c_whole & e_free;
-  assign c_free = (c_state_q == CS_IDLE) | c_pass;
+  wire c_ok = c_look & look_pass & c_whole;
+
+  // Merge the checked element into the held one when both map their line bytes to the
+  // group with one offset. Such elements never share a byte, and one line lies in one page.
+  reg [7:0] e_ones;
+  wire [8:0] c_rel = ({1'b0, c_elem_q} << dshift_q) - {3'd0, c_va_q[5:0]};
+  wire [KDY_LINE_BYTES-1:0] c_be = {56'd0, e_ones} << c_va_q[5:0];
+  wire c_merge = c_ok & e_valid_q & (nf_q == 3'd0) & (c_va_q[63:6] == e_vline_q) & (c_rel == e_rel_q);
+  wire c_pass = c_ok & e_free;
+  assign c_free = (c_state_q == CS_IDLE) | c_pass | c_merge;
 
   assign look_vpn_o = c_page_q[KDY_VPN_W-1:0];
   assign tlb_fill_o = walk_back & ~walk_fault;
@@ -302,12 +313,11 @@ module kdy_adr_elem (
     end
   end
 
-  // Emit one request per field
+  // Emit one request per field, holding a single-field element while the next one merges
   wire o_free = ~o_valid_q | req_ready_i;
-  wire e_step = e_valid_q & o_free;
+  wire e_step = e_valid_q & o_free & ~c_merge;
   assign e_free = ~e_valid_q | (e_step & (e_left_q == 3'd0));
   wire [KDY_PPN_W-1:0] e_ppn = e_off_q[12] ? e_ppn_b_q : e_ppn_a_q;
-  reg [7:0] e_ones;
   always @* begin
     case (dshift_q)
       2'd0: e_ones = 8'h01;
@@ -422,7 +432,7 @@ module kdy_adr_elem (
           end else if (look_pass) begin
             if (~c_whole) begin
               c_page_b_q <= 1'b1;
-            end else if (e_free) begin
+            end else if (e_free | c_merge) begin
               c_state_q <= CS_IDLE;
             end
           end else begin
@@ -533,9 +543,17 @@ module kdy_adr_elem (
       e_dst_q   <= {1'b0, c_elem_q} << dshift_q;
       e_ppn_a_q <= c_page_b_q ? c_ppn_a_q : look_ppn;
       e_ppn_b_q <= look_ppn;
+      e_vline_q <= c_va_q[63:6];
+      e_rel_q   <= c_rel;
     end else if (e_step) begin
       e_off_q <= e_off_q + ({12'd0, 1'b1} << dshift_q);
       e_dst_q <= e_dst_q + field_bytes_q;
+    end
+
+    if (c_pass) begin
+      e_merge_q <= {KDY_LINE_BYTES{1'b0}};
+    end else if (c_merge) begin
+      e_merge_q <= e_merge_q | c_be;
     end
 
     if (e_close) begin
@@ -544,7 +562,7 @@ module kdy_adr_elem (
       o_dst_q  <= 9'd0;
     end else if (e_step) begin
       o_line_q <= {e_ppn, e_off_q[11:6]};
-      o_be_q   <= e_be;
+      o_be_q   <= e_be | e_merge_q;
       o_dst_q  <= e_dst_q - {3'd0, e_off_q[5:0]};
     end
   end

@@ -260,8 +260,8 @@ module kdy_ldu (
   reg [LRQ_W:0] gen_pend_q;
   reg [LRQ_W-1:0] gen_ptr_q;
 
-  // Load the next entry in the cycle the current one sends its burst, when every
-  // entry of the instruction is one element and so one burst
+  // Load the next entry in the cycle the current one sends its last burst, when the
+  // entries of the instruction are single elements or elements merged into one line
   wire gen_drain;
   wire gen_load = (~gen_busy_q | gen_drain) & (gen_pend_q != 0) & ~lrq_st_wait_q[gen_ptr_q] &
                   ~lrq_ld_wait_q[gen_ptr_q];
@@ -295,7 +295,7 @@ module kdy_ldu (
   wire             ar_fire = ar_valid_q & axi_ar_ready_i;
   wire             ar_slot_free = ~ar_valid_q | axi_ar_ready_i;
   wire             gen_emit = gen_busy_q & ar_slot_free;
-  assign gen_drain = gen_emit & gen_single_q;
+  assign gen_drain = gen_emit & gen_single_q & (gen_rem_next == 64'd0);
 
   assign ldu_ar_valid_o = ar_valid_q;
   assign ldu_ar_addr_o  = ar_addr_q;
