@@ -288,10 +288,13 @@ module kdy_adr_elem (
 
   // Merge the checked element into the held one when both map their line bytes to the
   // group with one offset. Such elements never share a byte, and one line lies in one page.
+  // The held element waits on the candidate without its lookup result, which keeps the
+  // micro-TLB out of the emit stage; a candidate that misses or faults costs one cycle.
   reg [7:0] e_ones;
   wire [8:0] c_rel = ({1'b0, c_elem_q} << dshift_q) - {3'd0, c_va_q[5:0]};
   wire [KDY_LINE_BYTES-1:0] c_be = {56'd0, e_ones} << c_va_q[5:0];
-  wire c_merge = c_ok & e_valid_q & (nf_q == 3'd0) & (c_va_q[63:6] == e_vline_q) & (c_rel == e_rel_q);
+  wire c_joins = c_look & e_valid_q & (nf_q == 3'd0) & (c_va_q[63:6] == e_vline_q) & (c_rel == e_rel_q);
+  wire c_merge = c_ok & c_joins;
   wire c_pass = c_ok & e_free;
   assign c_free = (c_state_q == CS_IDLE) | c_pass | c_merge;
 
@@ -315,7 +318,7 @@ module kdy_adr_elem (
 
   // Emit one request per field, holding a single-field element while the next one merges
   wire o_free = ~o_valid_q | req_ready_i;
-  wire e_step = e_valid_q & o_free & ~c_merge;
+  wire e_step = e_valid_q & o_free & ~c_joins;
   assign e_free = ~e_valid_q | (e_step & (e_left_q == 3'd0));
   wire [KDY_PPN_W-1:0] e_ppn = e_off_q[12] ? e_ppn_b_q : e_ppn_a_q;
   always @* begin
