@@ -886,9 +886,11 @@ bytes.
 The burst queue keeps one entry per reorder-buffer slot, which is why a
 slot is not reused before the load unit has taken its last transfer.
 Narrow bursts never leave their 16-byte beat. The unit issues one burst per
-cycle. Between LRQ entries it leaves one idle cycle, except after the last
-burst of an entry of a strided, indexed or segment access, which the next
-entry follows without a gap. It buffers up to two returned transfers,
+cycle. Between LRQ entries it leaves one idle cycle, except after an entry
+of a strided, indexed or segment access whose bytes lie in one
+element-sized chunk. Such an entry is one burst, and the next entry follows
+it without a gap. The chunk test is made when the request is accepted, so
+that the burst split stays out of the path that loads the next entry. It buffers up to two returned transfers,
 so RREADY never waits for a register-file grant, and queues up to two EG
 writes, so the write grant does not reach the assembly registers. A full LRQ accepts a request
 in the cycle its head entry frees, and the request takes that entry. A

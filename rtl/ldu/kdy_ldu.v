@@ -160,6 +160,7 @@ module kdy_ldu (
   // Load request queue
   reg [ LRQ_N-1:0] lrq_valid_q;
   reg [ LRQ_N-1:0] lrq_gen_q;
+  reg [ LRQ_N-1:0] lrq_one_q;
   reg [LINE_W-1:0] lrq_line_q    [0:LRQ_N-1];
   reg [LINE_W-1:0] lrq_prev_q    [0:LRQ_N-1];
   reg [      63:0] lrq_be_q      [0:LRQ_N-1];
@@ -193,6 +194,31 @@ module kdy_ldu (
   assign ldu_req_ready_o = req_slot_ok & (~lrq_count_q[LRQ_W] | lrq_free_now | ~|adr_req_be_i);
   wire req_fire = adr_req_valid_i & ~adr_req_store_i & ldu_req_ready_o;
   wire req_alloc = req_fire & (|adr_req_be_i);
+
+  // Mark a request whose bytes lie in one element-sized chunk. A coalesced request spans
+  // several and can need several bursts, so it must not be drained after its first.
+  reg [31:0] req_pairs;
+  reg [15:0] req_quads;
+  reg [7:0] req_octets;
+  reg [63:0] req_chunks;
+  always @* begin
+    for (i = 0; i < 32; i = i + 1) begin
+      req_pairs[i] = |adr_req_be_i[i*2+:2];
+    end
+    for (i = 0; i < 16; i = i + 1) begin
+      req_quads[i] = |adr_req_be_i[i*4+:4];
+    end
+    for (i = 0; i < 8; i = i + 1) begin
+      req_octets[i] = |adr_req_be_i[i*8+:8];
+    end
+    case (iq_eew_q[iq_req_q])
+      2'd0: req_chunks = adr_req_be_i;
+      2'd1: req_chunks = {32'd0, req_pairs};
+      2'd2: req_chunks = {48'd0, req_quads};
+      default: req_chunks = {56'd0, req_octets};
+    endcase
+  end
+  wire req_one = ~|(req_chunks & (req_chunks - 64'd1));
 
   // Match older stores and loads of the same line. Within one instruction only a
   // repeated byte waits (zero stride, duplicate indices), so that two reads of a
@@ -260,8 +286,8 @@ module kdy_ldu (
   reg [LRQ_W:0] gen_pend_q;
   reg [LRQ_W-1:0] gen_ptr_q;
 
-  // Load the next entry in the cycle the current one sends its last burst, when the
-  // entries of the instruction are single elements or elements merged into one line
+  // Load the next entry in the cycle the current one sends its burst, when the entry is
+  // one element of a strided, indexed or segment access and so one burst
   wire gen_drain;
   wire gen_load = (~gen_busy_q | gen_drain) & (gen_pend_q != 0) & ~lrq_st_wait_q[gen_ptr_q] &
                   ~lrq_ld_wait_q[gen_ptr_q];
@@ -295,7 +321,7 @@ module kdy_ldu (
   wire             ar_fire = ar_valid_q & axi_ar_ready_i;
   wire             ar_slot_free = ~ar_valid_q | axi_ar_ready_i;
   wire             gen_emit = gen_busy_q & ar_slot_free;
-  assign gen_drain = gen_emit & gen_single_q & (gen_rem_next == 64'd0);
+  assign gen_drain = gen_emit & gen_single_q;
 
   assign ldu_ar_valid_o = ar_valid_q;
   assign ldu_ar_addr_o  = ar_addr_q;
@@ -619,6 +645,7 @@ module kdy_ldu (
       lrq_line_q[lrq_tail_q]   <= adr_req_line_i;
       lrq_prev_q[lrq_tail_q]   <= adr_req_line_i - 1'b1;
       lrq_be_q[lrq_tail_q]     <= adr_req_be_i;
+      lrq_one_q[lrq_tail_q]    <= req_one;
       lrq_off_q[lrq_tail_q]    <= adr_req_dst_off_i;
       lrq_slot_q[lrq_tail_q]   <= iq_req_q;
       lrq_st_idx_q[lrq_tail_q] <= st_hit[LRQ_W-1:0];
@@ -629,7 +656,7 @@ module kdy_ldu (
       gen_rem_q  <= lrq_be_q[gen_ptr_q];
       gen_eew_q  <= iq_eew_q[lrq_slot_q[gen_ptr_q]];
       gen_priv_q <= iq_priv_q[lrq_slot_q[gen_ptr_q]];
-      gen_single_q <= iq_elem_q[lrq_slot_q[gen_ptr_q]];
+      gen_single_q <= iq_elem_q[lrq_slot_q[gen_ptr_q]] & lrq_one_q[gen_ptr_q];
       gen_line_q <= lrq_line_q[gen_ptr_q];
       gen_idx_q  <= gen_ptr_q;
     end else if (gen_emit) begin
