@@ -221,7 +221,8 @@ Outcome Model::execute_fp(const Dispatch& d) {
     return illegal(insn, "FP operand EEW");
   int dest_emul = t.lmul_log2 + dest_factor;
   int source_emul = t.lmul_log2 + source_factor;
-  if (dest_emul > 3 || source_emul > 3) return illegal(insn, "EMUL out of range");
+  // A reduction's vd and vs1 are single elements, so only vs2 has an EMUL
+  if ((!reduction && dest_emul > 3) || source_emul > 3) return illegal(insn, "EMUL out of range");
   if (!vm && vd == 0 && !mask_dest && !reduction) return illegal(insn, "v0 destination");
 
   // Check register groups
