@@ -369,12 +369,13 @@ can be long before the instruction has finished executing.
      - done
      - at issue
    * - vsadd, vsaddu, vssub, vssubu, vsmul, vnclip, vnclipu
-     - done, with ``rsp_vxsat_o`` high when any element of this
+     - done, with ``rsp_vxsat_o`` high when any active element of this
        instruction saturated
      - when execution ends
-   * - floating-point arithmetic, conversions, compares and FP reductions
+   * - floating-point arithmetic, conversions, compares, FP reductions,
+       and vfmv.s.f, vfslide1up and vfslide1down
      - done, with ``rsp_fflags_o`` holding the flags that this instruction
-       raised
+       raised (0 for the moves and slides)
      - when execution ends
    * - vcpop.m, vfirst.m, vmv.x.s, vfmv.f.s
      - scalar: the result (vfirst.m -1 when no bit is set, vmv.x.s
