@@ -5,6 +5,7 @@ BUILD       ?= build
 TOP         := kdy_vpu
 FILELIST    := rtl/kdy_vpu.f
 JOBS        ?= $(shell nproc)
+export JOBS
 VERILATOR   ?= verilator
 SLANG       ?= slang
 

@@ -53,18 +53,33 @@ if [[ -f "$known" ]]; then
     known_reason[$name]=$reason
   done <"$known"
 fi
+# Pick the tests, each with its options
+names=()
+declare -A test_options
 while read -r name options; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   if [[ $# -gt 0 && ! " $* " =~ " $name " ]]; then
     continue
   fi
   [[ " $options " =~ " --test " ]] || options="--test $name $options"
-  log="$build/logs/$name.log"
+  names+=("$name")
+  test_options[$name]=$options
+done <"$list"
+
+# Run one test and leave its exit status and time beside its log
+run_one() {
+  local name=$1 start status
   start=$(date +%s)
-  (cd "$build" && ./obj/kdy_tb $options) >"$log" 2>&1
+  (cd "$build" && ./obj/kdy_tb ${test_options[$name]}) >"$build/logs/$name.log" 2>&1
   status=$?
-  seconds=$(( $(date +%s) - start ))
-  summary=$(grep -m1 -E '^\[tb\] (PASS|FAIL)' "$log" || true)
+  echo "$status $(( $(date +%s) - start ))" >"$build/logs/$name.status"
+}
+
+# Judge one finished test and print its line
+judge() {
+  local name=$1 status seconds summary
+  read -r status seconds <"$build/logs/$name.status"
+  summary=$(grep -m1 -E '^\[tb\] (PASS|FAIL)' "$build/logs/$name.log" || true)
   if [[ $status -eq 0 && "$summary" == *PASS* ]]; then
     passed=$((passed + 1))
     printf 'PASS  %-20s %4ss\n' "$name" "$seconds"
@@ -75,11 +90,32 @@ while read -r name options; do
   else
     failed=$((failed + 1))
     failures+=("$name")
-    printf 'FAIL  %-20s %4ss  %s\n' "$name" "$seconds" "$(grep -m1 -E 'ERROR|Error|Assertion' "$log" | cut -c1-150)"
-    # Stop at the first failure when asked, as a mutant run needs only one
-    [[ "${STOP_ON_FAIL:-0}" == 1 ]] && break
+    printf 'FAIL  %-20s %4ss  %s\n' "$name" "$seconds" \
+      "$(grep -m1 -E 'ERROR|Error|Assertion' "$build/logs/$name.log" | cut -c1-150)"
   fi
-done <"$list"
+}
+
+# A mutant run stops at its first failure, so it runs the tests one by one
+if [[ "${STOP_ON_FAIL:-0}" == 1 ]]; then
+  for name in "${names[@]}"; do
+    run_one "$name"
+    judge "$name"
+    [[ $failed -eq 0 ]] || break
+  done
+else
+  # Run up to the job count at once, then report in list order
+  for name in "${names[@]}"; do
+    rm -f "$build/logs/$name.status"
+    while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+      wait -n
+    done
+    run_one "$name" &
+  done
+  wait
+  for name in "${names[@]}"; do
+    judge "$name"
+  done
+fi
 
 echo "$passed passed, $failed failed, $expected known failures"
 [[ $failed -eq 0 ]] || { echo "failed: ${failures[*]}"; exit 1; }
