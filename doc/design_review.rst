@@ -41,11 +41,12 @@ Architecture review
      - high
      - Age decides access to the FP lanes. The sequencer has the two age
        checks (an FP reduction waits for older FP-pipe instructions, an
-       FP-pipe instruction waits only for older FP reductions). The FP and
-       permute pipes that will use them are not built yet.
-     - the scoreboard testbench (unit ``seq``) and the checker's
-       ``a_fpu_age`` and ``a_prm_age``; the dot-product loop is in the test
-       plan
+       FP-pipe instruction waits only for older FP reductions), and the FP
+       and permute pipes ask them before an instruction enters the lanes.
+     - ``fp_age`` (the dot-product loop over two strips, and FP work right
+       behind and ahead of FP reductions), ``random_fp_red``, the
+       scoreboard testbench (unit ``seq``) and the checker's ``a_fpu_age``
+       and ``a_prm_age``
    * - 4
      - A load writeback took bank 0 in the cycle a chained ``vadd`` needed
        it, and the ``vadd`` missed the 4-cycle target.
@@ -99,10 +100,10 @@ Architecture review
        stale.
      - medium
      - At vl = 0 only register and memory writes are suppressed; scalar
-       results are still returned. Not built yet for the scalar-result
-       instructions, which trap as not implemented.
-     - not built yet (known issue); the empty-body rule is covered by
-       ``integer`` and ``unit_stride``
+       results are still returned, and the dispatch unit sends these
+       instructions to the permute pipe even with an empty body.
+     - ``scalar_vl0``; the empty-body rule is covered by ``integer`` and
+       ``unit_stride``
    * - 11
      - Responses only at completion put ``vsetvli`` behind the previous
        store, about 276 cycles for the a+b=c loop.
@@ -137,10 +138,9 @@ Second review
      - ``vfwcvt.f.xu.v`` at e16 turns 16-bit integers into binary32, which
        is legal, but a check of SEW against 32 and 64 trapped it.
      - medium
-     - The FP rule checks the EEW of each floating-point operand. The
-       decoder and the model apply it; the FP pipe itself is not built, so
-       the conversions still trap as not implemented.
-     - not built yet (known issue)
+     - The FP rule checks the EEW of each floating-point operand, in the
+       decoder and in the model.
+     - ``fp_eew``
    * - S2
      - ``vse32 A; lw A; vse32 B``: the held ``lw`` could read B's data, or
        hang behind B's page fault.

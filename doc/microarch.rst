@@ -244,7 +244,6 @@ is older than ``fpu_age_id``, and ``prm_age_ok`` when no unfinished FP-pipe
 instruction is older than ``prm_age_id``, so a reduction starts after the
 older FP work has left the lanes and FP work waits only for older
 reductions. ``fpu_done`` and ``prm_done`` finish the entries of those pipes.
-The top ties these ports off until the pipes exist.
 
 Register file
 -------------
