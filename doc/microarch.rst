@@ -270,7 +270,14 @@ cycle.
    * - load unit writeback
      - write 1
 
-Reads are arbitrated round robin per bank. On writes, the integer pipe wins
+Reads are arbitrated round robin per bank. Each bank arbiter keeps a mask of
+the ports above its last winner and grants the lowest masked request, or the
+lowest request when no masked port asks. Both choices are OR trees that run
+in parallel, so the grant does not ripple through the eleven ports behind the
+scoreboard check. The bank that answers each granted read is held one-hot, and
+the returned data passes a single AND-OR level on its way to the pipes.
+
+On writes, the integer pipe wins
 a bank over the load unit, unless the load unit has lost that bank for
 ``KDY_VRF_WR_AGE`` cycles in a row. ``vrf_v0`` is the 256-bit content of v0,
 updated at the edge of any write to EG 0 or 1.
@@ -338,7 +345,9 @@ The pipe takes its sources from OP, OPSRC and VM: vs2 except for vmv.v.*
 and vmerge with VM set, vs1 for .vv forms except vzext and vsext, and the
 old destination for mask results and multiply-adds, reported as the S3
 slot. vzext and vsext read each source EG once and use it for every
-destination EG it feeds. Each operand queue holds three EGs. The last write
+destination EG it feeds. Each operand queue holds three EGs and shifts down
+by one entry at every pop, so its head is always entry 0 and no pointer decode
+sits between the queue and the lanes. The last write
 of an instruction raises ``alu_done`` instead of a destination update, and
 source progress is reported one cycle after each grant. Every instruction
 sent to the pipe has a non-empty body.
@@ -1276,9 +1285,15 @@ cycle. Between LRQ entries it leaves one idle cycle, except after an entry
 of a strided, indexed or segment access whose bytes lie in one
 element-sized chunk. Such an entry is one burst, and the next entry follows
 it without a gap. The chunk test is made when the request is accepted, so
-that the burst split stays out of the path that loads the next entry. It buffers up to two returned transfers,
+that the burst split stays out of the path that loads the next entry. It is
+a tree of set and repeated flags over the enabled bytes, whose pair, quad and
+octet levels serve the wider elements, so the element width only picks the
+result. The unit buffers up to two returned transfers,
 so RREADY never waits for a register-file grant, and queues up to two EG
-writes, so the write grant does not reach the assembly registers. A full LRQ accepts a request
+writes, so the write grant does not reach the assembly registers. The EG and
+instruction ID of the head write are kept in registers of their own, loaded
+at the push or the write that makes an entry the head, so check port 5 and
+the write request start from a flop. A full LRQ accepts a request
 in the cycle its head entry frees, and the request takes that entry. A
 request with no enabled byte needs no entry and is accepted when the LRQ is
 full.

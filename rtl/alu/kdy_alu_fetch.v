@@ -70,14 +70,12 @@ module kdy_alu_fetch #(
   reg  [       1:0] done_q;
   reg  [  EG_W-1:0] eg_q;
 
-  // Operand queue
+  // Operand queue, head in entry 0
   reg  [DATA_W-1:0] mem                                           [0:DEPTH-1];
   reg  [ DEPTH-1:0] landed_q;
-  reg  [ PTR_W-1:0] wr_ptr_q;
-  reg  [ PTR_W-1:0] rd_ptr_q;
   reg  [ CNT_W-1:0] count_q;
   reg               arrive_q;
-  reg  [ PTR_W-1:0] arrive_ptr_q;
+  reg  [ PTR_W-1:0] arrive_pos_q;
 
   wire [ IDX_W-1:0] first = slot_first_i[slot_q*IDX_W+:IDX_W];
   wire [ IDX_W-1:0] last = slot_last_i[slot_q*IDX_W+:IDX_W];
@@ -139,38 +137,41 @@ module kdy_alu_fetch #(
     end
   end
 
-  function [PTR_W-1:0] next_ptr;
-    input [PTR_W-1:0] ptr;
-    begin
-      if (ptr == DEPTH[PTR_W-1:0] - 1'b1) begin
-        next_ptr = {PTR_W{1'b0}};
-      end else begin
-        next_ptr = ptr + 1'b1;
-      end
+  // Entries move down by one at every pop, so the head is always entry 0 and
+  // its select never waits on a pointer decode ahead of the lanes
+  wire [PTR_W-1:0] alloc_pos = pop_i ? count_q[PTR_W-1:0] - 1'b1 : count_q[PTR_W-1:0];
+  wire [PTR_W-1:0] land_pos = pop_i ? arrive_pos_q - 1'b1 : arrive_pos_q;
+  wire             land = arrive_q & ~(pop_i & (arrive_pos_q == {PTR_W{1'b0}}));
+
+  wire [DEPTH-1:0] landed_down;
+
+  generate
+    if (DEPTH > 1) begin : g_shift
+      assign landed_down = {1'b0, landed_q[DEPTH-1:1]};
+    end else begin : g_single
+      assign landed_down = 1'b0;
     end
-  endfunction
+  endgenerate
+
+  integer entry;
 
   // Track allocated and landed entries
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       landed_q     <= {DEPTH{1'b0}};
-      wr_ptr_q     <= {PTR_W{1'b0}};
-      rd_ptr_q     <= {PTR_W{1'b0}};
       count_q      <= {CNT_W{1'b0}};
       arrive_q     <= 1'b0;
-      arrive_ptr_q <= {PTR_W{1'b0}};
+      arrive_pos_q <= {PTR_W{1'b0}};
     end else begin
       arrive_q <= grant;
       if (grant) begin
-        arrive_ptr_q <= wr_ptr_q;
-        wr_ptr_q     <= next_ptr(wr_ptr_q);
-      end
-      if (arrive_q) begin
-        landed_q[arrive_ptr_q] <= 1'b1;
+        arrive_pos_q <= alloc_pos;
       end
       if (pop_i) begin
-        landed_q[rd_ptr_q] <= 1'b0;
-        rd_ptr_q           <= next_ptr(rd_ptr_q);
+        landed_q <= landed_down;
+      end
+      if (land) begin
+        landed_q[land_pos] <= 1'b1;
       end
       if (grant && !pop_i) begin
         count_q <= count_q + 1'b1;
@@ -180,33 +181,23 @@ module kdy_alu_fetch #(
     end
   end
 
-  // Capture returning data
+  // Shift on a pop and capture returning data
   always @(posedge clk_i) begin
-    if (arrive_q) begin
-      mem[arrive_ptr_q] <= rd_data_i;
+    if (pop_i) begin
+      for (entry = 0; entry < DEPTH - 1; entry = entry + 1) begin
+        mem[entry] <= mem[entry+1];
+      end
+    end
+    if (land) begin
+      mem[land_pos] <= rd_data_i;
     end
   end
 
   // Hand out the head, straight from the register file in its arrival cycle
-  wire                 head_arriving = arrive_q & (arrive_ptr_q == rd_ptr_q);
+  wire head_arriving = arrive_q & (arrive_pos_q == {PTR_W{1'b0}});
 
-  reg                  head_landed;
-  reg     [DATA_W-1:0] head_stored;
-  integer              entry;
-
-  always @* begin
-    head_landed = 1'b0;
-    head_stored = {DATA_W{1'b0}};
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (rd_ptr_q == entry[PTR_W-1:0]) begin
-        head_landed = landed_q[entry];
-        head_stored = mem[entry];
-      end
-    end
-  end
-
-  assign head_valid_o = (count_q != {CNT_W{1'b0}}) & (head_landed | head_arriving);
-  assign head_data_o  = head_landed ? head_stored : rd_data_i;
+  assign head_valid_o = (count_q != {CNT_W{1'b0}}) & (landed_q[0] | head_arriving);
+  assign head_data_o  = landed_q[0] ? mem[0] : rd_data_i;
 
   // A source EG counts as read at its grant, because the bank captures it at that edge
   assign prog_valid_o = grant;

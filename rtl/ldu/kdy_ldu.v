@@ -195,12 +195,33 @@ module kdy_ldu (
   wire req_fire = adr_req_valid_i & ~adr_req_store_i & ldu_req_ready_o;
   wire req_alloc = req_fire & (|adr_req_be_i);
 
+  // Test for at most one set chunk with a tree of set and repeated flags, to keep
+  // a borrow chain across all 64 chunks off the request path
+  function automatic one_chunk;
+    input [63:0] chunks;
+    reg [63:0] seen;
+    reg [63:0] twice;
+    integer step;
+    integer node;
+    begin
+      seen  = chunks;
+      twice = 64'd0;
+      for (step = 0; step < 6; step = step + 1) begin
+        for (node = 0; node < 32; node = node + 1) begin
+          twice[node] = twice[2*node] | twice[2*node+1] | (seen[2*node] & seen[2*node+1]);
+          seen[node]  = seen[2*node] | seen[2*node+1];
+        end
+      end
+      one_chunk = ~twice[0];
+    end
+  endfunction
+
   // Mark a request whose bytes lie in one element-sized chunk. A coalesced request spans
   // several and can need several bursts, so it must not be drained after its first.
   reg [31:0] req_pairs;
   reg [15:0] req_quads;
   reg [7:0] req_octets;
-  reg [63:0] req_chunks;
+  reg req_one;
   always @* begin
     for (i = 0; i < 32; i = i + 1) begin
       req_pairs[i] = |adr_req_be_i[i*2+:2];
@@ -212,13 +233,12 @@ module kdy_ldu (
       req_octets[i] = |adr_req_be_i[i*8+:8];
     end
     case (iq_eew_q[iq_req_q])
-      2'd0: req_chunks = adr_req_be_i;
-      2'd1: req_chunks = {32'd0, req_pairs};
-      2'd2: req_chunks = {48'd0, req_quads};
-      default: req_chunks = {56'd0, req_octets};
+      2'd0: req_one = one_chunk(adr_req_be_i);
+      2'd1: req_one = one_chunk({32'd0, req_pairs});
+      2'd2: req_one = one_chunk({48'd0, req_quads});
+      default: req_one = one_chunk({56'd0, req_octets});
     endcase
   end
-  wire req_one = ~|(req_chunks & (req_chunks - 64'd1));
 
   // Match older stores and loads of the same line. Within one instruction only a
   // repeated byte waits (zero stride, duplicate indices), so that two reads of a
@@ -391,8 +411,10 @@ module kdy_ldu (
   reg  [      4:0] wq_prog_q                                                         [     0:1];
   wire             wr_valid = wq_count_q != 2'd0;
   wire             wr_last = wq_last_q[wq_head_q];
-  wire [      5:0] wr_eg = wq_eg_q[wq_head_q];
-  wire [      3:0] wr_id = wq_id_q[wq_head_q];
+  reg  [      5:0] wr_eg_q;
+  reg  [      3:0] wr_id_q;
+  wire [      5:0] wr_eg = wr_eg_q;
+  wire [      3:0] wr_id = wr_id_q;
   reg              done_valid_q;
   reg  [      3:0] done_id_q;
 
@@ -434,6 +456,8 @@ module kdy_ldu (
   wire [5:0] seg_wr_off = ({3'd0, seg_field_q} << (seg_fshift + 2'd1)) + {1'b0, wb_cur_q};
 
   wire wb_push = wb_shift_in | wb_flush | seg_push;
+  wire [5:0] wq_push_eg = iq_base_q[head] + (seg_head ? seg_wr_off : {1'b0, wb_cur_q});
+  wire wq_push_head = wb_push & (wq_tail_q == (wr_fire ? ~wq_head_q : wq_head_q));
   wire wb_advance = wb_shift_in | wb_flush | seg_row_done;
 
   // Hand over to the next instruction with the push of the last EG.
@@ -724,11 +748,21 @@ module kdy_ldu (
 
     // Segment loads count a row once its last field is written
     if (wb_push) begin
-      wq_eg_q[wq_tail_q]   <= iq_base_q[head] + (seg_head ? seg_wr_off : {1'b0, wb_cur_q});
+      wq_eg_q[wq_tail_q]   <= wq_push_eg;
       wq_data_q[wq_tail_q] <= seg_head ? seg_data_q[seg_field_q] : asm0_data_q;
       wq_be_q[wq_tail_q]   <= seg_head ? seg_be_q[seg_field_q] : asm0_be_q;
       wq_id_q[wq_tail_q]   <= iq_id_q[head];
       wq_prog_q[wq_tail_q] <= (seg_head & ~seg_row_done) ? wb_cur_q : cur_next;
+    end
+
+    // Keep the head's EG and id in their own registers, so the scoreboard
+    // check and the write request start from a flop instead of a queue read
+    if (wq_push_head) begin
+      wr_eg_q <= wq_push_eg;
+      wr_id_q <= iq_id_q[head];
+    end else if (wr_fire) begin
+      wr_eg_q <= wq_eg_q[~wq_head_q];
+      wr_id_q <= wq_id_q[~wq_head_q];
     end
   end
 

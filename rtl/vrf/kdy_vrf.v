@@ -34,7 +34,6 @@ module kdy_vrf (
   output wire [KDY_VRF_WR_PORTS-1:0] vrf_wr_gnt_o;
   output wire [KDY_VLEN-1:0] vrf_v0_o;
 
-  localparam RD_PTR_W = 4;
   localparam EXE = 3;
 
   // Per-bank request vectors
@@ -61,7 +60,7 @@ module kdy_vrf (
   // Requester side
   reg [KDY_VRF_RD_PORTS-1:0] rd_gnt;
   reg [KDY_VRF_WR_PORTS-1:0] wr_gnt;
-  reg [KDY_VRF_RD_PORTS*KDY_BANK_W-1:0] rd_bank_q;
+  reg [KDY_VRF_RD_PORTS*KDY_BANKS-1:0] rd_bank_q;
   reg [KDY_VRF_RD_PORTS*KDY_DLEN-1:0] rd_data;
 
   // Execution writers in arbiter order
@@ -99,8 +98,7 @@ module kdy_vrf (
   generate
     for (b = 0; b < KDY_BANKS; b = b + 1) begin : g_bank
       kdy_vrf_rdarb #(
-          .PORTS(KDY_VRF_RD_PORTS),
-          .PTR_W(RD_PTR_W)
+          .PORTS(KDY_VRF_RD_PORTS)
       ) u_rdarb (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
@@ -187,14 +185,18 @@ module kdy_vrf (
     end
   end
 
-  // Remember which bank answers each granted read
+  // Remember which bank answers each granted read, one-hot to keep a decode
+  // off the read data path into the pipes
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_q <= {KDY_VRF_RD_PORTS * KDY_BANK_W{1'b0}};
+      rd_bank_q <= {KDY_VRF_RD_PORTS * KDY_BANKS{1'b0}};
     end else begin
       for (port = 0; port < KDY_VRF_RD_PORTS; port = port + 1) begin
         if (rd_gnt[port]) begin
-          rd_bank_q[port*KDY_BANK_W+:KDY_BANK_W] <= vrf_rd_eg_i[port*KDY_EG_W+:KDY_BANK_W];
+          for (bank = 0; bank < KDY_BANKS; bank = bank + 1) begin
+            rd_bank_q[port*KDY_BANKS+bank] <=
+                vrf_rd_eg_i[port*KDY_EG_W+:KDY_BANK_W] == bank[KDY_BANK_W-1:0];
+          end
         end
       end
     end
@@ -203,8 +205,11 @@ module kdy_vrf (
   // Return read data
   always @* begin
     for (port = 0; port < KDY_VRF_RD_PORTS; port = port + 1) begin
-      rd_data[port*KDY_DLEN+:KDY_DLEN] =
-          bank_rd_data[rd_bank_q[port*KDY_BANK_W+:KDY_BANK_W]*KDY_DLEN+:KDY_DLEN];
+      rd_data[port*KDY_DLEN+:KDY_DLEN] = {KDY_DLEN{1'b0}};
+      for (bank = 0; bank < KDY_BANKS; bank = bank + 1) begin
+        rd_data[port*KDY_DLEN+:KDY_DLEN] = rd_data[port*KDY_DLEN+:KDY_DLEN] |
+            ({KDY_DLEN{rd_bank_q[port*KDY_BANKS+bank]}} & bank_rd_data[bank*KDY_DLEN+:KDY_DLEN]);
+      end
     end
   end
 

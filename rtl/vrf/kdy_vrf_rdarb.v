@@ -1,8 +1,7 @@
 // Register file read arbiter
 
 module kdy_vrf_rdarb #(
-    parameter PORTS = 4,
-    parameter PTR_W = 2
+    parameter PORTS = 4
 ) (
     clk_i,
     rst_ni,
@@ -13,40 +12,40 @@ module kdy_vrf_rdarb #(
   input wire clk_i;
   input wire rst_ni;
   input wire [PORTS-1:0] req_i;
-  output reg [PORTS-1:0] gnt_o;
+  output wire [PORTS-1:0] gnt_o;
 
-  reg     [PTR_W-1:0] last_q;
-  reg     [PTR_W-1:0] winner;
-  reg                 found;
-  integer             offset;
-  integer             cand;
+  // Ports above the last winner, which have the first turn
+  reg     [PORTS-1:0] above_q;
+  reg     [PORTS-1:0] below;
+  reg     [PORTS-1:0] high_seen;
+  reg     [PORTS-1:0] low_seen;
   integer             port;
 
-  // Pick the first request after the last winner
+  wire    [PORTS-1:0] high_req = req_i & above_q;
+  wire                high_any = |high_req;
+
+  // Find requests below each port, once among the masked ports and once among
+  // all. Each bit is its own OR tree to keep a ripple through the ports off the path.
   always @* begin
-    gnt_o  = {PORTS{1'b0}};
-    winner = last_q;
-    found  = 1'b0;
-    for (offset = 1; offset <= PORTS; offset = offset + 1) begin
-      cand = {{(32 - PTR_W) {1'b0}}, last_q} + offset;
-      if (cand >= PORTS) begin
-        cand = cand - PORTS;
-      end
-      for (port = 0; port < PORTS; port = port + 1) begin
-        if (!found && port == cand && req_i[port]) begin
-          gnt_o[port] = 1'b1;
-          winner      = cand[PTR_W-1:0];
-          found       = 1'b1;
-        end
-      end
+    for (port = 0; port < PORTS; port = port + 1) begin
+      below           = ~({PORTS{1'b1}} << port);
+      high_seen[port] = |(high_req & below);
+      low_seen[port]  = |(req_i & below);
     end
   end
 
+  // Grant the lowest request, and mask the winner and every port below it
+  wire [PORTS-1:0] high_gnt = high_req & ~high_seen;
+  wire [PORTS-1:0] low_gnt = req_i & ~low_seen;
+  wire [PORTS-1:0] above_next = high_any ? high_seen : low_seen;
+
+  assign gnt_o = high_any ? high_gnt : low_gnt;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= PORTS[PTR_W-1:0] - 1'b1;
-    end else if (found) begin
-      last_q <= winner;
+      above_q <= {PORTS{1'b0}};
+    end else if (|req_i) begin
+      above_q <= above_next;
     end
   end
 
