@@ -1045,6 +1045,31 @@ slides the EG offset and byte shift. The execute stage copies these controls
 into its own registers when it enters the queue slot, which costs one cycle
 per instruction.
 
+``kdy_prm`` keeps the execute stage's controls, walk counters and step
+control, and instantiates the rest of the pipe:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``kdy_prm_dec``
+     - issue decode into the kind, the body bounds and the source walks
+   * - ``kdy_prm_opq``
+     - the pipe queue and the three operand fetch paths
+   * - ``kdy_prm_elem``
+     - element masks, slide and index data, vcompress packing, and the
+       gather request and element stages
+   * - ``kdy_prm_red``
+     - integer reduction accumulator and fold
+   * - ``kdy_prm_simd``
+     - element-wise combine of the integer reductions
+   * - ``kdy_prm_mask``
+     - mask logic, vmsbf/vmsif/vmsof, vcpop.m and vfirst.m for one EG
+   * - ``kdy_prm_wb``
+     - the write register, the write check and the done and progress
+       reports
+
 .. list-table::
    :header-rows: 1
 

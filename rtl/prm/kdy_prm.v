@@ -124,161 +124,111 @@ module kdy_prm (
   localparam [2:0] PH_FWAIT = 3'd6;
   localparam [2:0] PH_FLUSH = 3'd7;
 
-  // Decode the issued instruction
-  wire [KIND_W-1:0] iss_kind;
-  wire [2:0] iss_sub;
-  wire iss_wide;
-  wire iss_vm;
-  wire [1:0] iss_sew;
-  wire [63:0] iss_scalar;
-  wire [VL_W-1:0] iss_lo;
-  wire [VL_W-1:0] iss_hi;
-  wire [VL_W-1:0] iss_vlmax;
-  wire [VL_W-1:0] iss_zero_from;
-  wire [3:0] iss_shift;
-  wire [CNT_W-1:0] iss_offset_eg;
-  wire iss_prime;
-  wire iss_prime_zero;
-  wire [CNT_W-1:0] iss_d_first;
-  wire [CNT_W-1:0] iss_d_last;
-  wire iss_need_a;
-  wire [CNT_W-1:0] iss_a_first;
-  wire [CNT_W-1:0] iss_a_last;
-  wire iss_need_b;
-  wire [CNT_W-1:0] iss_b_first;
-  wire [CNT_W-1:0] iss_b_last;
-  wire iss_need_c;
-
-  kdy_prm_dec u_dec (
-      .dec_bus_i       (dsp_iss_bus_i),
-      .dec_kind_o      (iss_kind),
-      .dec_sub_o       (iss_sub),
-      .dec_wide_o      (iss_wide),
-      .dec_vm_o        (iss_vm),
-      .dec_sew_o       (iss_sew),
-      .dec_scalar_o    (iss_scalar),
-      .dec_lo_o        (iss_lo),
-      .dec_hi_o        (iss_hi),
-      .dec_vlmax_o     (iss_vlmax),
-      .dec_zero_from_o (iss_zero_from),
-      .dec_shift_o     (iss_shift),
-      .dec_offset_eg_o (iss_offset_eg),
-      .dec_prime_o     (iss_prime),
-      .dec_prime_zero_o(iss_prime_zero),
-      .dec_d_first_o   (iss_d_first),
-      .dec_d_last_o    (iss_d_last),
-      .dec_need_a_o    (iss_need_a),
-      .dec_a_first_o   (iss_a_first),
-      .dec_a_last_o    (iss_a_last),
-      .dec_need_b_o    (iss_need_b),
-      .dec_b_first_o   (iss_b_first),
-      .dec_b_last_o    (iss_b_last),
-      .dec_need_c_o    (iss_need_c)
-  );
-
-  wire [EG_W-1:0] iss_dst_base = dsp_iss_bus_i[KDY_ISS_DST_BASE+:EG_W];
-  wire [EG_W-1:0] iss_s1_base = dsp_iss_bus_i[KDY_ISS_S1_BASE+:EG_W];
-  wire [EG_W-1:0] iss_s2_base = dsp_iss_bus_i[KDY_ISS_S2_BASE+:EG_W];
-  wire [2:0] iss_frm = dsp_iss_bus_i[KDY_ISS_FRM+:3];
-
-  // Pipe queue
-  reg [1:0] pq_valid_q;
-  reg pq_head_q;
-  reg pq_tail_q;
-  reg [1:0] pq_need_a_q;
-  reg [1:0] pq_need_b_q;
-  reg [1:0] pq_need_c_q;
-  reg [ID_W-1:0] pq_id_q[0:1];
-  reg [KIND_W-1:0] pq_kind_q[0:1];
-  reg [2:0] pq_sub_q[0:1];
-  reg pq_wide_q[0:1];
-  reg pq_vm_q[0:1];
-  reg [1:0] pq_sew_q[0:1];
-  reg [63:0] pq_scalar_q[0:1];
-  reg [VL_W-1:0] pq_lo_q[0:1];
-  reg [VL_W-1:0] pq_hi_q[0:1];
-  reg [VL_W-1:0] pq_vlmax_q[0:1];
-  reg [VL_W-1:0] pq_zero_from_q[0:1];
-  reg [3:0] pq_shift_q[0:1];
-  reg [CNT_W-1:0] pq_offset_eg_q[0:1];
-  reg pq_prime_q[0:1];
-  reg pq_prime_zero_q[0:1];
-  reg [CNT_W-1:0] pq_d_first_q[0:1];
-  reg [CNT_W-1:0] pq_d_last_q[0:1];
-  reg [CNT_W-1:0] pq_a_first_q[0:1];
-  reg [CNT_W-1:0] pq_a_last_q[0:1];
-  reg [CNT_W-1:0] pq_b_first_q[0:1];
-  reg [CNT_W-1:0] pq_b_last_q[0:1];
-  reg [CNT_W-1:0] pq_c_first_q[0:1];
-  reg [EG_W-1:0] pq_dst_base_q[0:1];
-  reg [EG_W-1:0] pq_s1_base_q[0:1];
-  reg [EG_W-1:0] pq_s2_base_q[0:1];
-  reg [2:0] pq_frm_q[0:1];
-
+  // Execute-stage view of the pipe queue
+  wire [1:0] pq_valid;
+  wire [ID_W-1:0] pq_head_id;
+  wire [ID_W-1:0] pq_id;
+  wire [KIND_W-1:0] pq_kind;
+  wire [2:0] pq_sub;
+  wire pq_wide;
+  wire pq_vm;
+  wire [1:0] pq_sew;
+  wire [63:0] pq_scalar;
+  wire [VL_W-1:0] pq_lo;
+  wire [VL_W-1:0] pq_hi;
+  wire [VL_W-1:0] pq_vlmax;
+  wire [VL_W-1:0] pq_zero_from;
+  wire [3:0] pq_shift;
+  wire [CNT_W-1:0] pq_offset_eg;
+  wire pq_prime;
+  wire pq_prime_zero;
+  wire [CNT_W-1:0] pq_d_first;
+  wire [CNT_W-1:0] pq_d_last;
+  wire pq_need_a;
+  wire pq_need_b;
+  wire [CNT_W-1:0] pq_a_first;
+  wire [CNT_W-1:0] pq_a_last;
+  wire [EG_W-1:0] pq_dst_base;
+  wire [EG_W-1:0] pq_s2_base;
+  wire [2:0] pq_frm;
+  wire [2:0] opq_chk_valid;
+  wire [3*ID_W-1:0] opq_chk_id;
+  wire [3*EG_W-1:0] opq_chk_eg;
+  wire [2:0] opq_rd_req;
+  wire [3*EG_W-1:0] opq_rd_eg;
+  wire a_valid;
+  wire [DATA_W-1:0] a_head;
+  wire a_pop;
+  wire b_valid;
+  wire [DATA_W-1:0] b_head;
+  wire b_pop;
+  wire c_valid;
+  wire [DATA_W-1:0] c_head;
+  wire c_pop;
   wire done_fire;
+  wire g1_valid;
+  wire [15:0] eg_active;
+  reg x_slot_q;
 
-  assign prm_room_o = ~(pq_valid_q[0] & pq_valid_q[1]);
-  assign prm_idle_o = ~(pq_valid_q[0] | pq_valid_q[1]);
-
-  // Track occupancy
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pq_valid_q  <= 2'b00;
-      pq_head_q   <= 1'b0;
-      pq_tail_q   <= 1'b0;
-      pq_need_a_q <= 2'b00;
-      pq_need_b_q <= 2'b00;
-      pq_need_c_q <= 2'b00;
-    end else begin
-      if (done_fire) begin
-        pq_valid_q[pq_head_q] <= 1'b0;
-        pq_head_q             <= ~pq_head_q;
-      end
-      if (seq_prm_valid_i) begin
-        pq_valid_q[pq_tail_q]  <= 1'b1;
-        pq_tail_q              <= ~pq_tail_q;
-        pq_need_a_q[pq_tail_q] <= iss_need_a;
-        pq_need_b_q[pq_tail_q] <= iss_need_b;
-        pq_need_c_q[pq_tail_q] <= iss_need_c;
-      end
-    end
-  end
-
-  // Hold the instruction fields
-  always @(posedge clk_i) begin
-    if (seq_prm_valid_i) begin
-      pq_id_q[pq_tail_q]         <= seq_iss_id_i;
-      pq_kind_q[pq_tail_q]       <= iss_kind;
-      pq_sub_q[pq_tail_q]        <= iss_sub;
-      pq_wide_q[pq_tail_q]       <= iss_wide;
-      pq_vm_q[pq_tail_q]         <= iss_vm;
-      pq_sew_q[pq_tail_q]        <= iss_sew;
-      pq_scalar_q[pq_tail_q]     <= iss_scalar;
-      pq_lo_q[pq_tail_q]         <= iss_lo;
-      pq_hi_q[pq_tail_q]         <= iss_hi;
-      pq_vlmax_q[pq_tail_q]      <= iss_vlmax;
-      pq_zero_from_q[pq_tail_q]  <= iss_zero_from;
-      pq_shift_q[pq_tail_q]      <= iss_shift;
-      pq_offset_eg_q[pq_tail_q]  <= iss_offset_eg;
-      pq_prime_q[pq_tail_q]      <= iss_prime;
-      pq_prime_zero_q[pq_tail_q] <= iss_prime_zero;
-      pq_d_first_q[pq_tail_q]    <= iss_d_first;
-      pq_d_last_q[pq_tail_q]     <= iss_d_last;
-      pq_a_first_q[pq_tail_q]    <= iss_a_first;
-      pq_a_last_q[pq_tail_q]     <= iss_a_last;
-      pq_b_first_q[pq_tail_q]    <= iss_b_first;
-      pq_b_last_q[pq_tail_q]     <= iss_b_last;
-      pq_c_first_q[pq_tail_q]    <= iss_d_first;
-      pq_dst_base_q[pq_tail_q]   <= iss_dst_base;
-      pq_s1_base_q[pq_tail_q]    <= iss_s1_base;
-      pq_s2_base_q[pq_tail_q]    <= iss_s2_base;
-      pq_frm_q[pq_tail_q]        <= iss_frm;
-    end
-  end
+  // Pipe queue and operand fetch
+  kdy_prm_opq u_opq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .iss_valid_i(seq_prm_valid_i),
+      .iss_id_i(seq_iss_id_i),
+      .iss_bus_i(dsp_iss_bus_i),
+      .done_i(done_fire),
+      .room_o(prm_room_o),
+      .idle_o(prm_idle_o),
+      .valid_o(pq_valid),
+      .head_id_o(pq_head_id),
+      .x_slot_i(x_slot_q),
+      .slot_id_o(pq_id),
+      .slot_kind_o(pq_kind),
+      .slot_sub_o(pq_sub),
+      .slot_wide_o(pq_wide),
+      .slot_vm_o(pq_vm),
+      .slot_sew_o(pq_sew),
+      .slot_scalar_o(pq_scalar),
+      .slot_lo_o(pq_lo),
+      .slot_hi_o(pq_hi),
+      .slot_vlmax_o(pq_vlmax),
+      .slot_zero_from_o(pq_zero_from),
+      .slot_shift_o(pq_shift),
+      .slot_offset_eg_o(pq_offset_eg),
+      .slot_prime_o(pq_prime),
+      .slot_prime_zero_o(pq_prime_zero),
+      .slot_d_first_o(pq_d_first),
+      .slot_d_last_o(pq_d_last),
+      .slot_need_a_o(pq_need_a),
+      .slot_need_b_o(pq_need_b),
+      .slot_a_first_o(pq_a_first),
+      .slot_a_last_o(pq_a_last),
+      .slot_dst_base_o(pq_dst_base),
+      .slot_s2_base_o(pq_s2_base),
+      .slot_frm_o(pq_frm),
+      .a_hold_i(g1_valid),
+      .chk_valid_o(opq_chk_valid),
+      .chk_id_o(opq_chk_id),
+      .chk_eg_o(opq_chk_eg),
+      .chk_ok_i(prm_chk_ok_i[2:0]),
+      .rd_req_o(opq_rd_req),
+      .rd_eg_o(opq_rd_eg),
+      .rd_gnt_i(prm_rd_gnt_i),
+      .rd_data_i(prm_rd_data_i),
+      .a_valid_o(a_valid),
+      .a_head_o(a_head),
+      .a_pop_i(a_pop),
+      .b_valid_o(b_valid),
+      .b_head_o(b_head),
+      .b_pop_i(b_pop),
+      .c_valid_o(c_valid),
+      .c_head_o(c_head),
+      .c_pop_i(c_pop)
+  );
 
   // Execute state
   reg [2:0] x_phase_q;
-  reg x_slot_q;
   reg [KIND_W-1:0] x_kind_q;
   reg [2:0] x_sub_q;
   reg x_wide_q;
@@ -317,15 +267,12 @@ module kdy_prm (
   reg [DATA_W-1:0] asm_data_q;
   reg [BYTES-1:0] asm_be_q;
 
-  wire x_load = (x_phase_q == PH_IDLE) & pq_valid_q[x_slot_q];
+  wire x_load = (x_phase_q == PH_IDLE) & pq_valid[x_slot_q];
   wire x_run = (x_phase_q == PH_RUN);
   wire x_gather = x_run & (x_kind_q == KDY_PRM_GATHER);
-  reg g1_valid_q;
 
   // Element geometry
-  wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew_q};
   wire [3:0] x_epe_mask = 4'hf >> x_sew_q;
-  wire [3:0] x_byte_mask = (4'd1 << x_sew_q) - 4'd1;
   reg x_red_kind_q;
   reg x_slup_q;
   wire x_red_kind = x_red_kind_q;
@@ -336,154 +283,14 @@ module kdy_prm (
   reg [VL_W-1:0] x_base_q;
   wire [VL_W-1:0] x_base = x_base_q;
 
-  // Operand fetch
-  wire [DATA_W-1:0] a_head;
-  wire [DATA_W-1:0] b_head;
-  wire [DATA_W-1:0] c_head;
-  wire a_valid;
-  wire b_valid;
-  wire c_valid;
-  wire a_pop;
-  wire b_pop;
-  wire c_pop;
-  wire fetch_a_chk_valid;
-  wire [ID_W-1:0] fetch_a_chk_id;
-  wire [EG_W-1:0] fetch_a_chk_eg;
-  wire fetch_a_rd_req;
-  wire [EG_W-1:0] fetch_a_rd_eg;
-  wire [2:0] fetch_prog_valid;
-  wire [2:0] fetch_prog_slot;
-  wire [3*CNT_W-1:0] fetch_prog;
+  // Pass the B and C fetch checks and reads through
+  assign prm_chk_valid_o[CHK_C:CHK_B] = opq_chk_valid[2:1];
+  assign prm_chk_id_o[CHK_B*ID_W+:2*ID_W] = opq_chk_id[ID_W+:2*ID_W];
+  assign prm_chk_eg_o[CHK_B*EG_W+:2*EG_W] = opq_chk_eg[EG_W+:2*EG_W];
+  assign prm_rd_req_o[2:1] = opq_rd_req[2:1];
+  assign prm_rd_eg_o[EG_W+:2*EG_W] = opq_rd_eg[EG_W+:2*EG_W];
 
-  wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
-
-  // vrgather reads its data EGs on port A, so the A fetch waits while a
-  // gather request is pending
-  kdy_alu_fetch #(
-      .DEPTH (3),
-      .PTR_W (2),
-      .CNT_W (2),
-      .IDX_W (4),
-      .EG_W  (EG_W),
-      .ID_W  (ID_W),
-      .DATA_W(DATA_W)
-  ) u_fetch_a (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enq_valid_i (seq_prm_valid_i),
-      .enq_slot_i  (pq_tail_q),
-      .enq_base_i  (iss_s2_base),
-      .enq_first_i (iss_a_first[3:0]),
-      .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_a_q),
-      .slot_base_i ({pq_s2_base_q[1], pq_s2_base_q[0]}),
-      .slot_first_i({pq_a_first_q[1][3:0], pq_a_first_q[0][3:0]}),
-      .slot_last_i ({pq_a_last_q[1][3:0], pq_a_last_q[0][3:0]}),
-      .slot_id_i   (slot_id),
-      .chk_valid_o (fetch_a_chk_valid),
-      .chk_id_o    (fetch_a_chk_id),
-      .chk_eg_o    (fetch_a_chk_eg),
-      .chk_ok_i    (prm_chk_ok_i[CHK_A] & ~g1_valid_q),
-      .rd_req_o    (fetch_a_rd_req),
-      .rd_eg_o     (fetch_a_rd_eg),
-      .rd_gnt_i    (prm_rd_gnt_i[0] & ~g1_valid_q),
-      .rd_data_i   (prm_rd_data_i[0+:DATA_W]),
-      .head_valid_o(a_valid),
-      .head_data_o (a_head),
-      .pop_i       (a_pop),
-      .prog_valid_o(fetch_prog_valid[0]),
-      .prog_slot_o (fetch_prog_slot[0]),
-      .prog_o      (fetch_prog[0+:CNT_W])
-  );
-
-  kdy_alu_fetch #(
-      .DEPTH (3),
-      .PTR_W (2),
-      .CNT_W (2),
-      .IDX_W (4),
-      .EG_W  (EG_W),
-      .ID_W  (ID_W),
-      .DATA_W(DATA_W)
-  ) u_fetch_b (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enq_valid_i (seq_prm_valid_i),
-      .enq_slot_i  (pq_tail_q),
-      .enq_base_i  (iss_s1_base),
-      .enq_first_i (iss_b_first[3:0]),
-      .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_b_q),
-      .slot_base_i ({pq_s1_base_q[1], pq_s1_base_q[0]}),
-      .slot_first_i({pq_b_first_q[1][3:0], pq_b_first_q[0][3:0]}),
-      .slot_last_i ({pq_b_last_q[1][3:0], pq_b_last_q[0][3:0]}),
-      .slot_id_i   (slot_id),
-      .chk_valid_o (prm_chk_valid_o[CHK_B]),
-      .chk_id_o    (prm_chk_id_o[CHK_B*ID_W+:ID_W]),
-      .chk_eg_o    (prm_chk_eg_o[CHK_B*EG_W+:EG_W]),
-      .chk_ok_i    (prm_chk_ok_i[CHK_B]),
-      .rd_req_o    (prm_rd_req_o[1]),
-      .rd_eg_o     (prm_rd_eg_o[1*EG_W+:EG_W]),
-      .rd_gnt_i    (prm_rd_gnt_i[1]),
-      .rd_data_i   (prm_rd_data_i[1*DATA_W+:DATA_W]),
-      .head_valid_o(b_valid),
-      .head_data_o (b_head),
-      .pop_i       (b_pop),
-      .prog_valid_o(fetch_prog_valid[1]),
-      .prog_slot_o (fetch_prog_slot[1]),
-      .prog_o      (fetch_prog[1*CNT_W+:CNT_W])
-  );
-
-  // Old mask destination, one EG at a time
-  kdy_alu_fetch #(
-      .DEPTH (1),
-      .PTR_W (1),
-      .CNT_W (1),
-      .IDX_W (4),
-      .EG_W  (EG_W),
-      .ID_W  (ID_W),
-      .DATA_W(DATA_W)
-  ) u_fetch_c (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enq_valid_i (seq_prm_valid_i),
-      .enq_slot_i  (pq_tail_q),
-      .enq_base_i  (iss_dst_base),
-      .enq_first_i (iss_d_first[3:0]),
-      .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_c_q),
-      .slot_base_i ({pq_dst_base_q[1], pq_dst_base_q[0]}),
-      .slot_first_i({pq_c_first_q[1][3:0], pq_c_first_q[0][3:0]}),
-      .slot_last_i ({pq_d_last_q[1][3:0], pq_d_last_q[0][3:0]}),
-      .slot_id_i   (slot_id),
-      .chk_valid_o (prm_chk_valid_o[CHK_C]),
-      .chk_id_o    (prm_chk_id_o[CHK_C*ID_W+:ID_W]),
-      .chk_eg_o    (prm_chk_eg_o[CHK_C*EG_W+:EG_W]),
-      .chk_ok_i    (prm_chk_ok_i[CHK_C]),
-      .rd_req_o    (prm_rd_req_o[2]),
-      .rd_eg_o     (prm_rd_eg_o[2*EG_W+:EG_W]),
-      .rd_gnt_i    (prm_rd_gnt_i[2]),
-      .rd_data_i   (prm_rd_data_i[2*DATA_W+:DATA_W]),
-      .head_valid_o(c_valid),
-      .head_data_o (c_head),
-      .pop_i       (c_pop),
-      .prog_valid_o(fetch_prog_valid[2]),
-      .prog_slot_o (fetch_prog_slot[2]),
-      .prog_o      (fetch_prog[2*CNT_W+:CNT_W])
-  );
-
-  // Mask bits of the current EG from v0
-  reg [15:0] v0_chunk;
-  integer row;
-
-  always @* begin
-    v0_chunk = 16'd0;
-    for (row = 0; row < 16; row = row + 1) begin
-      if (x_base[7:4] == row[3:0]) v0_chunk = vrf_v0_i[16*row+:16];
-    end
-  end
-
-  wire [15:0] v0_bits = v0_chunk >> x_base[3:0];
-  wire v0_elem = vrf_v0_i[x_elem_q[7:0]];
+  // Check v0 for the EG or element in work
   wire [DATA_W-1:0] v0_half = x_d_q[0] ? vrf_v0_i[DATA_W+:DATA_W] : vrf_v0_i[0+:DATA_W];
   wire x_uses_v0 = ~x_vm_q & (x_run | (x_phase_q == PH_PRIME));
 
@@ -501,146 +308,18 @@ module kdy_prm (
   assign prm_chk_id_o[CHK_V0*ID_W+:ID_W] = x_id_q;
   assign prm_chk_eg_o[CHK_V0*EG_W+:EG_W] = v0_eg;
 
-  // Body and active elements of an EG step
-  reg [15:0] eg_body;
-  reg [15:0] eg_active;
-  integer elem;
-
   // Compare each element's offset in the EG with the bounds less the EG base,
   // so no element needs an adder of its own
   reg signed [VL_W:0] lo_rel;
   reg signed [VL_W:0] hi_rel;
   reg signed [VL_W:0] from_rel;
 
-  always @* begin
-    for (elem = 0; elem < 16; elem = elem + 1) begin
-      eg_body[elem] = (elem[3:0] <= x_epe_mask) & (lo_rel <= $signed({6'd0, elem[3:0]})) &
-          (hi_rel > $signed({6'd0, elem[3:0]}));
-      eg_active[elem] = eg_body[elem] & (x_vm_q | v0_bits[elem]) &
-                        (~x_slup_q | (from_rel <= $signed({6'd0, elem[3:0]})));
-    end
-  end
-
-  // Element access helpers
-  function [63:0] elem_get;
-    input [DATA_W-1:0] data;
-    input [1:0] sew;
-    input [3:0] idx;
-    begin
-      case (sew)
-        2'd0: elem_get = {56'd0, data[8*idx+:8]};
-        2'd1: elem_get = {48'd0, data[16*idx[2:0]+:16]};
-        2'd2: elem_get = {32'd0, data[32*idx[1:0]+:32]};
-        default: elem_get = data[64*idx[0]+:64];
-      endcase
-    end
-  endfunction
-
-  function [DATA_W-1:0] elem_put;
-    input [DATA_W-1:0] data;
-    input [63:0] value;
-    input [1:0] sew;
-    input [3:0] idx;
-    reg [2:0] mask;
-    reg [2:0] pick;
-    integer b;
-    begin
-      elem_put = data;
-      mask = (3'd1 << sew) - 3'd1;
-      for (b = 0; b < BYTES; b = b + 1) begin
-        pick = b[2:0] & mask;
-        if ((b[3:0] >> sew) == idx) elem_put[8*b+:8] = value[8*pick+:8];
-      end
-    end
-  endfunction
-
-  function [BYTES-1:0] elem_bytes;
-    input [15:0] elems;
-    input [1:0] sew;
-    integer b;
-    begin
-      for (b = 0; b < BYTES; b = b + 1) begin
-        elem_bytes[b] = elems[b[3:0]>>sew];
-      end
-    end
-  endfunction
-
-  // Write stage
-  reg w_valid_q;
-  reg w_write_q;
-  reg [EG_W-1:0] w_eg_q;
-  reg [DATA_W-1:0] w_data_q;
-  reg [BYTES-1:0] w_be_q;
-  reg w_last_q;
-  reg [ID_W-1:0] w_id_q;
-  reg [CNT_W-1:0] w_prog_q;
-  reg [63:0] w_scalar_q;
-  reg [4:0] w_fflags_q;
-
-  wire w_fire = prm_wr_req_o & prm_wr_gnt_i;
-  wire w_leave = w_fire | (w_valid_q & ~w_write_q);
-  wire w_free = ~w_valid_q | w_leave;
+  wire w_valid;
+  wire w_free;
 
   // Slide data
   wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q) & (~x_slup_q | (x_d_q >= x_offset_eg_q));
   wire [DATA_W-1:0] slide_hi = a_avail ? a_head : {DATA_W{1'b0}};
-  wire [2*DATA_W-1:0] slide_pair = {slide_hi, x_window_q};
-  wire [2*DATA_W-1:0] slide_all = slide_pair >> {x_slide_bytes_q, 3'd0};
-  reg [DATA_W-1:0] slide_data;
-  reg [VL_W-1:0] byte_elem;
-  reg [3:0] byte_idx4;
-  reg [2:0] scalar_pick;
-  integer b;
-
-  always @* begin
-    slide_data = slide_all[0+:DATA_W];
-    for (b = 0; b < BYTES; b = b + 1) begin
-      byte_idx4   = b[3:0];
-      byte_elem   = x_base + {5'd0, byte_idx4 >> x_sew_q};
-      scalar_pick = byte_idx4[2:0] & x_byte_mask[2:0];
-      if ((x_kind_q == KDY_PRM_SLDN) && (byte_elem >= x_zero_from_q)) slide_data[8*b+:8] = 8'd0;
-      if (x_sub_q[0] && (((x_kind_q == KDY_PRM_SLDN) && (byte_elem == x_hi_q - 1'b1)) ||
-                         ((x_kind_q == KDY_PRM_SLUP) && (byte_elem == 9'd0)))) begin
-        slide_data[8*b+:8] = x_scalar_q[8*scalar_pick+:8];
-      end
-    end
-  end
-
-  // Index and element-number results
-  reg [15:0] iota_chunk;
-
-  always @* begin
-    iota_chunk = 16'd0;
-    for (row = 0; row < 8; row = row + 1) begin
-      if (x_base[6:4] == row[2:0]) iota_chunk = a_head[16*row+:16];
-    end
-  end
-
-  wire [15:0] iota_window = iota_chunk >> x_base[3:0];
-  wire [15:0] iota_bits = iota_window & eg_active;
-  reg [VL_W-1:0] iota_val[0:15];
-  reg [3:0] count_byte;
-  reg [4:0] iota_run;
-  reg [DATA_W-1:0] count_data;
-  reg [VL_W-1:0] count_val;
-
-  always @* begin
-    iota_run = 5'd0;
-    for (elem = 0; elem < 16; elem = elem + 1) begin
-      iota_val[elem] = x_count_q + {4'd0, iota_run};
-      iota_run = iota_run + {4'd0, iota_bits[elem]};
-    end
-    for (b = 0; b < BYTES; b = b + 1) begin
-      count_byte = b[3:0];
-      count_val = (x_kind_q == KDY_PRM_VID) ? x_base + {5'd0, count_byte >> x_sew_q} :
-                  iota_val[count_byte>>x_sew_q];
-      case (count_byte & x_byte_mask)
-        4'd0: count_data[8*b+:8] = count_val[7:0];
-        4'd1: count_data[8*b+:8] = {7'd0, count_val[8]};
-        default: count_data[8*b+:8] = 8'd0;
-      endcase
-    end
-  end
 
   // Mask group step
   wire [DATA_W-1:0] mask_data;
@@ -694,125 +373,15 @@ module kdy_prm (
       .acc_o        (red_acc)
   );
 
-  // Gather element stage, one element per cycle
-  reg g2_valid_q;
-  reg g2_read_q;
-  reg g2_active_q;
-  reg g2_complete_q;
-  reg g2_last_q;
-  reg [3:0] g2_slot_q;
-  reg [3:0] g2_src_slot_q;
-  reg [EG_W-1:0] g2_eg_q;
-  reg [CNT_W-1:0] g2_prog_q;
-
-  wire gather_vv = x_need_b_q;
-  wire [3:0] x_slot_elem = x_elem_q[3:0] & x_epe_mask;
-  wire x_elem_last = (x_elem_q == x_hi_q - 1'b1);
-  wire [63:0] gather_index = x_sub_q[0] ? elem_get(
-      b_head, 2'd1, {1'b0, x_elem_q[2:0]}
-  ) : gather_vv ? elem_get(
-      b_head, x_sew_q, x_slot_elem
-  ) : x_scalar_q;
-  wire gather_in_range = (gather_index[63:VL_W] == {(64 - VL_W) {1'b0}}) &
-                         (gather_index[VL_W-1:0] < x_vlmax_q);
-  wire gather_active = x_vm_q | v0_elem;
-  wire gather_read = gather_active & gather_in_range;
-  wire [VL_W-1:0] gather_src_eg = gather_index[VL_W-1:0] >> x_epe_log;
-  wire gather_complete = (x_slot_elem == x_epe_mask) | x_elem_last;
-  wire [VL_W-1:0] gather_d = x_elem_q >> x_epe_log;
-  wire gather_idx_end = x_sub_q[0] ? (x_elem_q[2:0] == 3'd7) : (x_slot_elem == x_epe_mask);
-
-  // Request stage. The source EG of each element is registered before its
-  // scoreboard check, because the index select and the bound compare in front
-  // of the check and the bank arbiter miss the cycle.
-  reg g1_read_q;
-  reg g1_active_q;
-  reg g1_complete_q;
-  reg g1_last_q;
-  reg [3:0] g1_slot_q;
-  reg [3:0] g1_src_slot_q;
-  reg [EG_W-1:0] g1_src_eg_q;
-  reg [EG_W-1:0] g1_eg_q;
-  reg [CNT_W-1:0] g1_prog_q;
-
-  // Send the last element of an EG only while the write register is empty, because
-  // the arriving element cannot be held
-  wire g1_room = ~g1_complete_q | (~w_valid_q & ~(g2_valid_q & g2_complete_q));
-  wire g1_ready = g1_valid_q & g1_room;
-  wire g1_go = g1_ready & (~g1_read_q | (prm_chk_ok_i[CHK_A] & prm_rd_gnt_i[0]));
-  wire g1_free = ~g1_valid_q | g1_go;
-  wire gather_more = (x_elem_q != x_hi_q);
-  wire gather_go = x_gather & gather_more & (~gather_vv | b_valid) & v0_ok & g1_free;
-
-  assign prm_chk_valid_o[CHK_A] = g1_valid_q ? g1_ready & g1_read_q : fetch_a_chk_valid;
-  assign prm_chk_id_o[CHK_A*ID_W+:ID_W] = g1_valid_q ? x_id_q : fetch_a_chk_id;
-  assign prm_chk_eg_o[CHK_A*EG_W+:EG_W] = g1_valid_q ? g1_src_eg_q : fetch_a_chk_eg;
-  assign prm_rd_req_o[0] = g1_valid_q ? g1_ready & g1_read_q & prm_chk_ok_i[CHK_A] : fetch_a_rd_req;
-  assign prm_rd_eg_o[0+:EG_W] = g1_valid_q ? g1_src_eg_q : fetch_a_rd_eg;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      g1_valid_q <= 1'b0;
-      g2_valid_q <= 1'b0;
-    end else begin
-      if (gather_go) g1_valid_q <= 1'b1;
-      else if (g1_go) g1_valid_q <= 1'b0;
-      g2_valid_q <= g1_go;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (gather_go) begin
-      g1_read_q     <= gather_read;
-      g1_active_q   <= gather_active;
-      g1_complete_q <= gather_complete;
-      g1_last_q     <= x_elem_last;
-      g1_slot_q     <= x_slot_elem;
-      g1_src_slot_q <= gather_index[3:0] & x_epe_mask;
-      g1_src_eg_q   <= x_s2_base_q + gather_src_eg[EG_W-1:0];
-      g1_eg_q       <= x_dst_base_q + gather_d[EG_W-1:0];
-      g1_prog_q     <= gather_d[CNT_W-1:0] + 1'b1;
-    end
-    if (g1_go) begin
-      g2_read_q     <= g1_read_q;
-      g2_active_q   <= g1_active_q;
-      g2_complete_q <= g1_complete_q;
-      g2_last_q     <= g1_last_q;
-      g2_slot_q     <= g1_slot_q;
-      g2_src_slot_q <= g1_src_slot_q;
-      g2_eg_q       <= g1_eg_q;
-      g2_prog_q     <= g1_prog_q;
-    end
-  end
-
-  wire [63:0] g2_value = g2_read_q ? elem_get(
-      prm_rd_data_i[0+:DATA_W], x_sew_q, g2_src_slot_q
-  ) : 64'd0;
-  wire [DATA_W-1:0] g2_data = g2_active_q ? elem_put(
-      asm_data_q, g2_value, x_sew_q, g2_slot_q
-  ) : asm_data_q;
-  wire [BYTES-1:0] g2_be = asm_be_q | (g2_active_q ? elem_bytes(
-      16'd1 << g2_slot_q, x_sew_q
-  ) : 16'd0);
-
   // Step control of the execute stage
   wire x_eg_last = (x_d_q == x_d_last_q);
   wire x_slide = (x_kind_q == KDY_PRM_MOVE) | (x_kind_q == KDY_PRM_SLDN) | (x_kind_q == KDY_PRM_SLUP);
   wire [VL_W-1:0] x_base_next = x_base + {4'd0, x_epe_mask} + 9'd1;
   wire iota_mask_end = x_eg_last | (x_base_next[6:0] == 7'd0);
-  wire [63:0] fred_elem = elem_get(a_head, x_sew_q, x_slot_elem);
   wire fred_dbl_add = (x_sew_q == 2'd3) | x_wide_q;
   wire [1:0] fred_op = x_sub_q[1] ? (x_sub_q[0] ? KDY_PRM_FOP_MAX : KDY_PRM_FOP_MIN) : KDY_PRM_FOP_ADD;
   wire fred_widen = x_wide_q & ~x_fstage_q;
-  wire [3:0] compress_slot = x_count_q[3:0] & x_epe_mask;
-  wire compress_sel = b_head[x_elem_q[6:0]];
-  wire compress_fill = compress_sel & (compress_slot == x_epe_mask);
-  wire [DATA_W-1:0] compress_data = elem_put(
-      asm_data_q, elem_get(a_head, x_sew_q, x_slot_elem), x_sew_q, compress_slot
-  );
-  wire [BYTES-1:0] compress_be = asm_be_q | elem_bytes(16'd1 << compress_slot, x_sew_q);
   wire [1:0] result_width = x_red_kind ? red_width : x_sew_q;
-  wire [BYTES-1:0] elem0_be = elem_bytes(16'd1, result_width);
 
   // Scalar results
   reg [63:0] mvxs_value;
@@ -825,6 +394,108 @@ module kdy_prm (
       default: mvxs_value = a_head[63:0];
     endcase
   end
+
+  // Element engine
+  wire [BYTES-1:0] eg_be;
+  wire [DATA_W-1:0] slide_data;
+  wire [DATA_W-1:0] count_data;
+  wire [4:0] iota_run;
+  wire [3:0] x_slot_elem;
+  wire x_elem_last;
+  wire gather_go;
+  wire gather_active;
+  wire gather_idx_end;
+  wire g1_go;
+  wire g1_last;
+  wire g2_valid;
+  wire g2_complete;
+  wire [EG_W-1:0] g2_eg;
+  wire [CNT_W-1:0] g2_prog;
+  wire g2_last;
+  wire [DATA_W-1:0] g2_data;
+  wire [BYTES-1:0] g2_be;
+  wire [63:0] fred_elem;
+  wire compress_sel;
+  wire compress_fill;
+  wire [DATA_W-1:0] compress_data;
+  wire [BYTES-1:0] compress_be;
+  wire [BYTES-1:0] elem0_be;
+
+  kdy_prm_elem u_elem (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .kind_i(x_kind_q),
+      .sub_i(x_sub_q),
+      .sew_i(x_sew_q),
+      .vm_i(x_vm_q),
+      .scalar_i(x_scalar_q),
+      .hi_i(x_hi_q),
+      .vlmax_i(x_vlmax_q),
+      .zero_from_i(x_zero_from_q),
+      .slup_i(x_slup_q),
+      .need_b_i(x_need_b_q),
+      .s2_base_i(x_s2_base_q),
+      .dst_base_i(x_dst_base_q),
+      .id_i(x_id_q),
+      .base_i(x_base),
+      .lo_rel_i(lo_rel),
+      .hi_rel_i(hi_rel),
+      .from_rel_i(from_rel),
+      .elem_i(x_elem_q),
+      .count_i(x_count_q),
+      .result_width_i(result_width),
+      .v0_i(vrf_v0_i),
+      .v0_ok_i(v0_ok),
+      .slide_hi_i(slide_hi),
+      .window_i(x_window_q),
+      .slide_bytes_i(x_slide_bytes_q),
+      .a_head_i(a_head),
+      .b_head_i(b_head),
+      .b_valid_i(b_valid),
+      .asm_data_i(asm_data_q),
+      .asm_be_i(asm_be_q),
+      .gather_i(x_gather),
+      .w_valid_i(w_valid),
+      .fetch_chk_valid_i(opq_chk_valid[0]),
+      .fetch_chk_id_i(opq_chk_id[0+:ID_W]),
+      .fetch_chk_eg_i(opq_chk_eg[0+:EG_W]),
+      .fetch_rd_req_i(opq_rd_req[0]),
+      .fetch_rd_eg_i(opq_rd_eg[0+:EG_W]),
+      .chk_valid_o(prm_chk_valid_o[CHK_A]),
+      .chk_id_o(prm_chk_id_o[CHK_A*ID_W+:ID_W]),
+      .chk_eg_o(prm_chk_eg_o[CHK_A*EG_W+:EG_W]),
+      .chk_ok_i(prm_chk_ok_i[CHK_A]),
+      .rd_req_o(prm_rd_req_o[0]),
+      .rd_eg_o(prm_rd_eg_o[0+:EG_W]),
+      .rd_gnt_i(prm_rd_gnt_i[0]),
+      .rd_data_i(prm_rd_data_i[0+:DATA_W]),
+      .eg_active_o(eg_active),
+      .eg_be_o(eg_be),
+      .slide_data_o(slide_data),
+      .count_data_o(count_data),
+      .iota_run_o(iota_run),
+      .slot_elem_o(x_slot_elem),
+      .elem_last_o(x_elem_last),
+      .gather_go_o(gather_go),
+      .gather_active_o(gather_active),
+      .gather_idx_end_o(gather_idx_end),
+      .g1_valid_o(g1_valid),
+      .g1_go_o(g1_go),
+      .g1_last_o(g1_last),
+      .g2_valid_o(g2_valid),
+      .g2_complete_o(g2_complete),
+      .g2_eg_o(g2_eg),
+      .g2_prog_o(g2_prog),
+      .g2_last_o(g2_last),
+      .g2_data_o(g2_data),
+      .g2_be_o(g2_be),
+      .fred_elem_o(fred_elem),
+      .compress_sel_o(compress_sel),
+      .compress_fill_o(compress_fill),
+      .compress_data_o(compress_data),
+      .compress_be_o(compress_be),
+      .elem0_be_o(elem0_be)
+  );
 
   wire [VL_W-1:0] cpop_total = x_count_q + {1'b0, mask_count};
   wire [63:0] first_value = x_found_q ? {56'd0, x_first_idx_q} :
@@ -854,7 +525,7 @@ module kdy_prm (
     push = 1'b0;
     push_write = 1'b1;
     push_data = slide_data;
-    push_be = elem_bytes(eg_active, x_sew_q);
+    push_be = eg_be;
     push_last = x_eg_last;
     push_scalar = 64'd0;
     pop_a = 1'b0;
@@ -955,8 +626,8 @@ module kdy_prm (
           default: begin
             // Gather steps run in the element stage above
             x_go   = gather_go;
-            pop_b  = gather_go & gather_vv & (gather_idx_end | x_elem_last);
-            x_turn = g1_go & g1_last_q;
+            pop_b  = gather_go & x_need_b_q & (gather_idx_end | x_elem_last);
+            x_turn = g1_go & g1_last;
           end
         endcase
       end
@@ -1025,8 +696,8 @@ module kdy_prm (
       x_phase_q <= PH_IDLE;
       x_slot_q  <= 1'b0;
     end else if (x_load) begin
-      if (pq_kind_q[x_slot_q] == KDY_PRM_FRED) x_phase_q <= PH_AGE;
-      else if (pq_prime_q[x_slot_q]) x_phase_q <= PH_PRIME;
+      if (pq_kind == KDY_PRM_FRED) x_phase_q <= PH_AGE;
+      else if (pq_prime) x_phase_q <= PH_PRIME;
       else x_phase_q <= PH_RUN;
     end else begin
       x_phase_q <= x_phase_next;
@@ -1036,26 +707,25 @@ module kdy_prm (
 
   // A funnel moves the window pair down by the slide's byte shift, or by a
   // whole EG for a slide-up and for a copy without a window
-  wire slot_up = (pq_kind_q[x_slot_q] == KDY_PRM_SLUP);
-  wire [4:0] slot_shift = {1'b0, pq_shift_q[x_slot_q]};
-  wire [4:0] slot_slide_bytes = !pq_prime_q[x_slot_q] ? 5'd16 :
-                                slot_up ? 5'd16 - slot_shift : slot_shift;
+  wire slot_up = (pq_kind == KDY_PRM_SLUP);
+  wire [4:0] slot_shift = {1'b0, pq_shift};
+  wire [4:0] slot_slide_bytes = !pq_prime ? 5'd16 : slot_up ? 5'd16 - slot_shift : slot_shift;
 
   // Track the first element of the current EG and the element bounds relative
   // to it in registers, which keeps an adder off the element masks
-  wire x_d_step = (push && !g2_valid_q) || (x_run && x_go && x_mask_kind);
+  wire x_d_step = (push && !g2_valid) || (x_run && x_go && x_mask_kind);
   wire x_base_step = x_red_kind ? pop_a : x_d_step;
   wire [VL_W-1:0] x_epe = 9'd16 >> x_sew_q;
-  wire slot_red = (pq_kind_q[x_slot_q] == KDY_PRM_RED) | (pq_kind_q[x_slot_q] == KDY_PRM_FRED);
-  wire [CNT_W-1:0] slot_first = slot_red ? pq_a_first_q[x_slot_q] : pq_d_first_q[x_slot_q];
-  wire [VL_W-1:0] slot_base = {4'd0, slot_first} << (3'd4 - {1'b0, pq_sew_q[x_slot_q]});
+  wire slot_red = (pq_kind == KDY_PRM_RED) | (pq_kind == KDY_PRM_FRED);
+  wire [CNT_W-1:0] slot_first = slot_red ? pq_a_first : pq_d_first;
+  wire [VL_W-1:0] slot_base = {4'd0, slot_first} << (3'd4 - {1'b0, pq_sew});
 
   always @(posedge clk_i) begin
     if (x_load) begin
       x_base_q <= slot_base;
-      lo_rel   <= $signed({1'b0, pq_lo_q[x_slot_q]}) - $signed({1'b0, slot_base});
-      hi_rel   <= $signed({1'b0, pq_hi_q[x_slot_q]}) - $signed({1'b0, slot_base});
-      from_rel <= $signed({1'b0, pq_zero_from_q[x_slot_q]}) - $signed({1'b0, slot_base});
+      lo_rel   <= $signed({1'b0, pq_lo}) - $signed({1'b0, slot_base});
+      hi_rel   <= $signed({1'b0, pq_hi}) - $signed({1'b0, slot_base});
+      from_rel <= $signed({1'b0, pq_zero_from}) - $signed({1'b0, slot_base});
     end else if (x_base_step) begin
       x_base_q <= x_base_q + x_epe;
       lo_rel   <= lo_rel - $signed({1'b0, x_epe});
@@ -1067,29 +737,29 @@ module kdy_prm (
   // Load the instruction controls when the slot is entered
   always @(posedge clk_i) begin
     if (x_load) begin
-      x_kind_q <= pq_kind_q[x_slot_q];
+      x_kind_q <= pq_kind;
       x_red_kind_q <= slot_red;
       x_slup_q <= slot_up;
-      x_sub_q <= pq_sub_q[x_slot_q];
-      x_wide_q <= pq_wide_q[x_slot_q];
-      x_vm_q <= pq_vm_q[x_slot_q];
-      x_sew_q <= pq_sew_q[x_slot_q];
-      x_scalar_q <= pq_scalar_q[x_slot_q];
-      x_lo_q <= pq_lo_q[x_slot_q];
-      x_hi_q <= pq_hi_q[x_slot_q];
-      x_vlmax_q <= pq_vlmax_q[x_slot_q];
-      x_zero_from_q <= pq_zero_from_q[x_slot_q];
-      x_offset_eg_q <= pq_offset_eg_q[x_slot_q];
+      x_sub_q <= pq_sub;
+      x_wide_q <= pq_wide;
+      x_vm_q <= pq_vm;
+      x_sew_q <= pq_sew;
+      x_scalar_q <= pq_scalar;
+      x_lo_q <= pq_lo;
+      x_hi_q <= pq_hi;
+      x_vlmax_q <= pq_vlmax;
+      x_zero_from_q <= pq_zero_from;
+      x_offset_eg_q <= pq_offset_eg;
       x_slide_bytes_q <= slot_slide_bytes;
-      x_prime_zero_q <= pq_prime_zero_q[x_slot_q];
-      x_d_last_q <= pq_d_last_q[x_slot_q];
-      x_need_a_q <= pq_need_a_q[x_slot_q];
-      x_need_b_q <= pq_need_b_q[x_slot_q];
-      x_a_last_q <= pq_a_last_q[x_slot_q];
-      x_dst_base_q <= pq_dst_base_q[x_slot_q];
-      x_s2_base_q <= pq_s2_base_q[x_slot_q];
-      x_id_q <= pq_id_q[x_slot_q];
-      x_frm_q <= pq_frm_q[x_slot_q];
+      x_prime_zero_q <= pq_prime_zero;
+      x_d_last_q <= pq_d_last;
+      x_need_a_q <= pq_need_a;
+      x_need_b_q <= pq_need_b;
+      x_a_last_q <= pq_a_last;
+      x_dst_base_q <= pq_dst_base;
+      x_s2_base_q <= pq_s2_base;
+      x_id_q <= pq_id;
+      x_frm_q <= pq_frm;
     end
   end
 
@@ -1108,9 +778,9 @@ module kdy_prm (
       x_fflags_q    <= 5'd0;
       asm_be_q      <= {BYTES{1'b0}};
     end else if (x_load) begin
-      x_d_q      <= pq_d_first_q[x_slot_q];
-      x_src_q    <= pq_a_first_q[x_slot_q];
-      x_elem_q   <= (pq_kind_q[x_slot_q] == KDY_PRM_GATHER) ? pq_lo_q[x_slot_q] : {VL_W{1'b0}};
+      x_d_q      <= pq_d_first;
+      x_src_q    <= pq_a_first;
+      x_elem_q   <= (pq_kind == KDY_PRM_GATHER) ? pq_lo : {VL_W{1'b0}};
       x_first_q  <= 1'b1;
       x_count_q  <= {VL_W{1'b0}};
       x_found_q  <= 1'b0;
@@ -1145,8 +815,8 @@ module kdy_prm (
       end
 
       // Collect gathered and compressed elements, and start empty after each write
-      if (g2_valid_q) begin
-        asm_be_q <= g2_complete_q ? {BYTES{1'b0}} : g2_be;
+      if (g2_valid) begin
+        asm_be_q <= g2_complete ? {BYTES{1'b0}} : g2_be;
       end else if (x_run && x_go && x_kind_q == KDY_PRM_COMPRESS && compress_sel) begin
         asm_be_q <= compress_fill ? {BYTES{1'b0}} : compress_be;
       end else if (x_phase_q == PH_FLUSH && push) begin
@@ -1158,8 +828,8 @@ module kdy_prm (
   always @(posedge clk_i) begin
     if (x_load) begin
       asm_data_q <= {DATA_W{1'b0}};
-    end else if (g2_valid_q) begin
-      asm_data_q <= g2_complete_q ? {DATA_W{1'b0}} : g2_data;
+    end else if (g2_valid) begin
+      asm_data_q <= g2_complete ? {DATA_W{1'b0}} : g2_data;
     end else if (x_run && x_go && x_kind_q == KDY_PRM_COMPRESS && compress_sel) begin
       asm_data_q <= compress_fill ? {DATA_W{1'b0}} : compress_data;
     end
@@ -1176,62 +846,48 @@ module kdy_prm (
     end
   end
 
-  // Load the write stage from the element stage or the execute stage
-  wire w_push = push | (g2_valid_q & g2_complete_q);
+  // Write stage
+  kdy_prm_wb u_wb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .id_i(x_id_q),
+      .x_push_i(push),
+      .x_write_i(push_write),
+      .x_eg_i(x_dst_base_q + {1'b0, x_d_q}),
+      .x_data_i(push_data),
+      .x_be_i(push_be),
+      .x_last_i(push_last),
+      .x_prog_i(x_d_q + 1'b1),
+      .x_scalar_i(push_scalar),
+      .x_fflags_i((x_phase_q == PH_FLUSH) ? x_fflags_q : 5'd0),
+      .g2_push_i(g2_valid & g2_complete),
+      .g2_eg_i(g2_eg),
+      .g2_data_i(g2_data),
+      .g2_be_i(g2_be),
+      .g2_last_i(g2_last),
+      .g2_prog_i(g2_prog),
+      .chk_valid_o(prm_chk_valid_o[CHK_W]),
+      .chk_id_o(prm_chk_id_o[CHK_W*ID_W+:ID_W]),
+      .chk_eg_o(prm_chk_eg_o[CHK_W*EG_W+:EG_W]),
+      .chk_ok_i(prm_chk_ok_i[CHK_W]),
+      .wr_req_o(prm_wr_req_o),
+      .wr_eg_o(prm_wr_eg_o),
+      .wr_data_o(prm_wr_data_o),
+      .wr_be_o(prm_wr_be_o),
+      .wr_gnt_i(prm_wr_gnt_i),
+      .valid_o(w_valid),
+      .free_o(w_free),
+      .dst_upd_valid_o(prm_dst_upd_valid_o),
+      .dst_upd_id_o(prm_dst_upd_id_o),
+      .dst_upd_prog_o(prm_dst_upd_prog_o),
+      .done_o(done_fire),
+      .done_id_o(prm_done_id_o),
+      .done_fflags_o(prm_done_fflags_o),
+      .done_scalar_o(prm_done_scalar_o)
+  );
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-    end else if (w_push) begin
-      w_valid_q <= 1'b1;
-    end else if (w_leave) begin
-      w_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (g2_valid_q && g2_complete_q) begin
-      w_write_q  <= 1'b1;
-      w_eg_q     <= g2_eg_q;
-      w_data_q   <= g2_data;
-      w_be_q     <= g2_be;
-      w_last_q   <= g2_last_q;
-      w_prog_q   <= g2_prog_q;
-      w_scalar_q <= 64'd0;
-      w_fflags_q <= 5'd0;
-      w_id_q     <= x_id_q;
-    end else if (push) begin
-      w_write_q  <= push_write;
-      w_eg_q     <= x_dst_base_q + {1'b0, x_d_q};
-      w_data_q   <= push_data;
-      w_be_q     <= push_be;
-      w_last_q   <= push_last;
-      w_prog_q   <= x_d_q + 1'b1;
-      w_scalar_q <= push_scalar;
-      w_fflags_q <= (x_phase_q == PH_FLUSH) ? x_fflags_q : 5'd0;
-      w_id_q     <= x_id_q;
-    end
-  end
-
-  assign prm_chk_valid_o[CHK_W] = w_valid_q & w_write_q;
-  assign prm_chk_id_o[CHK_W*ID_W+:ID_W] = w_id_q;
-  assign prm_chk_eg_o[CHK_W*EG_W+:EG_W] = w_eg_q;
   assign prm_chk_write_o = 5'b10000;
-
-  assign prm_wr_req_o = w_valid_q & w_write_q & prm_chk_ok_i[CHK_W];
-  assign prm_wr_eg_o = w_eg_q;
-  assign prm_wr_data_o = w_data_q;
-  assign prm_wr_be_o = w_be_q;
-
-  // Done replaces the progress update of the final write
-  assign done_fire = w_valid_q & w_last_q & w_leave;
-  assign prm_dst_upd_valid_o = w_fire & ~w_last_q;
-  assign prm_dst_upd_id_o = w_id_q;
-  assign prm_dst_upd_prog_o = w_prog_q;
   assign prm_done_valid_o = done_fire;
-  assign prm_done_id_o = w_id_q;
-  assign prm_done_fflags_o = w_fflags_q;
-  assign prm_done_scalar_o = w_scalar_q;
 
   // Every source counts as unread until done, because gathers, slides and
   // reductions read their sources out of order
@@ -1239,11 +895,9 @@ module kdy_prm (
   assign prm_src_upd_id_o = {ID_W{1'b0}};
   assign prm_src_upd_prog_o = {(KDY_SRCS * CNT_W) {1'b0}};
 
-  // Source progress goes unreported, and the wide shift results keep one half
+  // Only the checker reads the head id
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, fetch_prog_valid, fetch_prog_slot, fetch_prog, slide_all[255:128],
-                     gather_src_eg[8:6], gather_d[8:6],
-                     x_base_next[8:7]};
+  wire unused_ok = &{1'b0, pq_head_id, x_base_next[8:7]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
