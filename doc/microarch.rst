@@ -432,12 +432,36 @@ FP pipe
 -------
 
 ``kdy_fpu`` follows the integer pipe's plan. It holds the two-entry pipe
-queue, the decoder (``kdy_fpu_dec``), operand queues for vs2 (A), vs1 (B)
-and the old destination (C), an execute slot, an operand stage, two FMA
-lanes (``kdy_fpu_fma``) and two lanes for the other operations
-(``kdy_fpu_lane``) side by side, the divide sequencer with the shared
-divider, and the write stage (``kdy_fpu_wb``). The operand queues hold three
-EGs for A and B and two for C.
+queue and the execute slot, which steps through the micro-ops of the head
+instruction, and instantiates the rest of the pipe:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``kdy_fpu_dec``
+     - issue decode into the unit, the operation and the operand routing
+   * - ``kdy_fpu_fetch``
+     - the operand queues (``kdy_alu_fetch``) for vs2 (A), vs1 (B) and the
+       old destination (C), and the source progress reports
+   * - ``kdy_fpu_opnd``
+     - operand routing for each unit, with the binary32 widening
+       (``kdy_fpu_widen``) and the FMA sign flips
+   * - ``kdy_fpu_exec``
+     - the operand stage and its tags, and the reduction port, with the
+       lanes, the divide sequencer, the shared divider and the write stage
+       below it
+   * - ``kdy_fpu_fma``
+     - the fused multiply-add of one 64-bit lane
+   * - ``kdy_fpu_lane``
+     - the other operations of one 64-bit lane
+   * - ``kdy_fpu_dseq``
+     - divide and square root sequencing, one element at a time
+   * - ``kdy_fpu_wb``
+     - result assembly, the old mask merge and the write register
+
+The operand queues hold three EGs for A and B and two for C.
 
 A micro-op covers one EG of the widest element of the instruction: four
 elements at 32 bits and two at 64 bits. A widening instruction reads each

@@ -12,4 +12,6 @@ rtl/fpu/kdy_fpu_dseq.v
 rtl/fpu/kdy_fpu_dec.v
 rtl/fpu/kdy_fpu_opnd.v
 rtl/fpu/kdy_fpu_wb.v
+rtl/fpu/kdy_fpu_fetch.v
+rtl/fpu/kdy_fpu_exec.v
 rtl/fpu/kdy_fpu.v
