@@ -97,7 +97,7 @@ module kdy_vrf (
   genvar b;
   generate
     for (b = 0; b < KDY_BANKS; b = b + 1) begin : g_bank
-      kdy_vrf_rdarb #(
+      kdy_vrf_rrarb #(
           .PORTS(KDY_VRF_RD_PORTS)
       ) u_rdarb (
           .clk_i (clk_i),

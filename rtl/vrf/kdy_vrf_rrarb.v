@@ -1,6 +1,6 @@
-// Register file read arbiter
+// Register file round-robin arbiter
 
-module kdy_vrf_rdarb #(
+module kdy_vrf_rrarb #(
     parameter PORTS = 4
 ) (
     clk_i,
