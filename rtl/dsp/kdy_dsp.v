@@ -424,7 +424,7 @@ module kdy_dsp (
   reg [KDY_VL_W-1:0] iss_evl;
   wire iss_whole_move = (iss_pipe_q == KDY_PIPE_PRM) &&
                         (iss_bus_q[KDY_ISS_INSN+12+:3] == KDY_F3_OPIVI) &&
-                        (iss_bus_q[KDY_ISS_INSN+26+:6] == KDY_F6_VSMUL);
+                        (iss_bus_q[KDY_ISS_INSN+26+:6] == KDY_F6_VMVNR);
   wire [KDY_VL_W-1:0] move_evl = ({6'd0, iss_bus_q[KDY_ISS_INSN+15+:3]} + 9'd1) <<
                                  (3'd5 - {1'b0, iss_bus_q[KDY_ISS_SEW+:2]});
 

@@ -81,6 +81,7 @@ localparam [5:0] KDY_F6_VSSUBU    = 6'b100010;
 localparam [5:0] KDY_F6_VSSUB     = 6'b100011;
 localparam [5:0] KDY_F6_VSLL      = 6'b100101;
 localparam [5:0] KDY_F6_VSMUL     = 6'b100111;
+localparam [5:0] KDY_F6_VMVNR     = 6'b100111;
 localparam [5:0] KDY_F6_VSRL      = 6'b101000;
 localparam [5:0] KDY_F6_VSRA      = 6'b101001;
 localparam [5:0] KDY_F6_VSSRL     = 6'b101010;

@@ -103,7 +103,7 @@ module kdy_prm_dec (
           dec_sub_o  = {2'b00, form_v};
         end
         KDY_F6_VSLIDEDOWN: dec_kind_o = KDY_PRM_SLDN;
-        KDY_F6_VSMUL: dec_kind_o = KDY_PRM_MOVE;
+        KDY_F6_VMVNR: dec_kind_o = KDY_PRM_MOVE;
         6'b110000, 6'b110001: begin
           dec_kind_o = KDY_PRM_RED;
           dec_sub_o  = {2'b00, funct6[0]};
