@@ -77,8 +77,9 @@ run_one() {
 
 # Judge one finished test and print its line
 judge() {
-  local name=$1 status seconds summary
-  read -r status seconds <"$build/logs/$name.status"
+  local name=$1 status=1 seconds=0 summary
+  # A test with no status file never finished, so it counts as failed
+  [[ -f "$build/logs/$name.status" ]] && read -r status seconds <"$build/logs/$name.status"
   summary=$(grep -m1 -E '^\[tb\] (PASS|FAIL)' "$build/logs/$name.log" || true)
   if [[ $status -eq 0 && "$summary" == *PASS* ]]; then
     passed=$((passed + 1))
