@@ -265,10 +265,18 @@ cycle.
      - read 3
    * - address check index
      - read 4
+   * - FP pipe source A, B, C
+     - read 5, 6, 7
+   * - permute pipe source A, B, C
+     - read 8, 9, 10
    * - integer pipe result
      - write 0
    * - load unit writeback
      - write 1
+   * - FP pipe result
+     - write 2
+   * - permute pipe result
+     - write 3
 
 Reads are arbitrated round robin per bank. Each bank arbiter keeps a mask of
 the ports above its last winner and grants the lowest masked request, or the
@@ -277,9 +285,11 @@ in parallel, so the grant does not ripple through the eleven ports behind the
 scoreboard check. The bank that answers each granted read is held one-hot, and
 the returned data passes a single AND-OR level on its way to the pipes.
 
-On writes, the integer pipe wins
-a bank over the load unit, unless the load unit has lost that bank for
-``KDY_VRF_WR_AGE`` cycles in a row. ``vrf_v0`` is the 256-bit content of v0,
+On writes, the execution pipes (integer, FP and permute) win a bank over
+the load unit, unless the load unit has lost that bank for
+``KDY_VRF_WR_AGE`` cycles in a row. Among themselves they take turns through
+the same round-robin arbiter (``kdy_vrf_rrarb``) as the reads, and a cycle
+that the load unit wins leaves their turn order unchanged. ``vrf_v0`` is the 256-bit content of v0,
 updated at the edge of any write to EG 0 or 1.
 
 The per-bank write signals ``bank_wr_en[b]``, ``bank_wr_row[4b +: 4]``,
