@@ -425,6 +425,15 @@ changes (vstart, vl, vtype, registers and memory keep their values):
   section 5.2 allows (a mask destination may overlap only the lowest
   register of a source group; vzext and vsext only the highest part of the
   destination group when the source EMUL is at least 1),
+* a register read at two EEWs by one instruction (RVV 1.0 section 5.2).
+  The sources are counted with their EEW: vs1, vs2 and vs3 groups, the
+  destination group of the multiply-add forms (which is also read), and
+  v0 at EEW 1 when vm = 0 or when v0 carries the carry or merge select.
+  Examples are vwadd.wv or vnsrl.wv with vs1 inside the vs2 group,
+  vadd.vv v1, v0, v2, v0.t, vwmacc.vv with vs1 or vs2 inside the
+  destination group, an indexed store whose data and index groups share
+  a register at different EEWs, and vcompress.vm or vrgatherei16.vv
+  (at SEW other than 16) with vs1 inside the vs2 group,
 * a masked instruction (vm = 0) with vd = v0 whose destination is not a
   mask, and vadc or vsbc with vd = v0,
 * whole-register loads and stores with nf not 1, 2, 4 or 8, or vd not a
@@ -555,18 +564,40 @@ A zero stride performs exactly one access per active element, and so does
 a strided access with rs2 = x0. Within one load, a byte that is read again
 is not read until its earlier read has returned.
 
-Consecutive active elements of a strided or indexed access with nf = 1 can
-be coalesced into one line when each lies exactly EEW bytes times its index
-distance above the previous one, in the same 64-byte line (a stride equal
-to EEW, or indices that step by EEW). A coalesced line moves like a
-unit-stride line. Its fully active 16-byte beats are read with size 16 and
-its other bytes with element-sized transfers, and each write beat strobes
-exactly its active bytes. Every other field is read or written with its own
-transfer of the data EEW. A verifier can therefore rely on the following:
+Active segments (elements, when nf is 1) are coalesced into line requests.
+A row ``j`` of the access holds segments ``j`` x 16 / EEW up to
+``(j + 1)`` x 16 / EEW - 1, the segments whose fields lie in EG ``j`` of
+each field group. Segments are merged into one request when they lie in
+the same 64-byte line and the same row, and their placement matches one
+of these patterns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Merged when
+   * - unit-stride segment
+     - always (a pitch of nf x EEW)
+   * - strided, stride ``p`` x EEW with ``p`` from nf to 8
+     - always (a pitch of ``p`` x EEW)
+   * - strided, nf = 1, stride -EEW
+     - they also lie in one aligned 16-byte beat
+   * - indexed
+     - each index equals the first merged segment's index plus nf x EEW
+       times their distance in elements
+   * - any other stride, including zero
+     - never
+
+A segment that is not merged with another is still one request, or two
+when it crosses a line. A request is read like a unit-stride line. Its
+fully active 16-byte beats are read with size 16 and its other bytes with
+transfers of the data EEW, and each write beat strobes exactly its active
+bytes. A verifier can therefore rely on the following:
 
 * a read transfer carries exactly one field, or sixteen bytes that are all
   active bytes of one access,
-* a write beat strobes only whole fields of one access.
+* a write beat strobes only whole fields of one access,
+* within one request, transfers are issued at ascending addresses.
 
 A segment is checked whole before any of its fields is accessed. The checks
 of the table above apply to the segment address (alignment), then to the
@@ -599,8 +630,8 @@ Ordering
    * - the elements of a strided, indexed or segment access
      - AR or AW requests are issued in element order, and the fields of a
        segment in field order, for unordered indexed accesses too. A
-       coalesced burst carries its elements at ascending addresses, which
-       is their element order
+       coalesced request carries its elements at ascending addresses,
+       which is their element order except for a stride of -EEW
    * - two vector loads of one byte
      - the younger load never returns an older value than the older load
    * - a vector instruction and an older vset or fault-only-first trim

@@ -60,6 +60,11 @@ localparam KDY_ROB_ROWS      = 64;
 localparam KDY_ROB_ROW_W     = 6;
 localparam KDY_WR_OUTSTANDING = 8;
 
+// Line request layout
+localparam KDY_DOFF_W        = 11;
+localparam KDY_PITCH_W       = 3;
+localparam KDY_ROW_BYTES     = 128;
+
 // Arithmetic units
 localparam KDY_MUL_LAT       = 4;
 
