@@ -204,6 +204,7 @@ module kdy_dsp (
   wire        dec_segment;
   wire [ 6:0] dec_op;
   wire        dec_vd_src;
+  wire        dec_vd_acc;
   wire [ 1:0] dec_opsrc;
   wire        dec_uimm;
   wire        dec_v0_v;
@@ -240,6 +241,7 @@ module kdy_dsp (
       .dec_segment_o    (dec_segment),
       .dec_op_o         (dec_op),
       .dec_vd_src_o     (dec_vd_src),
+      .dec_vd_acc_o     (dec_vd_acc),
       .dec_opsrc_o      (dec_opsrc),
       .dec_uimm_o       (dec_uimm),
       .dec_v0_v_o       (dec_v0_v),
@@ -303,6 +305,7 @@ module kdy_dsp (
       .chk_vd_aux_i     (dec_vd_aux),
       .chk_vd_dst_i     (dec_vd_dst),
       .chk_vd_src_i     (dec_vd_src),
+      .chk_vd_acc_i     (dec_vd_acc),
       .chk_vs1_kind_i   (dec_vs1_kind),
       .chk_vs1_aux_i    (dec_vs1_aux),
       .chk_vs2_kind_i   (dec_vs2_kind),

@@ -19,6 +19,7 @@ module kdy_dsp_chk (
     input  wire [  1:0] chk_vd_aux_i,
     input  wire         chk_vd_dst_i,
     input  wire         chk_vd_src_i,
+    input  wire         chk_vd_acc_i,
     input  wire [  2:0] chk_vs1_kind_i,
     input  wire [  1:0] chk_vs1_aux_i,
     input  wire [  2:0] chk_vs2_kind_i,
@@ -117,6 +118,23 @@ module kdy_dsp_chk (
     end
   endfunction
 
+  // Two sources that share a register at different EEWs
+  function eew_clash;
+    input [4:0] a_base;
+    input [6:0] a_regs;
+    input [2:0] a_eew;
+    input [4:0] b_base;
+    input [3:0] b_regs;
+    input [2:0] b_eew;
+    reg [6:0] a_end;
+    reg [6:0] b_end;
+    begin
+      a_end = {2'b00, a_base} + a_regs;
+      b_end = {2'b00, b_base} + {3'b000, b_regs};
+      eew_clash = ({2'b00, a_base} < b_end) && ({2'b00, b_base} < a_end) && (a_eew != b_eew);
+    end
+  endfunction
+
   // Split the instruction fields
   wire [4:0] vd = chk_vd_i;
   wire       csr_imm = chk_insn_i[14];
@@ -145,6 +163,7 @@ module kdy_dsp_chk (
     input [1:0] aux;
     input [3:0] lmul;
     input [1:0] sew;
+    input wide;
     output [3:0] emul;
     output bad;
     output [2:0] eew;
@@ -163,7 +182,10 @@ module kdy_dsp_chk (
           emul = 4'd3;
           eew  = 3'd0;
         end
-        K_ELEM:  emul = 4'd3;
+        K_ELEM: begin
+          emul = 4'd3;
+          eew  = {1'b0, sew} + (wide ? 3'd2 : 3'd1);
+        end
         K_EXT: begin
           emul = lmul - {2'b00, aux};
           eew  = {1'b0, sew} + 3'd1 - {1'b0, aux};
@@ -185,9 +207,12 @@ module kdy_dsp_chk (
   endtask
 
   always @* begin
-    shape(chk_vd_kind_i, chk_vd_aux_i, lmul_bias, sew_log, vd_emul, vd_emul_bad, vd_eew);
-    shape(chk_vs1_kind_i, chk_vs1_aux_i, lmul_bias, sew_log, vs1_emul, vs1_emul_bad, vs1_eew);
-    shape(chk_vs2_kind_i, chk_vs2_aux_i, lmul_bias, sew_log, vs2_emul, vs2_emul_bad, vs2_eew);
+    shape(chk_vd_kind_i, chk_vd_aux_i, lmul_bias, sew_log, chk_wide_i, vd_emul, vd_emul_bad,
+          vd_eew);
+    shape(chk_vs1_kind_i, chk_vs1_aux_i, lmul_bias, sew_log, chk_wide_i, vs1_emul, vs1_emul_bad,
+          vs1_eew);
+    shape(chk_vs2_kind_i, chk_vs2_aux_i, lmul_bias, sew_log, chk_wide_i, vs2_emul, vs2_emul_bad,
+          vs2_eew);
   end
 
   // Size the groups, adding segment fields to vd
@@ -229,6 +254,20 @@ module kdy_dsp_chk (
   wire v0_ovl_bad = !vm && (vd == 5'd0) && (chk_vd_kind_i != K_MASK || chk_forbid_v0_i);
   wire overlap_fail = !ovl_skip && (vs1_ovl_bad || vs2_ovl_bad || v0_ovl_bad);
 
+  // Check that no register is read at two EEWs. Store data and the multiply-add
+  // addend count as sources, and the mask in v0 has EEW 1.
+  wire vd_read = vd_used && (!chk_vd_dst_i || chk_vd_acc_i);
+  wire v0_read = !vm;
+  wire src_pair_bad = vs1_used && vs2_used && eew_clash(
+      vs1, {3'b000, vs1_regs}, vs1_eew, vs2, vs2_regs, vs2_eew
+  );
+  wire vd_vs1_bad = vd_read && vs1_used && eew_clash(vd, vd_span, vd_eew, vs1, vs1_regs, vs1_eew);
+  wire vd_vs2_bad = vd_read && vs2_used && eew_clash(vd, vd_span, vd_eew, vs2, vs2_regs, vs2_eew);
+  wire v0_src_bad = v0_read && ((vs1_used && vs1 == 5'd0 && vs1_eew != 3'd0) ||
+                                (vs2_used && vs2 == 5'd0 && vs2_eew != 3'd0) ||
+                                (vd_read && vd == 5'd0 && vd_eew != 3'd0));
+  wire eew_fail = src_pair_bad || vd_vs1_bad || vd_vs2_bad || v0_src_bad;
+
   // Check the FP operand width and rounding mode
   reg fp_bad;
   always @* begin
@@ -263,7 +302,7 @@ module kdy_dsp_chk (
 
   // Combine the checks
   wire legal = !chk_fixed_bad_i && !(chk_vtype_dep_i && chk_vill_i) && !shape_bad &&
-               !overlap_fail && !(chk_fp_i && fp_bad);
+               !overlap_fail && !eew_fail && !(chk_fp_i && fp_bad);
   assign chk_illegal_o = !legal || !chk_built_i;
 
   // Drive the group fields

@@ -12,6 +12,7 @@ module kdy_dsp_dec (
     output wire        dec_segment_o,
     output wire [ 6:0] dec_op_o,
     output wire        dec_vd_src_o,
+    output wire        dec_vd_acc_o,
     output wire [ 1:0] dec_opsrc_o,
     output wire        dec_uimm_o,
     output wire        dec_v0_v_o,
@@ -716,7 +717,9 @@ module kdy_dsp_dec (
 
   // Drive operand shapes and fields
   assign dec_op_o = alu_op;
-  assign dec_vd_src_o = (cls == CLS_MULDIV) && (funct6[5:3] == 3'b101 || funct6[5:2] == 4'b1111);
+  wire mul_add = (funct6[5:3] == 3'b101) || (funct6[5:2] == 4'b1111);
+  assign dec_vd_src_o = (cls == CLS_MULDIV) && mul_add;
+  assign dec_vd_acc_o = ((cls == CLS_MULDIV) || (cls == CLS_FP)) && mul_add;
   assign dec_opsrc_o = !is_opv ? KDY_OPSRC_VX : form_i ? KDY_OPSRC_VI :
                        form_x ? KDY_OPSRC_VX : KDY_OPSRC_VV;
   assign dec_uimm_o = uimm;

@@ -33,6 +33,12 @@ module tb_dec;
 
   localparam MAX_ERRORS = 20;
 
+  // vlmul codes
+  localparam [2:0] LMUL_1 = 3'b000;
+  localparam [2:0] LMUL_2 = 3'b001;
+  localparam [2:0] LMUL_4 = 3'b010;
+  localparam [2:0] LMUL_F2 = 3'b111;
+
   typedef struct packed {
     logic       known;
     logic       bad;
@@ -71,6 +77,14 @@ module tb_dec;
     logic [6:0] op;
   } ref_t;
 
+  // One source group: first register, register count and EEW in bits (1 for a mask)
+  typedef struct packed {
+    bit used;
+    int base;
+    int regs;
+    int eew;
+  } source_t;
+
   // Decoder ports
   logic [31:0] insn;
   logic        fixed_bad;
@@ -104,6 +118,14 @@ module tb_dec;
   logic        mem_st;
   logic [8:0]  whole_evl;
   logic        csr_write;
+  logic        vd_src;
+  logic        vd_acc;
+  logic        vstart_zero;
+
+  // Legality check ports
+  logic [1:0]  vt_sew;
+  logic [2:0]  vt_lmul;
+  logic        illegal;
 
   kdy_dsp_dec dut (
       .dec_insn_i      (insn),
@@ -137,12 +159,66 @@ module tb_dec;
       .dec_mem_nf_o    (mem_nf),
       .dec_mem_st_o    (mem_st),
       .dec_whole_evl_o (whole_evl),
-      .dec_csr_write_o (csr_write)
+      .dec_csr_write_o (csr_write),
+      .dec_vd_src_o    (vd_src),
+      .dec_vd_acc_o    (vd_acc),
+      .dec_vstart_zero_o(vstart_zero)
+  );
+
+  kdy_dsp_chk chk (
+      .chk_insn_i       (insn[31:14]),
+      .chk_vd_i         (insn[11:7]),
+      .chk_rs1_i        (64'd0),
+      .chk_rs2_i        (64'd0),
+      .chk_frm_i        (3'd0),
+      .chk_vill_i       (1'b0),
+      .chk_sew_i        (vt_sew),
+      .chk_vlmul_i      (vt_lmul),
+      .chk_fixed_bad_i  (fixed_bad),
+      .chk_vtype_dep_i  (vtype_dep),
+      .chk_built_i      (built),
+      .chk_segment_i    (segment),
+      .chk_opsrc_i      (opsrc),
+      .chk_uimm_i       (uimm),
+      .chk_vd_kind_i    (vd_kind),
+      .chk_vd_aux_i     (vd_aux),
+      .chk_vd_dst_i     (vd_dst),
+      .chk_vd_src_i     (vd_src),
+      .chk_vd_acc_i     (vd_acc),
+      .chk_vs1_kind_i   (vs1_kind),
+      .chk_vs1_aux_i    (vs1_aux),
+      .chk_vs2_kind_i   (vs2_kind),
+      .chk_vs2_aux_i    (vs2_aux),
+      .chk_wide_i       (wide),
+      .chk_fp_i         (fp),
+      .chk_fp_width_i   (fp_width),
+      .chk_forbid_vs1_i (forbid_vs1),
+      .chk_forbid_vs2_i (forbid_vs2),
+      .chk_forbid_v0_i  (forbid_v0),
+      .chk_illegal_o    (illegal),
+      .chk_scalar_o     (),
+      .chk_dst_v_o      (),
+      .chk_dst_cnt_o    (),
+      .chk_dst_mask_o   (),
+      .chk_s1_v_o       (),
+      .chk_s1_cnt_o     (),
+      .chk_s2_v_o       (),
+      .chk_s2_cnt_o     (),
+      .chk_s3_v_o       (),
+      .chk_s3_cnt_o     (),
+      .chk_cfg_vill_o   (),
+      .chk_cfg_vtype_o  (),
+      .chk_cfg_avl_vl_o (),
+      .chk_cfg_keep_vl_o(),
+      .chk_cfg_vlmax_o  (),
+      .chk_csr_operand_o()
   );
 
   ref_t exp;
   int   checks;
   int   errors;
+  int   eew_cases;
+  bit   hold_vtype;
   int   group_checks;
   bit   reported[string];
 
@@ -801,6 +877,99 @@ module tb_dec;
     vd_ordinary = (kind != SHAPE_NONE) && (kind != SHAPE_MASK) && (kind != SHAPE_ELEM);
   endfunction
 
+  // Multiply-add forms, whose destination is also read
+  function automatic bit mul_add_of(input [31:0] word);
+    bit [5:0] f6;
+    bit [2:0] f3;
+
+    f6 = word[31:26];
+    f3 = word[14:12];
+    mul_add_of = 1'b0;
+    if (word[6:0] != KDY_OPC_OP_V) return 0;
+    if (f3 == KDY_F3_OPMVV || f3 == KDY_F3_OPMVX)
+      mul_add_of = (f6 == 6'b101001) || (f6 == 6'b101011) || (f6 == 6'b101101) ||
+                   (f6 == 6'b101111) || (f6[5:2] == 4'b1111);
+    if (f3 == KDY_F3_OPFVV || f3 == KDY_F3_OPFVF)
+      mul_add_of = (f6[5:3] == 3'b101) || (f6[5:2] == 4'b1111);
+  endfunction
+
+  // Registers in a group of EMUL 2^emul_log
+  function automatic int regs_of(input int emul_log);
+    regs_of = (emul_log <= 0) ? 1 : (1 << emul_log);
+  endfunction
+
+  // Group that one operand occupies under the current vtype
+  function automatic source_t group_of(input [2:0] kind, input [1:0] aux, input [4:0] base,
+                                       input int mem_bits);
+    int sew_bits;
+    int lmul_log;
+
+    sew_bits = 8 << vt_sew;
+    lmul_log = vt_lmul[2] ? int'(vt_lmul) - 8 : int'(vt_lmul);
+    group_of = '0;
+    group_of.used = 1'b1;
+    group_of.base = base;
+    case (kind)
+      SHAPE_SEW: begin
+        group_of.eew = sew_bits;
+        group_of.regs = regs_of(lmul_log);
+      end
+      SHAPE_WIDE: begin
+        group_of.eew = 2 * sew_bits;
+        group_of.regs = regs_of(lmul_log + 1);
+      end
+      SHAPE_MASK: begin
+        group_of.eew = 1;
+        group_of.regs = 1;
+      end
+      SHAPE_ELEM: begin
+        // The scalar operand of a widening reduction is 2*SEW wide
+        group_of.eew = exp.wide ? 2 * sew_bits : sew_bits;
+        group_of.regs = 1;
+      end
+      SHAPE_EXT: begin
+        group_of.eew = sew_bits >> aux;
+        group_of.regs = regs_of(lmul_log - aux);
+      end
+      SHAPE_MEM: begin
+        group_of.eew = mem_bits;
+        group_of.regs = regs_of(lmul_log + $clog2(mem_bits) - 3 - vt_sew);
+      end
+      SHAPE_WHOLE: begin
+        group_of.eew = 8;
+        group_of.regs = 1 << aux;
+      end
+      default: group_of.used = 1'b0;
+    endcase
+  endfunction
+
+  // Whether the instruction reads one register at two EEWs. Sources are vs1,
+  // vs2, the store data or multiply-add addend in vd, and v0 as a mask of EEW 1.
+  function automatic bit eew_clash_of(input [31:0] word);
+    source_t source[4];
+    bit store;
+
+    store = (word[6:0] == KDY_OPC_STORE_FP);
+    if (exp.vs1_free) source[0] = group_of(SHAPE_MEM, 2'd0, word[19:15], 16);
+    else source[0] = group_of(exp.vs1_kind, 2'd0, word[19:15], 0);
+    source[1] = group_of(exp.vs2_kind, exp.vs2_aux, word[24:20], 8 << exp.mem_eew);
+    source[2] = '0;
+    if (store || mul_add_of(word)) begin
+      source[2] = group_of(exp.vd_kind, exp.vd_aux, word[11:7], 8 << exp.mem_eew);
+      if (exp.segment) source[2].regs = source[2].regs * (int'(word[31:29]) + 1);
+    end
+    source[3] = '{used: exp.v0_v, base: 0, regs: 1, eew: 1};
+
+    eew_clash_of = 1'b0;
+    for (int first = 0; first < 4; first++)
+      for (int second = first + 1; second < 4; second++)
+        if (source[first].used && source[second].used &&
+            source[first].base < source[second].base + source[second].regs &&
+            source[second].base < source[first].base + source[first].regs &&
+            source[first].eew != source[second].eew)
+          eew_clash_of = 1'b1;
+  endfunction
+
   // Record one field comparison
   task automatic check_field(input string name, input [8:0] seen, input [8:0] want);
     checks++;
@@ -823,6 +992,15 @@ module tb_dec;
   task automatic apply(input [31:0] word);
     insn = word;
     model(word);
+
+    // Draw a legal vtype unless a directed case holds one
+    if (!hold_vtype) begin
+      do vt_lmul = $urandom; while (vt_lmul == 3'b100);
+      vt_sew = $urandom;
+      if (vt_lmul == 3'b101) vt_sew = 2'd0;
+      if (vt_lmul == 3'b110 && vt_sew > 2'd1) vt_sew = 2'd1;
+      if (vt_lmul == 3'b111 && vt_sew == 2'd3) vt_sew = 2'd2;
+    end
     #1;
 
     if (!exp.bad_free) check_field("fixed_bad", fixed_bad, exp.bad);
@@ -874,6 +1052,53 @@ module tb_dec;
     end
 
     if (exp.group == GRP_CSR) check_field("csr_write", csr_write, exp.csr_write);
+
+    // Two-EEW source rule, which no other rule can excuse
+    if (exp.opv) check_field("vd_acc", vd_acc, mul_add_of(word));
+    if (exp.built && eew_clash_of(word)) begin
+      eew_cases++;
+      check_field("eew_rule", illegal, 1'b1);
+    end
+  endtask
+
+  // Hand-written two-EEW cases
+  string case_name[$];
+  bit [31:0] case_word[$];
+  bit [1:0] case_sew[$];
+  bit [2:0] case_lmul[$];
+  bit case_illegal[$];
+  int case_count;
+
+  function automatic void add_case(input string name, input [31:0] word, input [1:0] sew,
+                                   input [2:0] lmul, input bit want_illegal);
+    case_name.push_back(name);
+    case_word.push_back(word);
+    case_sew.push_back(sew);
+    case_lmul.push_back(lmul);
+    case_illegal.push_back(want_illegal);
+    case_count++;
+  endfunction
+
+  // Check a hand-written case whose only possible fault is the two-EEW rule
+  task automatic directed(input string name, input [31:0] word, input [1:0] sew, input [2:0] lmul,
+                          input bit want_illegal);
+    hold_vtype = 1'b1;
+    vt_sew = sew;
+    vt_lmul = lmul;
+    apply(word);
+    hold_vtype = 1'b0;
+    checks += 2;
+    group_checks += 2;
+    if (exp.known && !exp.bad && eew_clash_of(word) != want_illegal) begin
+      errors++;
+      $display("MISMATCH %s: testbench rule gives %0d, case states %0d", name, !want_illegal,
+               want_illegal);
+    end
+    if (illegal !== want_illegal) begin
+      errors++;
+      $display("MISMATCH %s insn %08h e%0d vlmul %b expected illegal %0d seen %0d", name, word,
+               8 << sew, lmul, want_illegal, illegal);
+    end
   endtask
 
   // Report one finished group
@@ -888,13 +1113,145 @@ module tb_dec;
     opv_word = {f6, vm, vs2, vs1, f3, vd, KDY_OPC_OP_V};
   endfunction
 
+  // Build a load or store word with rs1 = a0
+  function automatic [31:0] mem_word(input bit store, input [2:0] nf, input [1:0] mop, input bit vm,
+                                     input [4:0] vs2, input [2:0] width, input [4:0] vd);
+    mem_word = {nf, 1'b0, mop, vm, vs2, 5'd10, width, vd, store ? KDY_OPC_STORE_FP : KDY_OPC_LOAD_FP};
+  endfunction
+
   initial begin
     bit [31:0] word;
     bit [4:0]  vd;
     checks = 0;
     errors = 0;
     group_checks = 0;
+    eew_cases = 0;
+    case_count = 0;
+    hold_vtype = 1'b0;
     insn = '0;
+
+    // Each illegal case is followed by a twin that moves the shared register away
+    add_case("vwadd.wv vs1 in vs2", opv_word(6'b110101, 1, 5'd2, 5'd3, KDY_F3_OPMVV, 5'd4), 2'd1,
+             LMUL_1, 1);
+    add_case("vwadd.wv apart", opv_word(6'b110101, 1, 5'd2, 5'd6, KDY_F3_OPMVV, 5'd4), 2'd1, LMUL_1,
+             0);
+    add_case("vwadd.wv vs1 = vs2", opv_word(6'b110101, 1, 5'd2, 5'd2, KDY_F3_OPMVV, 5'd4), 2'd0,
+             LMUL_1, 1);
+    add_case("vfwadd.wv vs1 in vs2", opv_word(6'b110100, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd4), 2'd2,
+             LMUL_1, 1);
+    add_case("vnsrl.wv vs1 in vs2", opv_word(6'b101100, 1, 5'd2, 5'd3, KDY_F3_OPIVV, 5'd8), 2'd1,
+             LMUL_1, 1);
+    add_case("vnsrl.wv apart", opv_word(6'b101100, 1, 5'd2, 5'd6, KDY_F3_OPIVV, 5'd8), 2'd1, LMUL_1,
+             0);
+    add_case("vadd.vv vs2 = v0 masked", opv_word(6'b000000, 0, 5'd0, 5'd2, KDY_F3_OPIVV, 5'd1), 2'd0,
+             LMUL_1, 1);
+    add_case("vadd.vv vs1 = v0 masked", opv_word(6'b000000, 0, 5'd3, 5'd0, KDY_F3_OPIVV, 5'd1), 2'd2,
+             LMUL_1, 1);
+    add_case("vadd.vv masked apart", opv_word(6'b000000, 0, 5'd3, 5'd2, KDY_F3_OPIVV, 5'd1), 2'd0,
+             LMUL_1, 0);
+    add_case("vadd.vv vs2 = v0 unmasked", opv_word(6'b000000, 1, 5'd0, 5'd2, KDY_F3_OPIVV, 5'd1),
+             2'd0, LMUL_1, 0);
+    add_case("vadd.vv vs1 = vs2", opv_word(6'b000000, 1, 5'd2, 5'd2, KDY_F3_OPIVV, 5'd1), 2'd0,
+             LMUL_1, 0);
+    add_case("vzext.vf2 vs2 = v0 masked", opv_word(6'b010010, 0, 5'd0, 5'b00110, KDY_F3_OPMVV, 5'd2),
+             2'd1, LMUL_1, 1);
+    add_case("vzext.vf2 masked apart", opv_word(6'b010010, 0, 5'd3, 5'b00110, KDY_F3_OPMVV, 5'd2),
+             2'd1, LMUL_1, 0);
+    add_case("vwmacc.vv vs1 in vd", opv_word(6'b111101, 1, 5'd8, 5'd5, KDY_F3_OPMVV, 5'd4), 2'd1,
+             LMUL_1, 1);
+    add_case("vwmacc.vv vs2 in vd", opv_word(6'b111101, 1, 5'd5, 5'd9, KDY_F3_OPMVV, 5'd4), 2'd1,
+             LMUL_1, 1);
+    add_case("vwmacc.vv apart", opv_word(6'b111101, 1, 5'd8, 5'd6, KDY_F3_OPMVV, 5'd4), 2'd1, LMUL_1,
+             0);
+    add_case("vwmacc.vx vs2 in vd", opv_word(6'b111101, 1, 5'd5, 5'd1, KDY_F3_OPMVX, 5'd4), 2'd1,
+             LMUL_1, 1);
+    add_case("vwmaccus.vx vs2 in vd", opv_word(6'b111110, 1, 5'd6, 5'd1, KDY_F3_OPMVX, 5'd4), 2'd0,
+             LMUL_2, 1);
+    add_case("vwmaccus.vx apart", opv_word(6'b111110, 1, 5'd8, 5'd1, KDY_F3_OPMVX, 5'd4), 2'd0,
+             LMUL_2, 0);
+    add_case("vmacc.vv all one register", opv_word(6'b101101, 1, 5'd1, 5'd1, KDY_F3_OPMVV, 5'd1),
+             2'd2, LMUL_1, 0);
+    add_case("vfwmacc.vv vs1 in vd", opv_word(6'b111100, 1, 5'd8, 5'd5, KDY_F3_OPFVV, 5'd4), 2'd2,
+             LMUL_1, 1);
+    add_case("vfwmacc.vf vs2 in vd", opv_word(6'b111100, 1, 5'd5, 5'd1, KDY_F3_OPFVF, 5'd4), 2'd2,
+             LMUL_1, 1);
+    add_case("vfwmacc.vv apart", opv_word(6'b111100, 1, 5'd8, 5'd6, KDY_F3_OPFVV, 5'd4), 2'd2,
+             LMUL_1, 0);
+    add_case("vfmacc.vv all one register", opv_word(6'b101100, 1, 5'd2, 5'd2, KDY_F3_OPFVV, 5'd2),
+             2'd3, LMUL_1, 0);
+    add_case("vcompress.vm vs1 in vs2", opv_word(6'b010111, 1, 5'd2, 5'd3, KDY_F3_OPMVV, 5'd8), 2'd0,
+             LMUL_2, 1);
+    add_case("vcompress.vm apart", opv_word(6'b010111, 1, 5'd2, 5'd4, KDY_F3_OPMVV, 5'd8), 2'd0,
+             LMUL_2, 0);
+    add_case("vrgatherei16 e8 shared", opv_word(6'b001110, 1, 5'd4, 5'd4, KDY_F3_OPIVV, 5'd8), 2'd0,
+             LMUL_2, 1);
+    add_case("vrgatherei16 e16 shared", opv_word(6'b001110, 1, 5'd4, 5'd4, KDY_F3_OPIVV, 5'd8), 2'd1,
+             LMUL_2, 0);
+    add_case("vrgatherei16 e32 vs1 in vs2", opv_word(6'b001110, 1, 5'd4, 5'd5, KDY_F3_OPIVV, 5'd8),
+             2'd2, LMUL_2, 1);
+    add_case("vrgatherei16 e32 apart", opv_word(6'b001110, 1, 5'd4, 5'd6, KDY_F3_OPIVV, 5'd8), 2'd2,
+             LMUL_2, 0);
+    add_case("vwredsum.vs vs1 = vs2", opv_word(6'b110001, 1, 5'd2, 5'd2, KDY_F3_OPIVV, 5'd1), 2'd1,
+             LMUL_1, 1);
+    add_case("vwredsum.vs apart", opv_word(6'b110001, 1, 5'd2, 5'd3, KDY_F3_OPIVV, 5'd1), 2'd1,
+             LMUL_1, 0);
+    add_case("vfwredusum.vs vs1 in vs2", opv_word(6'b110001, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd1),
+             2'd2, LMUL_2, 1);
+    add_case("vredsum.vs vs1 in vs2", opv_word(6'b000000, 1, 5'd2, 5'd3, KDY_F3_OPMVV, 5'd1), 2'd2,
+             LMUL_2, 0);
+    add_case("vmadc.vvm vs2 = v0", opv_word(6'b010001, 0, 5'd0, 5'd2, KDY_F3_OPIVV, 5'd1), 2'd0,
+             LMUL_1, 1);
+    add_case("vmadc.vvm apart", opv_word(6'b010001, 0, 5'd3, 5'd2, KDY_F3_OPIVV, 5'd1), 2'd0, LMUL_1,
+             0);
+    add_case("vadc.vim vs2 = v0", opv_word(6'b010000, 0, 5'd0, 5'd5, KDY_F3_OPIVI, 5'd2), 2'd3,
+             LMUL_1, 1);
+    add_case("vmerge.vvm vs1 = v0", opv_word(6'b010111, 0, 5'd2, 5'd0, KDY_F3_OPIVV, 5'd1), 2'd1,
+             LMUL_1, 1);
+    add_case("vfmerge.vfm vs2 = v0", opv_word(6'b010111, 0, 5'd0, 5'd1, KDY_F3_OPFVF, 5'd2), 2'd2,
+             LMUL_1, 1);
+    add_case("vmseq.vv vs2 = v0 masked", opv_word(6'b011000, 0, 5'd0, 5'd2, KDY_F3_OPIVV, 5'd1),
+             2'd0, LMUL_1, 1);
+    add_case("vmsbf.m vs2 = v0 masked", opv_word(6'b010100, 0, 5'd0, 5'b00001, KDY_F3_OPMVV, 5'd2),
+             2'd0, LMUL_1, 0);
+    add_case("viota.m vs2 = v0 masked", opv_word(6'b010100, 0, 5'd0, 5'b10000, KDY_F3_OPMVV, 5'd2),
+             2'd0, LMUL_1, 0);
+    add_case("vcpop.m vs2 = v0 masked", opv_word(6'b010000, 0, 5'd0, 5'b10000, KDY_F3_OPMVV, 5'd1),
+             2'd0, LMUL_1, 0);
+    add_case("vmand.mm v0 twice", opv_word(6'b011001, 1, 5'd0, 5'd0, KDY_F3_OPMVV, 5'd1), 2'd0,
+             LMUL_1, 0);
+    add_case("vse32.v v0 masked", mem_word(1, 3'd0, KDY_MOP_UNIT, 0, KDY_LUMOP_UNIT, KDY_W_E32, 5'd0),
+             2'd2, LMUL_1, 1);
+    add_case("vse32.v masked apart", mem_word(1, 3'd0, KDY_MOP_UNIT, 0, KDY_LUMOP_UNIT, KDY_W_E32,
+                                               5'd8), 2'd2, LMUL_1, 0);
+    add_case("vsse8.v v0 masked", mem_word(1, 3'd0, KDY_MOP_STRIDE, 0, 5'd11, KDY_W_E8, 5'd0), 2'd0,
+             LMUL_1, 1);
+    add_case("vsseg2e8.v v0 masked", mem_word(1, 3'd1, KDY_MOP_UNIT, 0, KDY_LUMOP_UNIT, KDY_W_E8,
+                                              5'd0), 2'd0, LMUL_1, 1);
+    add_case("vsseg2e8.v masked apart", mem_word(1, 3'd1, KDY_MOP_UNIT, 0, KDY_LUMOP_UNIT, KDY_W_E8,
+                                                 5'd2), 2'd0, LMUL_1, 0);
+    add_case("vsuxei8.v data = index", mem_word(1, 3'd0, KDY_MOP_IDX_UNO, 1, 5'd4, KDY_W_E8, 5'd4),
+             2'd1, LMUL_1, 1);
+    add_case("vsoxei8.v index in data", mem_word(1, 3'd0, KDY_MOP_IDX_ORD, 1, 5'd5, KDY_W_E8, 5'd4),
+             2'd1, LMUL_2, 1);
+    add_case("vsuxei8.v apart", mem_word(1, 3'd0, KDY_MOP_IDX_UNO, 1, 5'd6, KDY_W_E8, 5'd4), 2'd1,
+             LMUL_1, 0);
+    add_case("vsuxei16.v data = index", mem_word(1, 3'd0, KDY_MOP_IDX_UNO, 1, 5'd4, KDY_W_E16, 5'd4),
+             2'd1, LMUL_1, 0);
+    add_case("vsuxseg2ei8.v index in data", mem_word(1, 3'd1, KDY_MOP_IDX_UNO, 1, 5'd3, KDY_W_E8,
+                                                     5'd2), 2'd1, LMUL_1, 1);
+    add_case("vsuxei8.v index = v0 masked", mem_word(1, 3'd0, KDY_MOP_IDX_UNO, 0, 5'd0, KDY_W_E8,
+                                                     5'd4), 2'd0, LMUL_1, 1);
+    add_case("vluxei32.v index = v0 masked", mem_word(0, 3'd0, KDY_MOP_IDX_UNO, 0, 5'd0, KDY_W_E32,
+                                                      5'd8), 2'd2, LMUL_1, 1);
+    add_case("vluxei32.v masked apart", mem_word(0, 3'd0, KDY_MOP_IDX_UNO, 0, 5'd4, KDY_W_E32, 5'd8),
+             2'd2, LMUL_1, 0);
+    add_case("vle8.v masked", mem_word(0, 3'd0, KDY_MOP_UNIT, 0, KDY_LUMOP_UNIT, KDY_W_E8, 5'd8),
+             2'd0, LMUL_F2, 0);
+    $display("Applying %0d two-EEW cases", case_count);
+    for (int index = 0; index < case_count; index++)
+      directed(case_name[index], case_word[index], case_sew[index], case_lmul[index],
+               case_illegal[index]);
+    close_group("two-EEW cases");
 
     $display("Sweeping funct6 x funct3 x vm x vs1");
     for (int f6 = 0; f6 < 64; f6++)
@@ -1024,6 +1381,8 @@ module tb_dec;
     end
     close_group("random");
 
+    $display("  two-EEW rule: %0d words read a register at two EEWs", eew_cases);
+    if (eew_cases == 0) $fatal(1, "FAIL: the sweeps drew no word that breaks the two-EEW rule");
     if (errors != 0) $fatal(1, "FAIL with %0d mismatches in %0d groups", errors, reported.num());
     $display("PASS tb_dec %0d checks", checks);
     $finish;
