@@ -114,16 +114,6 @@ module kdy_prm (
   localparam CHK_V0 = 3;
   localparam CHK_W = 4;
 
-  // Execute phases
-  localparam [2:0] PH_IDLE = 3'd0;
-  localparam [2:0] PH_AGE = 3'd1;
-  localparam [2:0] PH_PRIME = 3'd2;
-  localparam [2:0] PH_RUN = 3'd3;
-  localparam [2:0] PH_FOLD = 3'd4;
-  localparam [2:0] PH_FREQ = 3'd5;
-  localparam [2:0] PH_FWAIT = 3'd6;
-  localparam [2:0] PH_FLUSH = 3'd7;
-
   // Execute-stage view of the pipe queue
   wire [1:0] pq_valid;
   wire [ID_W-1:0] pq_head_id;
@@ -168,7 +158,7 @@ module kdy_prm (
   wire done_fire;
   wire g1_valid;
   wire [15:0] eg_active;
-  reg x_slot_q;
+  wire x_slot;
 
   // Pipe queue and operand fetch
   kdy_prm_opq u_opq (
@@ -182,7 +172,7 @@ module kdy_prm (
       .idle_o(prm_idle_o),
       .valid_o(pq_valid),
       .head_id_o(pq_head_id),
-      .x_slot_i(x_slot_q),
+      .x_slot_i(x_slot),
       .slot_id_o(pq_id),
       .slot_kind_o(pq_kind),
       .slot_sub_o(pq_sub),
@@ -228,7 +218,6 @@ module kdy_prm (
   );
 
   // Execute state
-  reg [2:0] x_phase_q;
   reg [KIND_W-1:0] x_kind_q;
   reg [2:0] x_sub_q;
   reg x_wide_q;
@@ -239,40 +228,27 @@ module kdy_prm (
   reg [VL_W-1:0] x_hi_q;
   reg [VL_W-1:0] x_vlmax_q;
   reg [VL_W-1:0] x_zero_from_q;
-  reg [CNT_W-1:0] x_offset_eg_q;
   reg [4:0] x_slide_bytes_q;
-  reg x_prime_zero_q;
-  reg [CNT_W-1:0] x_d_last_q;
-  reg x_need_a_q;
-  reg x_need_b_q;
-  reg [CNT_W-1:0] x_a_last_q;
   reg [EG_W-1:0] x_dst_base_q;
   reg [EG_W-1:0] x_s2_base_q;
   reg [ID_W-1:0] x_id_q;
   reg [2:0] x_frm_q;
 
-  reg [CNT_W-1:0] x_d_q;
-  reg [CNT_W-1:0] x_src_q;
-  reg [VL_W-1:0] x_elem_q;
-  reg x_first_q;
-  reg [VL_W-1:0] x_count_q;
-  reg x_found_q;
-  reg [7:0] x_first_idx_q;
-  reg [1:0] x_fold_q;
-  reg [63:0] x_facc_q;
-  reg [63:0] x_felem_q;
-  reg x_fstage_q;
-  reg [4:0] x_fflags_q;
-  reg [DATA_W-1:0] x_window_q;
-  reg [DATA_W-1:0] asm_data_q;
-  reg [BYTES-1:0] asm_be_q;
-
-  wire x_load = (x_phase_q == PH_IDLE) & pq_valid[x_slot_q];
-  wire x_run = (x_phase_q == PH_RUN);
+  // Step control view of the walk
+  wire x_load;
+  wire x_run;
+  wire x_prime;
+  wire [CNT_W-1:0] x_d;
+  wire [VL_W-1:0] x_elem;
+  wire [VL_W-1:0] x_count;
+  wire x_found;
+  wire x_need_b;
+  wire [DATA_W-1:0] x_window;
+  wire [DATA_W-1:0] asm_data;
+  wire [BYTES-1:0] asm_be;
   wire x_gather = x_run & (x_kind_q == KDY_PRM_GATHER);
 
   // Element geometry
-  wire [3:0] x_epe_mask = 4'hf >> x_sew_q;
   reg x_red_kind_q;
   reg x_slup_q;
   wire x_red_kind = x_red_kind_q;
@@ -291,14 +267,14 @@ module kdy_prm (
   assign prm_rd_eg_o[EG_W+:2*EG_W] = opq_rd_eg[EG_W+:2*EG_W];
 
   // Check v0 for the EG or element in work
-  wire [DATA_W-1:0] v0_half = x_d_q[0] ? vrf_v0_i[DATA_W+:DATA_W] : vrf_v0_i[0+:DATA_W];
-  wire x_uses_v0 = ~x_vm_q & (x_run | (x_phase_q == PH_PRIME));
+  wire [DATA_W-1:0] v0_half = x_d[0] ? vrf_v0_i[DATA_W+:DATA_W] : vrf_v0_i[0+:DATA_W];
+  wire x_uses_v0 = ~x_vm_q & (x_run | x_prime);
 
   reg [EG_W-1:0] v0_eg;
 
   always @* begin
-    if (x_elem_kind) v0_eg = {5'd0, x_elem_q[7]};
-    else if (x_mask_kind) v0_eg = {5'd0, x_d_q[0]};
+    if (x_elem_kind) v0_eg = {5'd0, x_elem[7]};
+    else if (x_mask_kind) v0_eg = {5'd0, x_d[0]};
     else v0_eg = {5'd0, x_base[7]};
   end
 
@@ -318,8 +294,7 @@ module kdy_prm (
   wire w_free;
 
   // Slide data
-  wire a_avail = x_need_a_q & (x_src_q <= x_a_last_q) & (~x_slup_q | (x_d_q >= x_offset_eg_q));
-  wire [DATA_W-1:0] slide_hi = a_avail ? a_head : {DATA_W{1'b0}};
+  wire [DATA_W-1:0] slide_hi;
 
   // Mask group step
   wire [DATA_W-1:0] mask_data;
@@ -331,8 +306,8 @@ module kdy_prm (
   kdy_prm_mask u_mask (
       .kind_i (x_kind_q),
       .sub_i  (x_sub_q),
-      .found_i(x_found_q),
-      .eg_i   (x_d_q[0]),
+      .found_i(x_found),
+      .eg_i   (x_d[0]),
       .lo_i   (x_lo_q),
       .hi_i   (x_hi_q),
       .vm_i   (x_vm_q),
@@ -354,7 +329,7 @@ module kdy_prm (
   wire red_step;
   wire red_fold;
   wire [1:0] red_width = x_sew_q + {1'b0, x_wide_q};
-  wire [1:0] red_folds = 2'd3 - red_width;
+  wire [1:0] result_width = x_red_kind ? red_width : x_sew_q;
 
   kdy_prm_red u_red (
       .clk_i        (clk_i),
@@ -372,28 +347,6 @@ module kdy_prm (
       .busy_o       (red_busy),
       .acc_o        (red_acc)
   );
-
-  // Step control of the execute stage
-  wire x_eg_last = (x_d_q == x_d_last_q);
-  wire x_slide = (x_kind_q == KDY_PRM_MOVE) | (x_kind_q == KDY_PRM_SLDN) | (x_kind_q == KDY_PRM_SLUP);
-  wire [VL_W-1:0] x_base_next = x_base + {4'd0, x_epe_mask} + 9'd1;
-  wire iota_mask_end = x_eg_last | (x_base_next[6:0] == 7'd0);
-  wire fred_dbl_add = (x_sew_q == 2'd3) | x_wide_q;
-  wire [1:0] fred_op = x_sub_q[1] ? (x_sub_q[0] ? KDY_PRM_FOP_MAX : KDY_PRM_FOP_MIN) : KDY_PRM_FOP_ADD;
-  wire fred_widen = x_wide_q & ~x_fstage_q;
-  wire [1:0] result_width = x_red_kind ? red_width : x_sew_q;
-
-  // Scalar results
-  reg [63:0] mvxs_value;
-
-  always @* begin
-    case (x_sew_q)
-      2'd0: mvxs_value = {{56{a_head[7]}}, a_head[7:0]};
-      2'd1: mvxs_value = {{48{a_head[15]}}, a_head[15:0]};
-      2'd2: mvxs_value = {{32{a_head[31] | x_sub_q[0]}}, a_head[31:0]};
-      default: mvxs_value = a_head[63:0];
-    endcase
-  end
 
   // Element engine
   wire [BYTES-1:0] eg_be;
@@ -433,7 +386,7 @@ module kdy_prm (
       .vlmax_i(x_vlmax_q),
       .zero_from_i(x_zero_from_q),
       .slup_i(x_slup_q),
-      .need_b_i(x_need_b_q),
+      .need_b_i(x_need_b),
       .s2_base_i(x_s2_base_q),
       .dst_base_i(x_dst_base_q),
       .id_i(x_id_q),
@@ -441,19 +394,19 @@ module kdy_prm (
       .lo_rel_i(lo_rel),
       .hi_rel_i(hi_rel),
       .from_rel_i(from_rel),
-      .elem_i(x_elem_q),
-      .count_i(x_count_q),
+      .elem_i(x_elem),
+      .count_i(x_count),
       .result_width_i(result_width),
       .v0_i(vrf_v0_i),
       .v0_ok_i(v0_ok),
       .slide_hi_i(slide_hi),
-      .window_i(x_window_q),
+      .window_i(x_window),
       .slide_bytes_i(x_slide_bytes_q),
       .a_head_i(a_head),
       .b_head_i(b_head),
       .b_valid_i(b_valid),
-      .asm_data_i(asm_data_q),
-      .asm_be_i(asm_be_q),
+      .asm_data_i(asm_data),
+      .asm_be_i(asm_be),
       .gather_i(x_gather),
       .w_valid_i(w_valid),
       .fetch_chk_valid_i(opq_chk_valid[0]),
@@ -497,213 +450,116 @@ module kdy_prm (
       .elem0_be_o(elem0_be)
   );
 
-  wire [VL_W-1:0] cpop_total = x_count_q + {1'b0, mask_count};
-  wire [63:0] first_value = x_found_q ? {56'd0, x_first_idx_q} :
-                            (mask_found ? {56'd0, x_d_q[0], mask_first} : {64{1'b1}});
+  // Step control and walk counters
+  wire x_base_step;
+  wire push;
+  wire push_write;
+  wire [DATA_W-1:0] push_data;
+  wire [BYTES-1:0] push_be;
+  wire push_last;
+  wire [63:0] push_scalar;
+  wire [4:0] push_fflags;
 
-  reg x_go;
-  reg x_turn;
-  reg [2:0] x_phase_next;
-  reg push;
-  reg push_write;
-  reg [DATA_W-1:0] push_data;
-  reg [BYTES-1:0] push_be;
-  reg push_last;
-  reg [63:0] push_scalar;
-  reg pop_a;
-  reg pop_b;
-  reg pop_c;
-  reg red_init_r;
-  reg red_step_r;
-  reg red_fold_r;
-  reg fred_req;
+  kdy_prm_step u_step (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .pq_valid_i(pq_valid),
+      .pq_kind_i(pq_kind),
+      .pq_prime_i(pq_prime),
+      .pq_prime_zero_i(pq_prime_zero),
+      .pq_need_a_i(pq_need_a),
+      .pq_need_b_i(pq_need_b),
+      .pq_lo_i(pq_lo),
+      .pq_d_first_i(pq_d_first),
+      .pq_d_last_i(pq_d_last),
+      .pq_a_first_i(pq_a_first),
+      .pq_a_last_i(pq_a_last),
+      .pq_offset_eg_i(pq_offset_eg),
+      .kind_i(x_kind_q),
+      .sub_i(x_sub_q[1:0]),
+      .sew_i(x_sew_q),
+      .wide_i(x_wide_q),
+      .slup_i(x_slup_q),
+      .red_kind_i(x_red_kind),
+      .mask_kind_i(x_mask_kind),
+      .scalar_i(x_scalar_q),
+      .hi_i(x_hi_q),
+      .base_i(x_base),
+      .frm_i(x_frm_q),
+      .head_valid_i({c_valid, b_valid, a_valid}),
+      .a_head_i(a_head),
+      .b_scalar_i(b_head[63:0]),
+      .age_ok_i(prm_age_ok_i),
+      .v0_ok_i(v0_ok),
+      .w_free_i(w_free),
+      .slide_data_i(slide_data),
+      .eg_be_i(eg_be),
+      .count_data_i(count_data),
+      .elem0_be_i(elem0_be),
+      .iota_run_i(iota_run),
+      .slot_elem_i(x_slot_elem),
+      .elem_last_i(x_elem_last),
+      .gather_go_i(gather_go),
+      .gather_active_i(gather_active),
+      .gather_idx_end_i(gather_idx_end),
+      .g1_go_i(g1_go),
+      .g1_last_i(g1_last),
+      .g2_valid_i(g2_valid),
+      .g2_complete_i(g2_complete),
+      .g2_data_i(g2_data),
+      .g2_be_i(g2_be),
+      .compress_sel_i(compress_sel),
+      .compress_fill_i(compress_fill),
+      .compress_data_i(compress_data),
+      .compress_be_i(compress_be),
+      .fred_elem_i(fred_elem),
+      .mask_data_i(mask_data),
+      .mask_be_i(mask_be),
+      .mask_count_i(mask_count),
+      .mask_found_i(mask_found),
+      .mask_first_i(mask_first),
+      .red_busy_i(red_busy),
+      .red_acc_i(red_acc),
+      .fpu_req_ready_i(fpu_prm_req_ready_i),
+      .fpu_rsp_valid_i(fpu_prm_rsp_valid_i),
+      .fpu_rsp_data_i(fpu_prm_rsp_data_i),
+      .fpu_rsp_flags_i(fpu_prm_rsp_flags_i),
+      .slot_o(x_slot),
+      .load_o(x_load),
+      .run_o(x_run),
+      .prime_o(x_prime),
+      .d_o(x_d),
+      .elem_o(x_elem),
+      .count_o(x_count),
+      .found_o(x_found),
+      .need_b_o(x_need_b),
+      .slide_hi_o(slide_hi),
+      .window_o(x_window),
+      .asm_data_o(asm_data),
+      .asm_be_o(asm_be),
+      .base_step_o(x_base_step),
+      .pop_a_o(a_pop),
+      .pop_b_o(b_pop),
+      .pop_c_o(c_pop),
+      .red_init_o(red_init),
+      .red_step_o(red_step),
+      .red_fold_o(red_fold),
+      .push_o(push),
+      .push_write_o(push_write),
+      .push_data_o(push_data),
+      .push_be_o(push_be),
+      .push_last_o(push_last),
+      .push_scalar_o(push_scalar),
+      .fflags_o(push_fflags),
+      .fpu_req_valid_o(prm_fpu_req_valid_o),
+      .fpu_req_op_o(prm_fpu_req_op_o),
+      .fpu_req_dbl_o(prm_fpu_req_dbl_o),
+      .fpu_req_rm_o(prm_fpu_req_rm_o),
+      .fpu_req_a_o(prm_fpu_req_a_o),
+      .fpu_req_b_o(prm_fpu_req_b_o)
+  );
 
-  always @* begin
-    x_go = 1'b0;
-    x_turn = 1'b0;
-    x_phase_next = x_phase_q;
-    push = 1'b0;
-    push_write = 1'b1;
-    push_data = slide_data;
-    push_be = eg_be;
-    push_last = x_eg_last;
-    push_scalar = 64'd0;
-    pop_a = 1'b0;
-    pop_b = 1'b0;
-    pop_c = 1'b0;
-    red_init_r = 1'b0;
-    red_step_r = 1'b0;
-    red_fold_r = 1'b0;
-    fred_req = 1'b0;
-    case (x_phase_q)
-      PH_AGE: begin
-        if (prm_age_ok_i) x_phase_next = PH_RUN;
-      end
-      PH_PRIME: begin
-        if (x_kind_q == KDY_PRM_SLDN ? a_avail : ~x_prime_zero_q) begin
-          x_go  = a_valid;
-          pop_a = a_valid;
-        end else begin
-          x_go = 1'b1;
-        end
-        if (x_go) x_phase_next = PH_RUN;
-      end
-      PH_RUN: begin
-        case (x_kind_q)
-          KDY_PRM_MOVE, KDY_PRM_SLDN, KDY_PRM_SLUP: begin
-            x_go   = (~a_avail | a_valid) & v0_ok & w_free;
-            push   = x_go;
-            pop_a  = x_go & a_avail;
-            x_turn = x_go & x_eg_last;
-          end
-          KDY_PRM_VID, KDY_PRM_IOTA, KDY_PRM_MVSX: begin
-            x_go = ((x_kind_q != KDY_PRM_IOTA) | a_valid) & v0_ok & w_free;
-            push = x_go;
-            push_data = (x_kind_q == KDY_PRM_MVSX) ? {64'd0, x_scalar_q} : count_data;
-            if (x_kind_q == KDY_PRM_MVSX) push_be = elem0_be;
-            pop_a  = x_go & (x_kind_q == KDY_PRM_IOTA) & iota_mask_end;
-            x_turn = x_go & x_eg_last;
-          end
-          KDY_PRM_MLOGIC, KDY_PRM_MSET, KDY_PRM_CPOP, KDY_PRM_FIRST: begin
-            x_go = a_valid & (~x_need_b_q | b_valid) &
-                   ((x_kind_q != KDY_PRM_MLOGIC && x_kind_q != KDY_PRM_MSET) | c_valid) & v0_ok &
-                   (((x_kind_q != KDY_PRM_MLOGIC && x_kind_q != KDY_PRM_MSET) & ~x_eg_last) | w_free);
-            pop_a = x_go;
-            pop_b = x_go & x_need_b_q;
-            pop_c = x_go & ((x_kind_q == KDY_PRM_MLOGIC) | (x_kind_q == KDY_PRM_MSET));
-            push_data = mask_data;
-            push_be = mask_be;
-            if (x_kind_q == KDY_PRM_MLOGIC || x_kind_q == KDY_PRM_MSET) begin
-              push = x_go;
-            end else begin
-              push = x_go & x_eg_last;
-              push_write = 1'b0;
-              push_scalar = (x_kind_q == KDY_PRM_CPOP) ? {55'd0, cpop_total} : first_value;
-            end
-            x_turn = x_go & x_eg_last;
-          end
-          KDY_PRM_MVXS: begin
-            x_go = a_valid & w_free;
-            push = x_go;
-            push_write = 1'b0;
-            push_last = 1'b1;
-            push_scalar = mvxs_value;
-            pop_a = x_go;
-            x_turn = x_go;
-          end
-          KDY_PRM_RED: begin
-            if (x_first_q) begin
-              x_go = b_valid;
-              pop_b = x_go;
-              red_init_r = x_go;
-            end else begin
-              x_go = a_valid & v0_ok;
-              pop_a = x_go;
-              red_step_r = x_go;
-              if (x_go && x_src_q == x_a_last_q) x_phase_next = PH_FOLD;
-            end
-          end
-          KDY_PRM_FRED: begin
-            if (x_first_q) begin
-              x_go  = b_valid;
-              pop_b = x_go;
-            end else begin
-              x_go  = a_valid & v0_ok;
-              pop_a = x_go & ((x_slot_elem == x_epe_mask) | x_elem_last);
-              if (x_go && gather_active) x_phase_next = PH_FREQ;
-              else if (x_go && x_elem_last) x_phase_next = PH_FLUSH;
-            end
-          end
-          KDY_PRM_COMPRESS: begin
-            x_go = a_valid & b_valid & (~compress_fill | w_free);
-            push = x_go & compress_fill;
-            push_data = compress_data;
-            push_be = compress_be;
-            pop_a = x_go & ((x_slot_elem == x_epe_mask) | x_elem_last);
-            pop_b = x_go & ((x_elem_q[6:0] == 7'h7f) | x_elem_last);
-            if (x_go && x_elem_last) x_phase_next = PH_FLUSH;
-          end
-          default: begin
-            // Gather steps run in the element stage above
-            x_go   = gather_go;
-            pop_b  = gather_go & x_need_b_q & (gather_idx_end | x_elem_last);
-            x_turn = g1_go & g1_last;
-          end
-        endcase
-      end
-      PH_FOLD: begin
-        if (!red_busy) begin
-          x_go = 1'b1;
-          red_fold_r = 1'b1;
-          if (x_fold_q == red_folds) x_phase_next = PH_FLUSH;
-        end
-      end
-      PH_FREQ: begin
-        fred_req = 1'b1;
-        if (fpu_prm_req_ready_i) x_phase_next = PH_FWAIT;
-      end
-      PH_FWAIT: begin
-        if (fpu_prm_rsp_valid_i) begin
-          if (fred_widen) x_phase_next = PH_FREQ;
-          else if (x_elem_q == x_hi_q) x_phase_next = PH_FLUSH;
-          else x_phase_next = PH_RUN;
-        end
-      end
-      PH_FLUSH: begin
-        if (x_kind_q == KDY_PRM_COMPRESS) begin
-          if (x_d_q > x_d_last_q) begin
-            x_turn = 1'b1;
-          end else begin
-            x_go = w_free;
-            push = w_free;
-            push_data = asm_data_q;
-            push_be = asm_be_q;
-            x_turn = w_free & x_eg_last;
-          end
-        end else begin
-          x_go = w_free;
-          push = w_free;
-          push_data = x_kind_q == KDY_PRM_RED ? red_acc : {64'd0, x_facc_q};
-          push_be = elem0_be;
-          push_last = 1'b1;
-          x_turn = w_free;
-        end
-      end
-      default: ;
-    endcase
-    if (x_turn) x_phase_next = PH_IDLE;
-  end
-
-  assign a_pop = pop_a;
-  assign b_pop = pop_b;
-  assign c_pop = pop_c;
-  assign red_init = red_init_r;
-  assign red_step = red_step_r;
-  assign red_fold = red_fold_r;
-
-  // FP reduction service requests, one at a time in element order
   assign prm_age_id_o = x_id_q;
-  assign prm_fpu_req_valid_o = fred_req;
-  assign prm_fpu_req_op_o = fred_widen ? KDY_PRM_FOP_WIDEN : fred_op;
-  assign prm_fpu_req_dbl_o = ~fred_widen & fred_dbl_add;
-  assign prm_fpu_req_rm_o = x_frm_q;
-  assign prm_fpu_req_a_o = fred_widen ? x_felem_q : x_facc_q;
-  assign prm_fpu_req_b_o = x_felem_q;
-
-  // Advance the execute stage
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      x_phase_q <= PH_IDLE;
-      x_slot_q  <= 1'b0;
-    end else if (x_load) begin
-      if (pq_kind == KDY_PRM_FRED) x_phase_q <= PH_AGE;
-      else if (pq_prime) x_phase_q <= PH_PRIME;
-      else x_phase_q <= PH_RUN;
-    end else begin
-      x_phase_q <= x_phase_next;
-      if (x_turn) x_slot_q <= ~x_slot_q;
-    end
-  end
 
   // A funnel moves the window pair down by the slide's byte shift, or by a
   // whole EG for a slide-up and for a copy without a window
@@ -713,8 +569,6 @@ module kdy_prm (
 
   // Track the first element of the current EG and the element bounds relative
   // to it in registers, which keeps an adder off the element masks
-  wire x_d_step = (push && !g2_valid) || (x_run && x_go && x_mask_kind);
-  wire x_base_step = x_red_kind ? pop_a : x_d_step;
   wire [VL_W-1:0] x_epe = 9'd16 >> x_sew_q;
   wire slot_red = (pq_kind == KDY_PRM_RED) | (pq_kind == KDY_PRM_FRED);
   wire [CNT_W-1:0] slot_first = slot_red ? pq_a_first : pq_d_first;
@@ -749,100 +603,11 @@ module kdy_prm (
       x_hi_q <= pq_hi;
       x_vlmax_q <= pq_vlmax;
       x_zero_from_q <= pq_zero_from;
-      x_offset_eg_q <= pq_offset_eg;
       x_slide_bytes_q <= slot_slide_bytes;
-      x_prime_zero_q <= pq_prime_zero;
-      x_d_last_q <= pq_d_last;
-      x_need_a_q <= pq_need_a;
-      x_need_b_q <= pq_need_b;
-      x_a_last_q <= pq_a_last;
       x_dst_base_q <= pq_dst_base;
       x_s2_base_q <= pq_s2_base;
       x_id_q <= pq_id;
       x_frm_q <= pq_frm;
-    end
-  end
-
-  // Walk counters and running results
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      x_d_q         <= {CNT_W{1'b0}};
-      x_src_q       <= {CNT_W{1'b0}};
-      x_elem_q      <= {VL_W{1'b0}};
-      x_first_q     <= 1'b0;
-      x_count_q     <= {VL_W{1'b0}};
-      x_found_q     <= 1'b0;
-      x_first_idx_q <= 8'd0;
-      x_fold_q      <= 2'd0;
-      x_fstage_q    <= 1'b0;
-      x_fflags_q    <= 5'd0;
-      asm_be_q      <= {BYTES{1'b0}};
-    end else if (x_load) begin
-      x_d_q      <= pq_d_first;
-      x_src_q    <= pq_a_first;
-      x_elem_q   <= (pq_kind == KDY_PRM_GATHER) ? pq_lo : {VL_W{1'b0}};
-      x_first_q  <= 1'b1;
-      x_count_q  <= {VL_W{1'b0}};
-      x_found_q  <= 1'b0;
-      x_fold_q   <= 2'd0;
-      x_fstage_q <= 1'b0;
-      x_fflags_q <= 5'd0;
-      asm_be_q   <= {BYTES{1'b0}};
-    end else begin
-      if (x_d_step) x_d_q <= x_d_q + 1'b1;
-      if (pop_a) x_src_q <= x_src_q + 1'b1;
-      if (x_go && (x_kind_q == KDY_PRM_RED || x_kind_q == KDY_PRM_FRED)) x_first_q <= 1'b0;
-      if ((x_run && x_go && x_kind_q == KDY_PRM_COMPRESS) || (x_run && x_go && x_kind_q == KDY_PRM_FRED && !x_first_q) ||
-          gather_go) begin
-        x_elem_q <= x_elem_q + 1'b1;
-      end
-      if (x_run && x_go) begin
-        case (x_kind_q)
-          KDY_PRM_IOTA: x_count_q <= x_count_q + {4'd0, iota_run};
-          KDY_PRM_CPOP: x_count_q <= cpop_total;
-          KDY_PRM_COMPRESS: x_count_q <= x_count_q + {8'd0, compress_sel};
-          default: ;
-        endcase
-      end
-      if (x_run && x_go && x_mask_kind) begin
-        x_found_q <= mask_found;
-        if (!x_found_q && mask_found) x_first_idx_q <= {x_d_q[0], mask_first};
-      end
-      if (red_fold) x_fold_q <= x_fold_q + 1'b1;
-      if (x_phase_q == PH_FWAIT && fpu_prm_rsp_valid_i) begin
-        x_fstage_q <= fred_widen;
-        x_fflags_q <= x_fflags_q | fpu_prm_rsp_flags_i;
-      end
-
-      // Collect gathered and compressed elements, and start empty after each write
-      if (g2_valid) begin
-        asm_be_q <= g2_complete ? {BYTES{1'b0}} : g2_be;
-      end else if (x_run && x_go && x_kind_q == KDY_PRM_COMPRESS && compress_sel) begin
-        asm_be_q <= compress_fill ? {BYTES{1'b0}} : compress_be;
-      end else if (x_phase_q == PH_FLUSH && push) begin
-        asm_be_q <= {BYTES{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (x_load) begin
-      asm_data_q <= {DATA_W{1'b0}};
-    end else if (g2_valid) begin
-      asm_data_q <= g2_complete ? {DATA_W{1'b0}} : g2_data;
-    end else if (x_run && x_go && x_kind_q == KDY_PRM_COMPRESS && compress_sel) begin
-      asm_data_q <= compress_fill ? {DATA_W{1'b0}} : compress_data;
-    end
-    if ((x_phase_q == PH_PRIME && x_go) || (x_run && x_go && x_slide)) begin
-      x_window_q <= (x_phase_q == PH_PRIME) ? (pop_a ? a_head : {DATA_W{1'b0}}) : slide_hi;
-    end
-    if (x_run && x_go && x_kind_q == KDY_PRM_FRED) begin
-      if (x_first_q) x_facc_q <= b_head[63:0];
-      else x_felem_q <= fred_elem;
-    end
-    if (x_phase_q == PH_FWAIT && fpu_prm_rsp_valid_i) begin
-      if (fred_widen) x_felem_q <= fpu_prm_rsp_data_i;
-      else x_facc_q <= fpu_prm_rsp_data_i;
     end
   end
 
@@ -853,13 +618,13 @@ module kdy_prm (
       .id_i(x_id_q),
       .x_push_i(push),
       .x_write_i(push_write),
-      .x_eg_i(x_dst_base_q + {1'b0, x_d_q}),
+      .x_eg_i(x_dst_base_q + {1'b0, x_d}),
       .x_data_i(push_data),
       .x_be_i(push_be),
       .x_last_i(push_last),
-      .x_prog_i(x_d_q + 1'b1),
+      .x_prog_i(x_d + 1'b1),
       .x_scalar_i(push_scalar),
-      .x_fflags_i((x_phase_q == PH_FLUSH) ? x_fflags_q : 5'd0),
+      .x_fflags_i(push_fflags),
       .g2_push_i(g2_valid & g2_complete),
       .g2_eg_i(g2_eg),
       .g2_data_i(g2_data),
@@ -897,7 +662,7 @@ module kdy_prm (
 
   // Only the checker reads the head id
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, pq_head_id, x_base_next[8:7]};
+  wire unused_ok = &{1'b0, pq_head_id};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
