@@ -1088,8 +1088,8 @@ slides the EG offset and byte shift. The execute stage copies these controls
 into its own registers when it enters the queue slot, which costs one cycle
 per instruction.
 
-``kdy_prm`` keeps the execute stage's controls, walk counters and step
-control, and instantiates the rest of the pipe:
+``kdy_prm`` keeps the execute stage's instruction controls, the element
+bounds and the v0 check, and instantiates the rest of the pipe:
 
 .. list-table::
    :header-rows: 1
@@ -1100,6 +1100,10 @@ control, and instantiates the rest of the pipe:
      - issue decode into the kind, the body bounds and the source walks
    * - ``kdy_prm_opq``
      - the pipe queue and the three operand fetch paths
+   * - ``kdy_prm_step``
+     - the execute phase, the step control, the walk counters, the
+       gather and vcompress assembly register, the slide window and the FP
+       reduction requests
    * - ``kdy_prm_elem``
      - element masks, slide and index data, vcompress packing, and the
        gather request and element stages
