@@ -9,9 +9,10 @@ buffer and the instruction decoder also have testbenches of their own in
 ``dv/unit``, and every unit carries bound checkers from ``dv/sva`` in every
 simulation. The decoder testbench also drives the legality check under a
 random vtype and requires it to refuse every word that its own statement of
-the two-EEW source rule finds, and it runs hand-written cases of that rule,
-each illegal case with a legal twin. ``dv/tb/README.rst`` lists the top-level tests and what each one
-covers, and ``make test`` runs all of them.
+the two-EEW source rule finds. It also runs hand-written cases of that
+rule, legal and illegal, most illegal ones beside a legal twin.
+``dv/tb/README.rst`` lists the top-level tests and what each one covers, and
+``make test`` runs all of them.
 
 Generated programs are also run on Spike and replayed through the harness,
 and every register write, the vector CSRs, the flags and the final memory

@@ -1130,7 +1130,7 @@ module tb_dec;
     hold_vtype = 1'b0;
     insn = '0;
 
-    // Each illegal case is followed by a twin that moves the shared register away
+    // Follow most illegal cases with a legal twin that moves the shared register away
     add_case("vwadd.wv vs1 in vs2", opv_word(6'b110101, 1, 5'd2, 5'd3, KDY_F3_OPMVV, 5'd4), 2'd1,
              LMUL_1, 1);
     add_case("vwadd.wv apart", opv_word(6'b110101, 1, 5'd2, 5'd6, KDY_F3_OPMVV, 5'd4), 2'd1, LMUL_1,
