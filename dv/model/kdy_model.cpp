@@ -91,6 +91,9 @@ Outcome Model::dispatch(const Dispatch& d) {
 Outcome Model::execute(const Dispatch& d) {
   uint32_t insn = d.insn;
 
+  // Refuse a register read at two EEWs ahead of every other check
+  if (reads_two_eews(insn, vtype_)) return illegal(insn, "register read at two EEWs");
+
   // Route implemented classes
   switch (opcode(insn)) {
     case kOpVector:

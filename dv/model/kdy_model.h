@@ -96,6 +96,26 @@ struct Outcome {
   std::vector<MemAccess> accesses; // every active byte, each once
 };
 
+// A vector register group that an instruction reads, with its EEW (1 for
+// a mask); Vd is the destination of a multiply-add or the data of a store
+enum class SourceField { Vd, Vs1, Vs2, V0 };
+
+struct SourceGroup {
+  SourceField field;
+  unsigned reg;
+  unsigned regs;
+  unsigned eew;
+};
+
+constexpr unsigned kMaxSourceGroups = 4;
+
+// Lists the source groups of an instruction under vtype (none under vill)
+unsigned source_groups(uint32_t insn, uint64_t vtype, SourceGroup* groups);
+
+// True when the instruction reads one register at two EEWs, which RVV 1.0
+// section 5.2 reserves
+bool reads_two_eews(uint32_t insn, uint64_t vtype);
+
 struct AccessShape;
 
 class Model {

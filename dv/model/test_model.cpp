@@ -436,6 +436,126 @@ void test_illegal() {
   expect_illegal(opv(0x12, 1, 3, 4, kOpm, 8), "EMUL out of range", "vzext.vf4 at e16 m2");
 }
 
+// Registers read at two EEWs, and neighbours that read one EEW
+void test_two_eews() {
+  section("registers read at two EEWs");
+  Bench b;
+  for (unsigned reg = 0; reg < 32; ++reg) b.fill_reg(reg, 0);
+  const char* reason = "register read at two EEWs";
+
+  auto illegal_at = [&](uint32_t insn, const char* what) {
+    uint64_t vl = b.model.vl(), vtype = b.model.vtype(), vstart = b.model.vstart();
+    Outcome out = b.run(insn, 0x4000);
+    check(is_illegal(out, insn), std::string("illegal: ") + what);
+    check(b.model.illegal_reason() == reason,
+          std::string("reason of ") + what + " is " + b.model.illegal_reason());
+    check(b.model.vl() == vl && b.model.vtype() == vtype && b.model.vstart() == vstart,
+          std::string("state kept: ") + what);
+    b.model.kill();
+  };
+  auto legal_at = [&](uint32_t insn, const char* what) {
+    Outcome out = b.run(insn, 0x4000);
+    check(out.rsp.kind != RSP_TRAP, std::string("legal: ") + what + " (" + b.model.illegal_reason() + ")");
+    b.model.kill();
+  };
+
+  // Check single-width integer forms
+  b.set_vtype(32, 0, 8);
+  illegal_at(opv(kAdd, 0, 0, 2, kOpi, 1), "vadd.vv v1, v0, v2, v0.t");
+  illegal_at(opv(kAdd, 0, 2, 0, kOpi, 1), "vadd.vv v1, v2, v0, v0.t");
+  illegal_at(opv(kSll, 0, 0, 3, kOpiImm, 1), "vsll.vi v1, v0, 3, v0.t");
+  legal_at(opv(kAdd, 1, 0, 2, kOpi, 1), "vadd.vv v1, v0, v2");
+  legal_at(opv(kAdd, 0, 2, 2, kOpi, 1), "vadd.vv v1, v2, v2, v0.t");
+  illegal_at(opv(kAdc, 0, 0, 2, kOpi, 1), "vadc.vvm v1, v0, v2, v0");
+  legal_at(opv(kAdc, 0, 2, 5, kOpiImm, 1), "vadc.vim v1, v2, 5, v0");
+  illegal_at(opv(kMadc, 0, 2, 0, kOpi, 1), "vmadc.vvm v1, v2, v0, v0");
+  legal_at(opv(kMadc, 1, 0, 2, kOpi, 1), "vmadc.vv v1, v0, v2");
+  illegal_at(opv(kMerge, 0, 0, 2, kOpi, 1), "vmerge.vvm v1, v0, v2, v0");
+  legal_at(opv(kMerge, 1, 0, 0, kOpi, 1), "vmv.v.v v1, v0");
+  illegal_at(opv(kSeq, 0, 0, 2, kOpi, 1), "vmseq.vv v1, v0, v2, v0.t");
+  legal_at(opv(kSeq, 0, 2, 3, kOpi, 0), "vmseq.vv v0, v2, v3, v0.t");
+  illegal_at(opv(0x12, 0, 0, 6, kOpm, 2), "vzext.vf2 v2, v0, v0.t");
+  b.set_vtype(32, 1, 16);
+  illegal_at(opv(kAdd, 0, 0, 4, kOpi, 2), "vadd.vv v2, v0, v4, v0.t at m2");
+  legal_at(opv(kSeq, 1, 2, 4, kOpi, 2), "vmseq.vv v2, v2, v4 at m2");
+
+  // Check widening, narrowing and multiply-add forms
+  b.set_vtype(16, 0, 16);
+  illegal_at(opv(0x35, 1, 4, 5, kOpm, 4), "vwadd.wv v4, v4, v5");
+  legal_at(opv(0x35, 1, 4, 6, kOpm, 4), "vwadd.wv v4, v4, v6");
+  legal_at(opv(0x31, 1, 5, 6, kOpm, 4), "vwadd.vv v4, v5, v6");
+  illegal_at(opv(0x3d, 1, 6, 5, kOpm, 4), "vwmacc.vv v4, v5, v6");
+  illegal_at(opv(0x3d, 1, 5, 6, kOpm, 4), "vwmacc.vv v4, v6, v5");
+  legal_at(opv(0x3d, 1, 6, 7, kOpm, 4), "vwmacc.vv v4, v7, v6");
+  illegal_at(opv(0x3e, 1, 5, 11, 6, 4), "vwmaccus.vx v4, x11, v5");
+  illegal_at(opv(0x2c, 1, 4, 5, kOpi, 4), "vnsrl.wv v4, v4, v5");
+  legal_at(opv(0x2c, 1, 4, 6, kOpi, 4), "vnsrl.wv v4, v4, v6");
+  illegal_at(opv(0x2c, 0, 0, 1, kOpiImm, 2), "vnsrl.wi v2, v0, 1, v0.t");
+  b.set_vtype(32, 0, 8);
+  legal_at(opv(0x2d, 1, 3, 2, kOpm, 2), "vmacc.vv v2, v2, v3");
+  illegal_at(opv(0x2d, 0, 3, 0, kOpm, 2), "vmacc.vv v2, v0, v3, v0.t");
+  illegal_at(opv(0x27, 0, 0, 2, kOpi, 1), "vsmul.vv v1, v0, v2, v0.t");
+  legal_at(opv(0x09, 0, 2, 2, kOpm, 1), "vaadd.vv v1, v2, v2, v0.t");
+
+  // Check floating point and conversions
+  illegal_at(opv(0x00, 0, 0, 2, 1, 1), "vfadd.vv v1, v0, v2, v0.t");
+  illegal_at(opv(0x34, 1, 4, 5, 1, 4), "vfwadd.wv v4, v4, v5");
+  illegal_at(opv(0x3c, 1, 6, 5, 1, 4), "vfwmacc.vv v4, v5, v6");
+  illegal_at(opv(0x3c, 1, 5, 1, 5, 4), "vfwmacc.vf v4, f1, v5");
+  legal_at(opv(0x3c, 1, 6, 7, 1, 4), "vfwmacc.vv v4, v7, v6");
+  illegal_at(opv(0x17, 0, 0, 1, 5, 1), "vfmerge.vfm v1, v0, f1, v0");
+  illegal_at(opv(0x12, 0, 0, 0x0c, 1, 4), "vfwcvt.f.f.v v4, v0, v0.t");
+  illegal_at(opv(0x12, 0, 0, 0x11, 1, 2), "vfncvt.x.f.w v2, v0, v0.t");
+  legal_at(opv(0x12, 0, 2, 0x14, 1, 4), "vfncvt.f.f.w v4, v2, v0.t");
+
+  // Check reductions, one EEW and two
+  b.set_vtype(32, 2, 32);
+  legal_at(opv(0x00, 1, 4, 5, kOpm, 1), "vredsum.vs v1, v4, v5 at m4");
+  illegal_at(opv(0x00, 0, 4, 0, kOpm, 1), "vredsum.vs v1, v4, v0, v0.t");
+  illegal_at(opv(0x31, 1, 4, 5, kOpi, 1), "vwredsum.vs v1, v4, v5 at m4");
+  legal_at(opv(0x31, 1, 4, 8, kOpi, 1), "vwredsum.vs v1, v4, v8 at m4");
+  illegal_at(opv(0x31, 1, 4, 6, 1, 1), "vfwredusum.vs v1, v4, v6 at m4");
+  legal_at(opv(0x03, 1, 4, 7, 1, 1), "vfredosum.vs v1, v4, v7 at m4");
+
+  // Check permutes
+  b.set_vtype(8, 0, 32);
+  illegal_at(opv(0x0e, 1, 4, 4, kOpi, 8), "vrgatherei16.vv v8, v4, v4 at e8");
+  b.set_vtype(16, 0, 16);
+  legal_at(opv(0x0e, 1, 4, 4, kOpi, 8), "vrgatherei16.vv v8, v4, v4 at e16");
+  b.set_vtype(32, 1, 16);
+  illegal_at(opv(0x0e, 1, 4, 5, kOpi, 8), "vrgatherei16.vv v8, v4, v5 at e32 m2");
+  illegal_at(opv(0x17, 1, 4, 5, kOpm, 8), "vcompress.vm v8, v4, v5 at m2");
+  legal_at(opv(0x17, 1, 4, 6, kOpm, 8), "vcompress.vm v8, v4, v6 at m2");
+  illegal_at(opv(0x0e, 0, 0, 11, kOpiX, 8), "vslideup.vx v8, v0, x11, v0.t");
+
+  // Check mask instructions, which read EEW 1 only
+  legal_at(opv(0x19, 1, 2, 2, kOpm, 1), "vmand.mm v1, v2, v2");
+  legal_at(opv(0x10, 0, 0, 0x10, kOpm, 5), "vcpop.m x5, v0, v0.t");
+  legal_at(opv(0x14, 0, 0, 0x10, kOpm, 8), "viota.m v8, v0, v0.t");
+  legal_at(opv(0x14, 0, 0, 0x01, kOpm, 8), "vmsbf.m v8, v0, v0.t");
+
+  // Check loads and stores
+  b.set_vtype(32, 0, 8);
+  illegal_at(vse(32, 0, 0), "vse32.v v0, v0.t");
+  illegal_at(vse(8, 0, 0), "vse8.v v0, v0.t");
+  legal_at(vse(32, 0), "vse32.v v0");
+  legal_at(vle(32, 8, 0), "vle32.v v8, v0.t");
+  illegal_at(vmem(false, 0, 0, 1, 0, 0, 10, 6, 8), "vluxei32.v v8, v0, v0.t");
+  illegal_at(vmem(true, 0, 0, 1, 1, 8, 10, 0, 8), "vsuxei8.v v8, v8 at e32");
+  legal_at(vmem(true, 0, 0, 1, 1, 8, 10, 6, 8), "vsuxei32.v v8, v8 at e32");
+  illegal_at(vmem(true, 1, 0, 1, 1, 9, 10, 0, 8), "vsuxseg2ei8.v v8, v9 at e32");
+  illegal_at(vmem(true, 1, 0, 0, 0, 0, 10, 6, 0), "vsseg2e32.v v0, v0.t");
+  legal_at(vmem(true, 1, 0, 0, 0, 0, 10, 6, 2), "vsseg2e32.v v2, v0.t");
+  b.set_vtype(32, 1, 16);
+  illegal_at(vmem(true, 0, 0, 3, 1, 8, 10, 7, 8), "vsoxei64.v v8, v8 at e32 m2");
+  illegal_at(vmem(true, 0, 0, 1, 1, 9, 10, 5, 8), "vsuxei16.v v8, v9 at e32 m2");
+
+  // Keep vstart on a trap
+  b.set_vstart(3);
+  illegal_at(opv(kAdd, 0, 0, 2, kOpi, 2), "vadd.vv v2, v0, v2, v0.t with vstart 3");
+  check_eq(b.model.vstart(), 3, "vstart kept by the trap");
+}
+
 // Runs one .vv/.vx/.vi operation on four elements and checks them
 void binary_case(const char* name, unsigned sew, unsigned funct6, unsigned funct3,
                  std::initializer_list<uint64_t> a, std::initializer_list<uint64_t> b,
@@ -1401,7 +1521,7 @@ void test_indexed() {
   expect_reason(b, vlxei(false, 8, 8, 8), "overlap", "e8 indices at EMUL 1/4 under e32 data");
   expect_legal(b, vlxei(false, 32, 8, 8), "data and indices of one EEW");
   expect_reason(b, vlxei(false, 32, 0, 8, 0), "v0 destination", "masked vluxei32 to v0");
-  expect_legal(b, vsxei(false, 32, 0, 8, 0), "masked vsuxei32 from v0");
+  expect_reason(b, vsxei(false, 32, 0, 8, 0), "register read at two EEWs", "masked vsuxei32 from v0");
 }
 
 void test_segment() {
@@ -2585,6 +2705,7 @@ int main() {
   test_vset();
   test_csr();
   test_illegal();
+  test_two_eews();
   test_arithmetic();
   test_carry();
   test_masking();
