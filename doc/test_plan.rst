@@ -301,3 +301,94 @@ from the ISA text.
        ``vmsbf/sif/sof``
      - model results, and an illegal instruction for vstart not 0 where
        RVV 1.0 requires it
+
+Registers read at two EEWs
+--------------------------
+
+An instruction that reads one register at two EEWs must raise illegal
+instruction with no state change, as the interface specification lists
+under illegal instructions. The model's self-test and the top-level test
+``eew_illegal`` dispatch the cases below, each of which would be legal but
+for this rule, and legal neighbours that read a register twice at one EEW
+or overlap a destination as RVV 1.0 allows. Each step of ``eew_illegal``
+states its verdict, and the test fails when the model or the design
+disagrees with it. The trap must keep vl, vtype and vstart (``vstart`` 3
+is kept through two such traps and cleared by the next legal instruction),
+write no register and touch no memory. The cases run once with CSR reads
+between them and once back to back behind their vset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Illegal
+     - Legal neighbours
+   * - integer, carry, merge and compare (e32 m1 and m2)
+     - ``vadd.vv v1, v0, v2, v0.t``, ``vadd.vv v1, v2, v0, v0.t``,
+       ``vadd.vx``, ``vsll.vi`` and ``vmseq.vv`` with vs2 = v0 under
+       v0.t, ``vadd.vv v2, v0, v4, v0.t`` at m2, ``vadc.vvm v1, v0, v2,
+       v0``, ``vmadc.vvm v1, v2, v0, v0``, ``vmsbc.vxm v1, v0, x11, v0``,
+       ``vmerge.vvm v1, v0, v2, v0``, ``vzext.vf2 v2, v0, v0.t``
+     - ``vadd.vv v1, v0, v2`` unmasked, ``vadd.vv v1, v2, v2, v0.t``,
+       ``vadc.vim v1, v2, 5, v0``, ``vmadc.vv v1, v0, v2``,
+       ``vmv.v.v v1, v0``, ``vmseq.vv v0, v2, v3, v0.t``,
+       ``vmseq.vv v2, v2, v4`` at m2, ``vzext.vf2 v2, v3, v0.t``
+   * - widening, narrowing and multiply-add (e16 m1, e32 m1, e8 m2)
+     - ``vwadd.wv v4, v4, v5``, ``vwadd.wv v4, v6, v7``,
+       ``vwsub.wx v4, v0, x11, v0.t``, ``vwmacc.vv`` with vs1 or vs2 = v5
+       inside vd v4 to v5, ``vwmacc.vx`` and ``vwmaccus.vx v4, x11, v5``,
+       ``vnsrl.wv v4, v4, v5``, ``vnclip.wv v8, v4, v5``,
+       ``vnsrl.wi v2, v0, 1, v0.t``, ``vnclipu.wv v8, v4, v6`` at e8 m2,
+       ``vmacc.vv v2, v0, v3, v0.t``, ``vmadd.vx v2, x11, v0, v0.t``
+     - ``vwadd.wv v4, v4, v6``, ``vwadd.vv v4, v5, v6``,
+       ``vwadd.vv v4, v6, v6``, ``vwmacc.vv v4, v7, v6``,
+       ``vwmaccus.vx v4, x11, v6``, ``vnsrl.wv v4, v4, v6``,
+       ``vmacc.vv v2, v2, v3``
+   * - fixed point (e32 m1)
+     - ``vsmul.vv v1, v0, v2, v0.t``, ``vssrl.vi v1, v0, 1, v0.t``
+     - ``vaadd.vv v1, v2, v2, v0.t``
+   * - floating point and conversions (e32 m1, e64 m1)
+     - ``vfadd.vv`` and ``vfadd.vf`` with vs2 = v0 under v0.t,
+       ``vfmacc.vv v2, v0, v3, v0.t``, ``vfwadd.wv v4, v4, v5``,
+       ``vfwmacc.vv v4, v5, v6``, ``vfwmacc.vf v4, f1, v5``,
+       ``vfmerge.vfm v1, v0, f1, v0``, ``vmfeq.vf v1, v0, f1, v0.t``,
+       ``vfwcvt.f.f.v v4, v0, v0.t``, ``vfncvt.x.f.w v2, v0, v0.t``,
+       ``vfrsqrt7.v v1, v0, v0.t``
+     - ``vfadd.vv v1, v2, v3, v0.t``, ``vfmacc.vv v2, v2, v3``,
+       ``vfwadd.wv v4, v4, v6``, ``vfwmacc.vv v4, v7, v6``,
+       ``vfmerge.vfm v1, v2, f1, v0``, ``vfncvt.f.f.w v4, v2, v0.t``
+   * - reductions (e32 m4)
+     - ``vredsum.vs v1, v4, v0, v0.t``, ``vredsum.vs v1, v0, v8, v0.t``,
+       ``vwredsum.vs v1, v4, v5``, ``vwredsumu.vs v1, v4, v7``,
+       ``vfwredusum.vs v1, v4, v6``, ``vfredosum.vs v1, v4, v0, v0.t``
+     - ``vredsum.vs v1, v4, v5``, ``vwredsum.vs v1, v4, v8``,
+       ``vfwredosum.vs v1, v4, v8``, ``vfredosum.vs v1, v4, v7``
+   * - permutes
+     - ``vrgatherei16.vv v8, v4, v4`` at e8 m1, ``vrgatherei16.vv v8, v4,
+       v5`` at e32 m2, ``vrgatherei16.vv v8, v4, v7`` at e64 m4,
+       ``vrgather.vv`` and ``vrgather.vi`` with vs2 = v0 under v0.t,
+       ``vcompress.vm v8, v4, v5`` at m2, ``vslideup.vx``,
+       ``vslide1down.vx`` and ``vfslide1up.vf`` with vs2 = v0 under v0.t
+     - ``vrgatherei16.vv v8, v4, v4`` at e16, ``vrgatherei16.vv v8, v4,
+       v6`` at e32 m2, ``vrgather.vv v8, v4, v4``, ``vcompress.vm v8, v4,
+       v6`` at m2, ``vslidedown.vi v8, v4, 2, v0.t``
+   * - mask instructions (EEW 1 only)
+     - none
+     - ``vmand.mm v1, v2, v2``, ``vcpop.m``, ``vfirst.m``, ``viota.m`` and
+       ``vmsbf.m`` with vs2 = v0 under v0.t
+   * - loads and stores (e32 m1 and m2)
+     - ``vse32.v``, ``vse8.v`` and ``vsseg2e32.v`` from v0 under v0.t,
+       ``vsse16.v`` and ``vssseg3e32.v`` from v0 under v0.t,
+       ``vluxei32.v`` and ``vloxei16.v`` with index v0 under v0.t,
+       ``vsuxei8.v v8, (a), v8``, ``vsuxei16.v v8, (a), v9`` at m2,
+       ``vsoxei64.v v8, (a), v8`` at m2, ``vsuxseg2ei8.v v8, (a), v9``
+     - ``vse32.v v0`` unmasked, ``vse32.v v2, v0.t``,
+       ``vsseg2e32.v v2, v0.t``, ``vle32.v v8, v0.t``,
+       ``vluxei16.v v8, (a), v4, v0.t``, ``vsuxei32.v v8, (a), v8``,
+       ``vsuxseg2ei32.v v8, (a), v9``
+
+``random_eew`` runs the generated arithmetic and access programs without
+moving any source, so that the rule also meets random types, chained
+neighbours and traps in flight. Every other generated program, and every
+program of the golden comparison, keeps each source register at one EEW,
+because the ISA simulator executes these encodings.

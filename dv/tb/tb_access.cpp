@@ -493,6 +493,8 @@ void test_stride_coalesce(Builder& b) {
 
 // Give indexed accesses an empty body (vl 0, or vstart at or past vl) behind loads of other registers
 void test_index_empty_body(Builder& b) {
+  // Move a masked access's index group off v0
+  b.avoid_two_eews = true;
   for (unsigned trial = 0; trial < 32; ++trial) {
     unsigned index_eew = 8u << b.pick(4);
     unsigned sew = 8u << b.pick(4);

@@ -135,6 +135,7 @@ class Bench {
   const Step* next_step() const;
   bool dispatch_allowed();
   void accept_dispatch();
+  void check_verdict(const Step& step, const kdy::Outcome& outcome) const;
   uint16_t active_mask_bytes(uint32_t insn, unsigned eg) const;
   static bool is_mask_result(uint32_t insn);
   void accept_response();
@@ -424,6 +425,16 @@ bool Bench::is_mask_result(uint32_t insn) {
   return mask_vv && ((funct6 >= 0x18 && funct6 <= 0x1F) || (funct6 == 0x14 && vs1 >= 1 && vs1 <= 3));
 }
 
+// Hold the model to the verdict that a directed test gives for a step
+void Bench::check_verdict(const Step& step, const kdy::Outcome& outcome) const {
+  if (step.verdict == Verdict::ANY) return;
+  bool illegal = outcome.rsp.kind == kdy::RSP_TRAP && outcome.rsp.cause == 2;
+  if (illegal == (step.verdict == Verdict::ILLEGAL)) return;
+  fail("step %zu (0x%08x): the test expects %s, but the model finds it %s %s", pc_, step.dispatch.insn,
+       step.verdict == Verdict::ILLEGAL ? "an illegal-instruction trap" : "execution",
+       illegal ? "illegal:" : "legal", illegal ? model_->illegal_reason().c_str() : "");
+}
+
 void Bench::accept_dispatch() {
   const Step& step = *next_step();
   bool mask_result = is_mask_result(step.dispatch.insn);
@@ -432,6 +443,7 @@ void Bench::accept_dispatch() {
     for (unsigned eg = 0; eg < 64; ++eg) required[eg] = active_mask_bytes(step.dispatch.insn, eg);
   kdy::Outcome outcome = model_->dispatch(step.dispatch);
   ++serial_;
+  if (!outcome.flushed) check_verdict(step, outcome);
   bool memory = is_vector_memory(step.dispatch.insn);
   if (!outcome.flushed) {
     PendingResponse pending;

@@ -126,6 +126,8 @@ unsigned sew_code_of(unsigned sew) {
 // Builder
 
 Step& Builder::emit(uint32_t insn, uint64_t rs1, uint64_t rs2) {
+  if (avoid_two_eews) insn = with_one_eew(insn, vtype_);
+  vtype_ = vtype_after(insn, rs2, vtype_);
   Step step;
   step.dispatch.insn = insn;
   step.dispatch.rs1 = rs1;
@@ -457,7 +459,8 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 }  // namespace
 
 void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix,
-                    bool every_mode) {
+                    bool every_mode, bool keep_two_eews) {
+  builder.avoid_two_eews = !keep_two_eews;
   GeneratorState state;
   ArithState arith_state;
   arith_state.permutes = mix == ArithMix::ALL;
@@ -1550,6 +1553,7 @@ const std::map<std::string, TestBuilder>& tests() {
     };
     add_access_tests(entries);
     add_arith_tests(entries);
+    add_eew_tests(entries);
     return entries;
   }();
   return table;

@@ -24,8 +24,12 @@ struct Mapping {
   bool r = true, w = true, x = false, u = false, a = true, d = true;
 };
 
+// What a directed test requires of the model for one step
+enum class Verdict { ANY, LEGAL, ILLEGAL };
+
 struct Step {
   kdy::Dispatch dispatch;
+  Verdict verdict = Verdict::ANY;
   bool drain = false;
   bool settle = false;
   int gap = -1;
@@ -143,6 +147,10 @@ class Builder {
   Program program;
   Context context;
 
+  // Move a source of an encoding that reads a register at two EEWs under
+  // the current vtype, so that generated programs stay legal for Spike
+  bool avoid_two_eews = false;
+
   Step& emit(uint32_t insn, uint64_t rs1 = 0, uint64_t rs2 = 0);
   void drain_next() { drain_pending_ = true; }
   void settle_next() { settle_pending_ = true; }
@@ -188,6 +196,7 @@ class Builder {
 
  private:
   Random& random_;
+  uint64_t vtype_ = 1ull << 63;
   bool drain_pending_ = false;
   bool settle_pending_ = false;
   int gap_pending_ = -1;
@@ -201,7 +210,12 @@ const std::map<std::string, TestBuilder>& tests();
 // Mixes of the generated programs
 enum class ArithMix { NONE, INTEGER_PIPE, ALL };
 void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix = ArithMix::NONE,
-                    bool every_mode = false);
+                    bool every_mode = false, bool keep_two_eews = false);
+
+// Registers read at two EEWs
+uint32_t with_one_eew(uint32_t insn, uint64_t vtype);
+uint64_t vtype_after(uint32_t insn, uint64_t rs2, uint64_t vtype);
+void add_eew_tests(std::map<std::string, TestBuilder>& table);
 
 // Fixed point, multiply, divide, reductions and permutes
 struct ArithState {

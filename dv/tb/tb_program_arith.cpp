@@ -461,7 +461,8 @@ void test_widen_m4(Builder& b) {
       bool wide_source = funct6 >= 0x34 && funct6 <= 0x37;
       bool vector = funct6 != 0x3E;
       bool masked = b.chance(0.3);
-      op(b, funct6, vector ? OPMVV : OPMVX, 16, wide_source ? 0 : 8, 12, masked, b.random()());
+      unsigned wide_vs2 = masked ? 24 : 0;
+      op(b, funct6, vector ? OPMVV : OPMVX, 16, wide_source ? wide_vs2 : 8, 12, masked, b.random()());
     }
 
     // Narrow the m8 result back, and chain a widening op into a store
@@ -598,13 +599,16 @@ void test_gather_past_vlmax(Builder& b) {
       b.emit(enc::op(0x14, false, 0, 0x11, OPMVV, 8));
       op(b, 0x25, OPMVX, 8, 8, 0, false, 3);
       op(b, 0x0C, OPIVV, 16, 0, 8, false);
-      op(b, 0x0C, OPIVV, 24, 0, 8, true);
+      op(b, 0x0C, OPIVV, 24, 16, 8, true);
       op(b, 0x0C, OPIVX, 16, 0, 0, false, vlmax);
       op(b, 0x0C, OPIVX, 16, 0, 0, false, ~0ull);
       op(b, 0x0C, OPIVX, 16, 0, 0, false, vlmax - 1);
       op(b, 0x0C, OPIVI, 16, 0, 31, false);
       int index_log = lmul_log_of(lmul_code) + 1 - static_cast<int>(sew_code_of(sew));
-      if (index_log >= -3 && index_log <= 3) op(b, 0x0E, OPIVV, 16, 0, 8, b.chance(0.5));
+      if (index_log >= -3 && index_log <= 3) {
+        bool masked = b.chance(0.5);
+        op(b, 0x0E, OPIVV, 16, masked ? 24 : 0, 8, masked);
+      }
     }
   }
 }

@@ -327,16 +327,22 @@ void sweep_type(Builder& b, unsigned sew, unsigned lmul_code, bool reductions) {
 }
 
 void sweep_fp(Builder& b, bool reductions) {
+  // Move a source that the random registers put at two EEWs
+  b.avoid_two_eews = true;
   for (unsigned sew : {32u, 64u})
     for (unsigned lmul_code : {7u, 0u, 1u, 2u, 3u}) {
       if (sew == 64 && lmul_code == 7) continue;
       sweep_type(b, sew, lmul_code, reductions);
     }
+  b.avoid_two_eews = false;
 }
 
 }  // namespace
 
-void random_fp(Builder& b, unsigned length, bool reductions) { random_fp_program(b, length, reductions); }
+void random_fp(Builder& b, unsigned length, bool reductions) {
+  b.avoid_two_eews = true;
+  random_fp_program(b, length, reductions);
+}
 
 void test_fp_arith(Builder& b) { sweep_fp(b, false); }
 
@@ -424,7 +430,7 @@ void test_fp_nanbox(Builder& b) {
 
   // Binary64 scalars are taken whole
   b.set(64, 0, 4);
-  b.emit(enc::op(0x17, true, 0, 10, enc::OPFVF, 18), 0x000000003F800000ull);
+  b.emit(enc::op(0x17, true, 8, 10, enc::OPFVF, 18), 0x000000003F800000ull);
   b.emit(enc::op(0x00, true, 8, 10, enc::OPFVF, 19), 0xFFFFFFFF3F800000ull);
 }
 
