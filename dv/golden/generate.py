@@ -223,9 +223,9 @@ def integer_class(g):
         op = rng.choice(list(INTEGER_OPS))
         form = rng.choice(INTEGER_OPS[op].split())
         vd = g.group(emul, mask_register=not masked)
-        vs2 = g.group(emul, mask_register=True)
+        vs2 = g.group(emul, mask_register=not masked)
         if form == "vv":
-            g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(emul, mask_register=True)}{suffix}")
+            g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(emul, mask_register=not masked)}{suffix}")
         elif form == "vx":
             g.emit(f"{op}.vx v{vd}, v{vs2}, {g.scalar()}{suffix}")
         elif form == "vi":
@@ -340,9 +340,9 @@ def single_width(g, table):
     masked = g.masked()
     suffix = g.mask_suffix(masked)
     vd = g.group(g.lmul, mask_register=not masked)
-    vs2 = g.group(g.lmul, mask_register=True)
+    vs2 = g.group(g.lmul, mask_register=not masked)
     if form == "vv":
-        g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(g.lmul, mask_register=True)}{suffix}")
+        g.emit(f"{op}.vv v{vd}, v{vs2}, v{g.group(g.lmul, mask_register=not masked)}{suffix}")
     elif form == "vx" and op in ("vmacc", "vnmsac", "vmadd", "vnmsub"):
         g.emit(f"{op}.vx v{vd}, {g.scalar()}, v{vs2}{suffix}")
     elif form == "vx":
@@ -372,11 +372,11 @@ def narrowing(g, op):
     rng = g.random
     masked = g.masked()
     wide = g.lmul * 2
-    vs2 = g.group(wide, mask_register=True)
+    vs2 = g.group(wide, mask_register=not masked)
     vd = g.group(g.lmul, avoid=g.span(vs2, wide), mask_register=not masked)
     form = rng.choice(("wv", "wx", "wi"))
     if form == "wv":
-        operand = f"v{g.group(g.lmul, mask_register=True)}"
+        operand = f"v{g.group(g.lmul, avoid=g.span(vs2, wide), mask_register=not masked)}"
     elif form == "wx":
         operand = g.scalar()
     else:
@@ -398,11 +398,13 @@ def widening_class(g):
     vd = g.group(wide, mask_register=not masked)
     clear = g.span(vd, wide)
     if form[0] == "w":
-        vs2 = vd if rng.random() < 0.3 else g.group(wide, avoid=clear, mask_register=True)
+        vs2 = vd if rng.random() < 0.3 else g.group(wide, avoid=clear, mask_register=not masked)
+        sources = clear + g.span(vs2, wide)
     else:
-        vs2 = g.group(g.lmul, avoid=clear, mask_register=True)
+        vs2 = g.group(g.lmul, avoid=clear, mask_register=not masked)
+        sources = clear
     if form[1] == "v":
-        operand = f"v{g.group(g.lmul, avoid=clear, mask_register=True)}"
+        operand = f"v{g.group(g.lmul, avoid=sources, mask_register=not masked)}"
     else:
         operand = g.scalar()
     if op.startswith("vwmacc"):
@@ -420,9 +422,9 @@ def reduction_class(g):
     masked = g.masked()
     widening = g.sew <= 32 and rng.random() < 0.25
     op = rng.choice(("vwredsumu", "vwredsum")) if widening else rng.choice(REDUCTION_OPS)
-    vs2 = g.group(g.lmul, mask_register=True)
+    vs2 = g.group(g.lmul, mask_register=not masked)
     vd = g.group(1, avoid=g.span(vs2, g.lmul), mask_register=not masked)
-    vs1 = g.group(1, mask_register=True)
+    vs1 = g.group(1, avoid=g.span(vs2, g.lmul) if widening else (), mask_register=not masked)
     g.emit(f"{op}.vs v{vd}, v{vs2}, v{vs1}{g.mask_suffix(masked)}")
 
 
@@ -431,12 +433,12 @@ def permute_class(g):
     masked = g.masked()
     suffix = g.mask_suffix(masked)
     kind = rng.choice(("gather", "gather16", "compress", "slide", "slide1", "whole_move", "scalar_move"))
-    vs2 = g.group(g.lmul, mask_register=True)
+    vs2 = g.group(g.lmul, mask_register=not masked or kind == "compress")
     clear = g.span(vs2, g.lmul)
     if kind == "gather":
         form = rng.choice(("vv", "vx", "vi"))
         if form == "vv":
-            vs1 = g.group(g.lmul, mask_register=True)
+            vs1 = g.group(g.lmul, mask_register=not masked)
             vd = g.group(g.lmul, avoid=clear + g.span(vs1, g.lmul), mask_register=not masked)
             g.emit(f"vrgather.vv v{vd}, v{vs2}, v{vs1}{suffix}")
         elif form == "vx":
@@ -449,7 +451,7 @@ def permute_class(g):
         index_emul = Fraction(16, g.sew) * g.lmul
         if not Fraction(1, 8) <= index_emul <= 8:
             return
-        vs1 = g.group(index_emul, mask_register=True)
+        vs1 = g.group(index_emul, avoid=clear if g.sew != 16 else (), mask_register=not masked)
         vd = g.group(g.lmul, avoid=clear + g.span(vs1, index_emul), mask_register=not masked)
         g.emit(f"vrgatherei16.vv v{vd}, v{vs2}, v{vs1}{suffix}")
     elif kind == "compress":
@@ -537,15 +539,15 @@ def fp_class(g):
     suffix = g.mask_suffix(masked)
     kind = rng.choice(("arith", "arith", "fma", "unary", "compare", "move"))
     vd = g.group(g.lmul, mask_register=not masked)
-    vs2 = g.group(g.lmul, mask_register=True)
+    vs2 = g.group(g.lmul, mask_register=not masked)
     if kind == "arith":
         op = rng.choice(list(FP_OPS))
         form = rng.choice(FP_OPS[op].split())
-        operand = f"v{g.group(g.lmul, mask_register=True)}" if form == "vv" else fp_scalar(g)
+        operand = f"v{g.group(g.lmul, mask_register=not masked)}" if form == "vv" else fp_scalar(g)
         g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{suffix}")
     elif kind == "fma":
         form = rng.choice(("vv", "vf"))
-        operand = f"v{g.group(g.lmul, mask_register=True)}" if form == "vv" else fp_scalar(g)
+        operand = f"v{g.group(g.lmul, mask_register=not masked)}" if form == "vv" else fp_scalar(g)
         g.emit(f"{rng.choice(FP_FMA_OPS)}.{form} v{vd}, {operand}, v{vs2}{suffix}")
     elif kind == "unary":
         g.emit(f"{rng.choice(FP_UNARY_OPS)} v{vd}, v{vs2}{suffix}")
@@ -555,13 +557,13 @@ def fp_class(g):
         sources = g.span(vs2, g.lmul)
         operand = fp_scalar(g)
         if form == "vv":
-            vs1 = g.group(g.lmul, mask_register=True)
+            vs1 = g.group(g.lmul, mask_register=not masked)
             sources += g.span(vs1, g.lmul)
             operand = f"v{vs1}"
         vd = g.group(1, avoid=sources, mask_register=not masked)
         g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{suffix}")
     elif rng.random() < 0.5:
-        g.emit(f"vfmerge.vfm v{g.group(g.lmul)}, v{vs2}, {fp_scalar(g)}, v0")
+        g.emit(f"vfmerge.vfm v{g.group(g.lmul)}, v{g.group(g.lmul)}, {fp_scalar(g)}, v0")
     else:
         g.emit(f"vfmv.v.f v{g.group(g.lmul, mask_register=True)}, {fp_scalar(g)}")
 
@@ -658,7 +660,8 @@ def indexed_class(g):
         vd = g.group(g.lmul, avoid=g.span(index, index_emul), mask_register=not masked)
         g.emit(f"vl{order}xei{index_eew}.v v{vd}, (a0), v{index}{suffix}")
     else:
-        g.emit(f"vs{order}xei{index_eew}.v v{g.group(g.lmul)}, (a0), v{index}{suffix}")
+        data_avoid = g.span(index, index_emul) if index_eew != g.sew else ()
+        g.emit(f"vs{order}xei{index_eew}.v v{g.group(g.lmul, avoid=data_avoid)}, (a0), v{index}{suffix}")
 
 
 def segment_class(g):
@@ -683,7 +686,7 @@ def segment_class(g):
     if mode == "indexed":
         index, index_emul = index_vector(g, index_eew)
         avoid = g.span(index, index_emul)
-    register = field_group(g, emul, fields, avoid=avoid, allow_v0=not (masked and load))
+    register = field_group(g, emul, fields, avoid=avoid, allow_v0=not masked)
     if register is None:
         return
     stride = fields * width * rng.choice((1, 1, 2, 0)) if mode == "strided" else fields * width
