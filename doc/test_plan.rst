@@ -387,7 +387,7 @@ between them and once back to back behind their vset.
        ``vluxei16.v v8, (a), v4, v0.t``, ``vsuxei32.v v8, (a), v8``,
        ``vsuxseg2ei32.v v8, (a), v9``
 
-``random_eew`` runs the generated arithmetic and access programs without
+``random_eew`` runs the generated arithmetic, access and FP programs without
 moving any source, so that the rule also meets random types, chained
 neighbours and traps in flight. Every other generated program, and every
 program of the golden comparison, keeps each source register at one EEW,

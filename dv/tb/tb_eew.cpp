@@ -321,6 +321,7 @@ void test_eew_illegal(Builder& b) {
 // Generated programs that keep every encoding that reads a register at two EEWs
 void test_random_eew(Builder& b) {
   random_program(b, 800, false, ArithMix::ALL, true, true);
+  random_fp(b, 400, true, true);
 
   // Count them, so that a run without any fails
   unsigned conflicts = 0;

@@ -229,7 +229,7 @@ void random_access(Builder& builder, unsigned sew, unsigned lmul_code, bool tran
 void add_access_tests(std::map<std::string, TestBuilder>& table);
 
 // Floating-point programs
-void random_fp(Builder& builder, unsigned length, bool reductions);
+void random_fp(Builder& builder, unsigned length, bool reductions, bool keep_two_eews = false);
 void test_fp_arith(Builder& builder);
 void test_fp_reduction(Builder& builder);
 void test_fp_eew(Builder& builder);

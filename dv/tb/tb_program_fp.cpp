@@ -339,8 +339,8 @@ void sweep_fp(Builder& b, bool reductions) {
 
 }  // namespace
 
-void random_fp(Builder& b, unsigned length, bool reductions) {
-  b.avoid_two_eews = true;
+void random_fp(Builder& b, unsigned length, bool reductions, bool keep_two_eews) {
+  b.avoid_two_eews = !keep_two_eews;
   random_fp_program(b, length, reductions);
 }
 
