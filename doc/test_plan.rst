@@ -307,12 +307,12 @@ Registers read at two EEWs
 
 An instruction that reads one register at two EEWs must raise illegal
 instruction with no state change, as the interface specification lists
-under illegal instructions. The model's self-test and the top-level test
-``eew_illegal`` dispatch the cases below, each of which would be legal but
-for this rule, and legal neighbours that read a register twice at one EEW
-or overlap a destination as RVV 1.0 allows. Each step of ``eew_illegal``
-states its verdict, and the test fails when the model or the design
-disagrees with it. The trap must keep vl, vtype and vstart (``vstart`` 3
+under illegal instructions. The top-level test ``eew_illegal`` dispatches
+the cases below, and the model's self-test most of them. Each illegal case
+would be legal but for this rule, and each class has legal neighbours that
+read a register twice at one EEW or overlap a destination as RVV 1.0
+allows. Each step of ``eew_illegal`` states its verdict, and the test fails
+when the model or the design disagrees with it. The trap must keep vl, vtype and vstart (``vstart`` 3
 is kept through two such traps and cleared by the next legal instruction),
 write no register and touch no memory. The cases run once with CSR reads
 between them and once back to back behind their vset.
