@@ -14,11 +14,12 @@ prove: smtbmc yices
 bmc: smtbmc bitwuzla
 
 [script]
-read_slang -I include --top kdy_rob_formal kdy_ram_1r1w.v kdy_axi_rob.v kdy_rob_formal.sv
-prep -top kdy_rob_formal
+prove: read_slang -D FORMAL -I include -G SLOTS=4 --top kdy_axi_rob kdy_ram_1r1w.v kdy_axi_rob.v kdy_axi_rob_sva.sv
+bmc: read_slang -D FORMAL -I include --top kdy_axi_rob kdy_ram_1r1w.v kdy_axi_rob.v kdy_axi_rob_sva.sv
+prep -top kdy_axi_rob
 
 [files]
 include/kdy_cfg.vh ../rtl/include/kdy_cfg.vh
 ../rtl/ram/kdy_ram_1r1w.v
 ../rtl/axi/kdy_axi_rob.v
-kdy_rob_formal.sv
+../dv/sva/kdy_axi_rob_sva.sv

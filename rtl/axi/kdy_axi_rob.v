@@ -39,6 +39,9 @@ module kdy_axi_rob (
   `include "kdy_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Size the slot table, which only the formal proof lowers
+  parameter SLOTS = KDY_ROB_SLOTS;
+
   input wire clk_i;
   input wire rst_ni;
   input wire active_i;
@@ -82,15 +85,17 @@ module kdy_axi_rob (
 
   output wire rob_idle_o;
 
-  localparam SLOT_W = KDY_AXI_ID_W;
+  localparam SLOT_W = $clog2(SLOTS);
   localparam BEAT_W = 2;
+  localparam ROWS = SLOTS * KDY_ROB_BEATS;
+  localparam ROW_W = SLOT_W + BEAT_W;
   localparam COUNT_W = SLOT_W + 1;
   localparam OUT_DEPTH = 2;
   localparam AXI_BURST_INCR = 2'b01;
   localparam AXI_CACHE_NORMAL = 4'b0011;
   localparam AXI_RESP_SLVERR = 2'b10;
   localparam AXI_RESP_DECERR = 2'b11;
-  localparam [COUNT_W-1:0] SLOTS_FULL = KDY_ROB_SLOTS;
+  localparam [COUNT_W-1:0] SLOTS_FULL = SLOTS;
 
   genvar slot;
 
@@ -99,10 +104,10 @@ module kdy_axi_rob (
   reg  [        SLOT_W-1:0] release_ptr_q;
   reg  [       COUNT_W-1:0] slot_count_q;
   reg  [       COUNT_W-1:0] open_count_q;
-  reg  [ KDY_ROB_SLOTS-1:0] slot_done_q;
-  reg  [        BEAT_W-1:0] slot_beat_q    [0:KDY_ROB_SLOTS-1];
-  reg  [        BEAT_W-1:0] slot_len_q     [0:KDY_ROB_SLOTS-1];
-  reg  [      KDY_PA_W-1:0] slot_addr_q    [0:KDY_ROB_SLOTS-1];
+  reg  [         SLOTS-1:0] slot_done_q;
+  reg  [        BEAT_W-1:0] slot_beat_q    [    0:SLOTS-1];
+  reg  [        BEAT_W-1:0] slot_len_q     [    0:SLOTS-1];
+  reg  [      KDY_PA_W-1:0] slot_addr_q    [    0:SLOTS-1];
   reg  [        BEAT_W-1:0] release_beat_q;
 
   // AR register
@@ -116,7 +121,7 @@ module kdy_axi_rob (
   // Release pipeline
   reg                       land_valid_q;
   reg                       land_last_q;
-  reg  [KDY_AXI_DATA_W-1:0] out_data_q     [    0:OUT_DEPTH-1];
+  reg  [KDY_AXI_DATA_W-1:0] out_data_q     [0:OUT_DEPTH-1];
   reg  [     OUT_DEPTH-1:0] out_last_q;
   reg                       out_wr_ptr_q;
   reg                       out_rd_ptr_q;
@@ -126,6 +131,7 @@ module kdy_axi_rob (
   wire                      ar_accept;
   wire                      ar_sent;
   wire                      r_fire;
+  wire [        SLOT_W-1:0] r_slot;
   wire [        BEAT_W-1:0] r_beat;
   wire                      r_error;
   wire                      head_done;
@@ -133,8 +139,8 @@ module kdy_axi_rob (
   wire                      out_pop;
   wire                      ram_rd_en;
   wire                      release_last;
-  wire [ KDY_ROB_ROW_W-1:0] ram_wr_addr;
-  wire [ KDY_ROB_ROW_W-1:0] ram_rd_addr;
+  wire [         ROW_W-1:0] ram_wr_addr;
+  wire [         ROW_W-1:0] ram_rd_addr;
   wire [KDY_AXI_DATA_W-1:0] ram_rd_data;
 
   // Accept a request while a slot is free
@@ -167,7 +173,6 @@ module kdy_axi_rob (
   end
 
   assign m_axi_arvalid_o = ar_valid_q;
-  assign m_axi_arid_o    = ar_id_q;
   assign m_axi_araddr_o  = ar_addr_q;
   assign m_axi_arlen_o   = {{(8 - BEAT_W) {1'b0}}, ar_len_q};
   assign m_axi_arsize_o  = ar_size_q;
@@ -175,14 +180,24 @@ module kdy_axi_rob (
   assign m_axi_arcache_o = AXI_CACHE_NORMAL;
   assign m_axi_arprot_o  = ar_prot_q;
 
+  // Widen the slot number to the AXI ID
+  generate
+    if (SLOT_W < KDY_AXI_ID_W) begin : g_arid_pad
+      assign m_axi_arid_o = {{(KDY_AXI_ID_W - SLOT_W) {1'b0}}, ar_id_q};
+    end else begin : g_arid_full
+      assign m_axi_arid_o = ar_id_q;
+    end
+  endgenerate
+
   // Store each R beat in its slot row
   assign r_fire          = m_axi_rvalid_i & m_axi_rready_i;
-  assign r_beat          = slot_beat_q[m_axi_rid_i];
-  assign ram_wr_addr     = {m_axi_rid_i, r_beat};
+  assign r_slot          = m_axi_rid_i[SLOT_W-1:0];
+  assign r_beat          = slot_beat_q[r_slot];
+  assign ram_wr_addr     = {r_slot, r_beat};
   assign r_error         = (m_axi_rresp_i == AXI_RESP_SLVERR) | (m_axi_rresp_i == AXI_RESP_DECERR);
 
   assign rob_err_valid_o = r_fire & r_error;
-  assign rob_err_addr_o  = slot_addr_q[m_axi_rid_i];
+  assign rob_err_addr_o  = slot_addr_q[r_slot];
 
   // Release the oldest slot once complete
   assign head_done       = (slot_count_q != {COUNT_W{1'b0}}) & slot_done_q[release_ptr_q];
@@ -222,9 +237,9 @@ module kdy_axi_rob (
   end
 
   generate
-    for (slot = 0; slot < KDY_ROB_SLOTS; slot = slot + 1) begin : g_slot
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       localparam [SLOT_W-1:0] SLOT_ID = slot;
-      wire r_hit = r_fire & (m_axi_rid_i == SLOT_ID);
+      wire r_hit = r_fire & (r_slot == SLOT_ID);
       wire freed = ram_rd_en & release_last & (release_ptr_q == SLOT_ID);
       wire alloc = ar_accept & (alloc_ptr_q == SLOT_ID);
 
@@ -263,9 +278,9 @@ module kdy_axi_rob (
   endgenerate
 
   kdy_ram_1r1w #(
-      .DEPTH (KDY_ROB_ROWS),
+      .DEPTH (ROWS),
       .WIDTH (KDY_AXI_DATA_W),
-      .ADDR_W(KDY_ROB_ROW_W)
+      .ADDR_W(ROW_W)
   ) u_ram (
       .clk_i    (clk_i),
       .wr_en_i  (r_fire),
