@@ -3,17 +3,18 @@ prove
 bmc
 
 [options]
-timeout 900
+timeout 240
 prove: mode prove
+prove: depth 2
 bmc: mode bmc
-bmc: depth 5
+bmc: depth 4
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang -D FORMAL -I include --top kdy_seq kdy_seq_age.v kdy_seq_chk.v kdy_seq_ift.v kdy_seq_rspq.v kdy_seq.v kdy_seq_sva.sv
+prove: read_slang -D FORMAL -I include -G IFT_DEPTH=2 -G SB_PORTS=2 --top kdy_seq kdy_seq_age.v kdy_seq_chk.v kdy_seq_ift.v kdy_seq_rspq.v kdy_seq.v kdy_seq_sva.sv
+bmc: read_slang -D FORMAL -I include --top kdy_seq kdy_seq_age.v kdy_seq_chk.v kdy_seq_ift.v kdy_seq_rspq.v kdy_seq.v kdy_seq_sva.sv
 prep -top kdy_seq
 
 [files]

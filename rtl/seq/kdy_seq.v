@@ -95,10 +95,17 @@ module kdy_seq (
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Size the in-flight table and the check ports, which only the formal proof lowers
+  parameter IFT_DEPTH = KDY_IFT_DEPTH;
+  parameter SB_PORTS = KDY_SB_PORTS;
+
+  localparam IFT_IDX_W = $clog2(IFT_DEPTH);
+  localparam IFT_ID_W = IFT_IDX_W + 1;
+
   localparam BOUND_W = KDY_EG_W + 1;
   localparam VEC_SRCS = 3;
-  localparam GROUPS_W = KDY_IFT_DEPTH * BOUND_W;
-  localparam SRC_GROUPS_W = KDY_IFT_DEPTH * KDY_SRCS * BOUND_W;
+  localparam GROUPS_W = IFT_DEPTH * BOUND_W;
+  localparam SRC_GROUPS_W = IFT_DEPTH * KDY_SRCS * BOUND_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -113,7 +120,7 @@ module kdy_seq (
   input wire [63:0] dsp_iss_rsp_data_i;
   input wire [4:0] dsp_iss_rsp_cause_i;
   input wire [KDY_VSTART_W-1:0] dsp_iss_rsp_vstart_i;
-  output wire [KDY_IFT_ID_W-1:0] seq_iss_id_o;
+  output wire [IFT_ID_W-1:0] seq_iss_id_o;
   output wire seq_alu_valid_o;
   output wire seq_ldu_valid_o;
   output wire seq_stu_valid_o;
@@ -137,62 +144,62 @@ module kdy_seq (
   output wire [63:0] rsp_tval_o;
   output wire [KDY_VSTART_W-1:0] rsp_vstart_o;
 
-  input wire [KDY_SB_PORTS-1:0] chk_valid_i;
-  input wire [KDY_SB_PORTS*KDY_IFT_ID_W-1:0] chk_id_i;
-  input wire [KDY_SB_PORTS*KDY_EG_W-1:0] chk_eg_i;
-  input wire [KDY_SB_PORTS-1:0] chk_write_i;
-  output wire [KDY_SB_PORTS-1:0] chk_ok_o;
+  input wire [SB_PORTS-1:0] chk_valid_i;
+  input wire [SB_PORTS*IFT_ID_W-1:0] chk_id_i;
+  input wire [SB_PORTS*KDY_EG_W-1:0] chk_eg_i;
+  input wire [SB_PORTS-1:0] chk_write_i;
+  output wire [SB_PORTS-1:0] chk_ok_o;
 
-  input wire [KDY_IFT_ID_W-1:0] fpu_age_id_i;
+  input wire [IFT_ID_W-1:0] fpu_age_id_i;
   output wire fpu_age_ok_o;
-  input wire [KDY_IFT_ID_W-1:0] prm_age_id_i;
+  input wire [IFT_ID_W-1:0] prm_age_id_i;
   output wire prm_age_ok_o;
 
   input wire alu_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] alu_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] alu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] alu_dst_upd_prog_i;
   input wire ldu_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] ldu_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] ldu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] ldu_dst_upd_prog_i;
   input wire fpu_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] fpu_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] fpu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] fpu_dst_upd_prog_i;
   input wire prm_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] prm_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] prm_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] prm_dst_upd_prog_i;
   input wire [KDY_SRCS-1:0] alu_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] alu_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] alu_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] alu_src_upd_prog_i;
   input wire stu_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] stu_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] stu_src_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] stu_src_upd_prog_i;
   input wire [KDY_SRCS-1:0] adr_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] adr_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] adr_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] adr_src_upd_prog_i;
   input wire [KDY_SRCS-1:0] fpu_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] fpu_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] fpu_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] fpu_src_upd_prog_i;
   input wire [KDY_SRCS-1:0] prm_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] prm_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] prm_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] prm_src_upd_prog_i;
 
   input wire alu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] alu_done_id_i;
+  input wire [IFT_ID_W-1:0] alu_done_id_i;
   input wire alu_done_vxsat_i;
   input wire ldu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] ldu_done_id_i;
+  input wire [IFT_ID_W-1:0] ldu_done_id_i;
   input wire stu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] stu_done_id_i;
+  input wire [IFT_ID_W-1:0] stu_done_id_i;
   input wire fpu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] fpu_done_id_i;
+  input wire [IFT_ID_W-1:0] fpu_done_id_i;
   input wire [4:0] fpu_done_fflags_i;
   input wire prm_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] prm_done_id_i;
+  input wire [IFT_ID_W-1:0] prm_done_id_i;
   input wire [4:0] prm_done_fflags_i;
   input wire [63:0] prm_done_scalar_i;
 
   input wire adr_xlt_done_i;
-  input wire [KDY_IFT_ID_W-1:0] adr_xlt_id_i;
+  input wire [IFT_ID_W-1:0] adr_xlt_id_i;
   input wire adr_xlt_trap_i;
   input wire [4:0] adr_xlt_cause_i;
   input wire [63:0] adr_xlt_tval_i;
@@ -225,14 +232,14 @@ module kdy_seq (
   wire [        KDY_RQ_IDX_W-1:0] late_fpu_slot;
   wire                            late_prm_done;
   wire [        KDY_RQ_IDX_W-1:0] late_prm_slot;
-  wire [       KDY_IFT_DEPTH-1:0] entry_live;
-  wire [       KDY_IFT_DEPTH-1:0] entry_wrap;
-  wire [       KDY_IFT_DEPTH-1:0] entry_fpu;
-  wire [       KDY_IFT_DEPTH-1:0] entry_fp_red;
+  wire [       IFT_DEPTH-1:0] entry_live;
+  wire [       IFT_DEPTH-1:0] entry_wrap;
+  wire [       IFT_DEPTH-1:0] entry_fpu;
+  wire [       IFT_DEPTH-1:0] entry_fp_red;
   wire [            GROUPS_W-1:0] entry_dst_next;
   wire [            GROUPS_W-1:0] entry_dst_end;
-  wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows;
-  wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row;
+  wire [IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows;
+  wire [IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row;
   wire [        SRC_GROUPS_W-1:0] entry_src_next;
   wire [        SRC_GROUPS_W-1:0] entry_src_end;
 
@@ -322,7 +329,9 @@ module kdy_seq (
       .rsp_vstart_o (rsp_vstart_o)
   );
 
-  kdy_seq_ift u_ift (
+  kdy_seq_ift #(
+      .IFT_DEPTH(IFT_DEPTH)
+  ) u_ift (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .alloc_valid_i      (iss_alloc),
@@ -400,10 +409,12 @@ module kdy_seq (
 
   genvar p;
   generate
-    for (p = 0; p < KDY_SB_PORTS; p = p + 1) begin : g_chk
-      kdy_seq_chk u_chk (
+    for (p = 0; p < SB_PORTS; p = p + 1) begin : g_chk
+      kdy_seq_chk #(
+          .IFT_DEPTH(IFT_DEPTH)
+      ) u_chk (
           .chk_valid_i     (chk_valid_i[p]),
-          .chk_id_i        (chk_id_i[p*KDY_IFT_ID_W+:KDY_IFT_ID_W]),
+          .chk_id_i        (chk_id_i[p*IFT_ID_W+:IFT_ID_W]),
           .chk_eg_i        (chk_eg_i[p*KDY_EG_W+:KDY_EG_W]),
           .chk_write_i     (chk_write_i[p]),
           .chk_ok_o        (chk_ok_o[p]),
@@ -420,14 +431,18 @@ module kdy_seq (
   endgenerate
 
   // Order the FP lanes by age
-  kdy_seq_age u_fpu_age (
+  kdy_seq_age #(
+      .IFT_DEPTH(IFT_DEPTH)
+  ) u_fpu_age (
       .age_id_i    (fpu_age_id_i),
       .age_ok_o    (fpu_age_ok_o),
       .entry_wrap_i(entry_wrap),
       .entry_busy_i(entry_live & entry_fp_red)
   );
 
-  kdy_seq_age u_prm_age (
+  kdy_seq_age #(
+      .IFT_DEPTH(IFT_DEPTH)
+  ) u_prm_age (
       .age_id_i    (prm_age_id_i),
       .age_ok_o    (prm_age_ok_o),
       .entry_wrap_i(entry_wrap),

@@ -22,44 +22,49 @@ module kdy_seq_chk (
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter IFT_DEPTH = KDY_IFT_DEPTH;
+
+  localparam IFT_IDX_W = $clog2(IFT_DEPTH);
+  localparam IFT_ID_W = IFT_IDX_W + 1;
+
   localparam BOUND_W = KDY_EG_W + 1;
-  localparam GROUPS_W = KDY_IFT_DEPTH * BOUND_W;
-  localparam SRC_GROUPS_W = KDY_IFT_DEPTH * KDY_SRCS * BOUND_W;
+  localparam GROUPS_W = IFT_DEPTH * BOUND_W;
+  localparam SRC_GROUPS_W = IFT_DEPTH * KDY_SRCS * BOUND_W;
 
   input wire chk_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] chk_id_i;
+  input wire [IFT_ID_W-1:0] chk_id_i;
   input wire [KDY_EG_W-1:0] chk_eg_i;
   input wire chk_write_i;
   output wire chk_ok_o;
-  input wire [KDY_IFT_DEPTH-1:0] entry_live_i;
-  input wire [KDY_IFT_DEPTH-1:0] entry_wrap_i;
+  input wire [IFT_DEPTH-1:0] entry_live_i;
+  input wire [IFT_DEPTH-1:0] entry_wrap_i;
   input wire [GROUPS_W-1:0] entry_dst_next_i;
   input wire [GROUPS_W-1:0] entry_dst_end_i;
-  input wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows_i;
-  input wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row_i;
+  input wire [IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows_i;
+  input wire [IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row_i;
   input wire [SRC_GROUPS_W-1:0] entry_src_next_i;
   input wire [SRC_GROUPS_W-1:0] entry_src_end_i;
 
-  wire                     req_wrap;
-  wire [KDY_IFT_IDX_W-1:0] req_idx;
-  wire [      BOUND_W-1:0] req_eg;
-  wire [KDY_IFT_DEPTH-1:0] req_below;
-  wire [KDY_IFT_DEPTH-1:0] entry_older;
-  wire [KDY_IFT_DEPTH-1:0] entry_blocks;
+  wire                 req_wrap;
+  wire [IFT_IDX_W-1:0] req_idx;
+  wire [  BOUND_W-1:0] req_eg;
+  wire [IFT_DEPTH-1:0] req_below;
+  wire [IFT_DEPTH-1:0] entry_older;
+  wire [IFT_DEPTH-1:0] entry_blocks;
 
-  assign req_wrap = chk_id_i[KDY_IFT_ID_W-1];
-  assign req_idx = chk_id_i[KDY_IFT_IDX_W-1:0];
+  assign req_wrap = chk_id_i[IFT_ID_W-1];
+  assign req_idx = chk_id_i[IFT_IDX_W-1:0];
   assign req_eg = {1'b0, chk_eg_i};
 
   // Compare ages across the wrap. An entry with the requester's index and the
   // other wrap bit cannot be live, so it needs no term of its own.
-  assign req_below = ~({KDY_IFT_DEPTH{1'b1}} << req_idx);
-  assign entry_older = entry_live_i & (req_below ^ entry_wrap_i ^ {KDY_IFT_DEPTH{req_wrap}});
+  assign req_below = ~({IFT_DEPTH{1'b1}} << req_idx);
+  assign entry_older = entry_live_i & (req_below ^ entry_wrap_i ^ {IFT_DEPTH{req_wrap}});
 
   genvar e;
   genvar s;
   generate
-    for (e = 0; e < KDY_IFT_DEPTH; e = e + 1) begin : g_ent
+    for (e = 0; e < IFT_DEPTH; e = e + 1) begin : g_ent
       wire                dst_pending;
       wire [KDY_SRCS-1:0] src_pending;
 

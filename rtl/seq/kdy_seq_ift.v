@@ -82,12 +82,17 @@ module kdy_seq_ift (
   `include "kdy_uop.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter IFT_DEPTH = KDY_IFT_DEPTH;
+
+  localparam IFT_IDX_W = $clog2(IFT_DEPTH);
+  localparam IFT_ID_W = IFT_IDX_W + 1;
+
   localparam BOUND_W = KDY_EG_W + 1;
   localparam VEC_SRCS = 3;
   localparam V0_NEXT_W = 2;
   localparam [BOUND_W-1:0] V0_END = 2;
-  localparam GROUPS_W = KDY_IFT_DEPTH * BOUND_W;
-  localparam SRC_GROUPS_W = KDY_IFT_DEPTH * KDY_SRCS * BOUND_W;
+  localparam GROUPS_W = IFT_DEPTH * BOUND_W;
+  localparam SRC_GROUPS_W = IFT_DEPTH * KDY_SRCS * BOUND_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -105,52 +110,52 @@ module kdy_seq_ift (
   input wire alloc_fpu_i;
   input wire alloc_fp_red_i;
   input wire [KDY_RQ_IDX_W-1:0] alloc_slot_i;
-  output wire [KDY_IFT_ID_W-1:0] alloc_id_o;
+  output wire [IFT_ID_W-1:0] alloc_id_o;
   output wire ift_room_o;
   output wire ift_empty_o;
 
   // Updates and dones name live entries, which the index alone tells apart.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire alu_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] alu_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] alu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] alu_dst_upd_prog_i;
   input wire ldu_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] ldu_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] ldu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] ldu_dst_upd_prog_i;
   input wire fpu_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] fpu_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] fpu_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] fpu_dst_upd_prog_i;
   input wire prm_dst_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] prm_dst_upd_id_i;
+  input wire [IFT_ID_W-1:0] prm_dst_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] prm_dst_upd_prog_i;
   input wire [KDY_SRCS-1:0] alu_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] alu_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] alu_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] alu_src_upd_prog_i;
   input wire stu_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] stu_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] stu_src_upd_id_i;
   input wire [KDY_EGCNT_W-1:0] stu_src_upd_prog_i;
   input wire [KDY_SRCS-1:0] adr_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] adr_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] adr_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] adr_src_upd_prog_i;
   input wire [KDY_SRCS-1:0] fpu_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] fpu_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] fpu_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] fpu_src_upd_prog_i;
   input wire [KDY_SRCS-1:0] prm_src_upd_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] prm_src_upd_id_i;
+  input wire [IFT_ID_W-1:0] prm_src_upd_id_i;
   input wire [KDY_SRCS*KDY_EGCNT_W-1:0] prm_src_upd_prog_i;
 
   input wire alu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] alu_done_id_i;
+  input wire [IFT_ID_W-1:0] alu_done_id_i;
   input wire ldu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] ldu_done_id_i;
+  input wire [IFT_ID_W-1:0] ldu_done_id_i;
   input wire stu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] stu_done_id_i;
+  input wire [IFT_ID_W-1:0] stu_done_id_i;
   input wire fpu_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] fpu_done_id_i;
+  input wire [IFT_ID_W-1:0] fpu_done_id_i;
   input wire prm_done_valid_i;
-  input wire [KDY_IFT_ID_W-1:0] prm_done_id_i;
+  input wire [IFT_ID_W-1:0] prm_done_id_i;
 
-  input wire [KDY_IFT_ID_W-1:0] xlt_id_i;
+  input wire [IFT_ID_W-1:0] xlt_id_i;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [KDY_RQ_IDX_W-1:0] xlt_slot_o;
   output wire late_alu_done_o;
@@ -160,48 +165,48 @@ module kdy_seq_ift (
   output wire late_prm_done_o;
   output wire [KDY_RQ_IDX_W-1:0] late_prm_slot_o;
 
-  output wire [KDY_IFT_DEPTH-1:0] entry_live_o;
-  output wire [KDY_IFT_DEPTH-1:0] entry_wrap_o;
-  output wire [KDY_IFT_DEPTH-1:0] entry_fpu_o;
-  output wire [KDY_IFT_DEPTH-1:0] entry_fp_red_o;
+  output wire [IFT_DEPTH-1:0] entry_live_o;
+  output wire [IFT_DEPTH-1:0] entry_wrap_o;
+  output wire [IFT_DEPTH-1:0] entry_fpu_o;
+  output wire [IFT_DEPTH-1:0] entry_fp_red_o;
   output wire [GROUPS_W-1:0] entry_dst_next_o;
   output wire [GROUPS_W-1:0] entry_dst_end_o;
-  output wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows_o;
-  output wire [KDY_IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row_o;
+  output wire [IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_rows_o;
+  output wire [IFT_DEPTH*KDY_EGCNT_W-1:0] entry_dst_row_o;
   output wire [SRC_GROUPS_W-1:0] entry_src_next_o;
   output wire [SRC_GROUPS_W-1:0] entry_src_end_o;
 
-  reg  [              KDY_IFT_ID_W-1:0] alloc_ptr_q;
-  reg  [              KDY_IFT_ID_W-1:0] free_ptr_q;
-  reg  [             KDY_IFT_DEPTH-1:0] valid_q;
-  reg  [             KDY_IFT_DEPTH-1:0] done_q;
-  reg  [             KDY_IFT_DEPTH-1:0] wrap_q;
-  reg  [             KDY_IFT_DEPTH-1:0] late_q;
-  reg  [             KDY_IFT_DEPTH-1:0] fpu_q;
-  reg  [             KDY_IFT_DEPTH-1:0] fp_red_q;
-  wire [KDY_IFT_DEPTH*KDY_RQ_IDX_W-1:0] entry_slot;
-  wire [             KDY_IFT_IDX_W-1:0] alloc_idx;
-  wire [             KDY_IFT_IDX_W-1:0] free_idx;
-  wire [             KDY_IFT_IDX_W-1:0] xlt_idx;
-  wire [             KDY_IFT_IDX_W-1:0] late_alu_idx;
-  wire [             KDY_IFT_IDX_W-1:0] late_fpu_idx;
-  wire [             KDY_IFT_IDX_W-1:0] late_prm_idx;
-  wire                                  free_now;
+  reg  [              IFT_ID_W-1:0] alloc_ptr_q;
+  reg  [              IFT_ID_W-1:0] free_ptr_q;
+  reg  [             IFT_DEPTH-1:0] valid_q;
+  reg  [             IFT_DEPTH-1:0] done_q;
+  reg  [             IFT_DEPTH-1:0] wrap_q;
+  reg  [             IFT_DEPTH-1:0] late_q;
+  reg  [             IFT_DEPTH-1:0] fpu_q;
+  reg  [             IFT_DEPTH-1:0] fp_red_q;
+  wire [IFT_DEPTH*KDY_RQ_IDX_W-1:0] entry_slot;
+  wire [             IFT_IDX_W-1:0] alloc_idx;
+  wire [             IFT_IDX_W-1:0] free_idx;
+  wire [             IFT_IDX_W-1:0] xlt_idx;
+  wire [             IFT_IDX_W-1:0] late_alu_idx;
+  wire [             IFT_IDX_W-1:0] late_fpu_idx;
+  wire [             IFT_IDX_W-1:0] late_prm_idx;
+  wire                              free_now;
 
-  assign alloc_idx = alloc_ptr_q[KDY_IFT_IDX_W-1:0];
-  assign free_idx  = free_ptr_q[KDY_IFT_IDX_W-1:0];
-  assign xlt_idx   = xlt_id_i[KDY_IFT_IDX_W-1:0];
-  assign late_alu_idx = alu_done_id_i[KDY_IFT_IDX_W-1:0];
-  assign late_fpu_idx = fpu_done_id_i[KDY_IFT_IDX_W-1:0];
-  assign late_prm_idx = prm_done_id_i[KDY_IFT_IDX_W-1:0];
+  assign alloc_idx = alloc_ptr_q[IFT_IDX_W-1:0];
+  assign free_idx  = free_ptr_q[IFT_IDX_W-1:0];
+  assign xlt_idx   = xlt_id_i[IFT_IDX_W-1:0];
+  assign late_alu_idx = alu_done_id_i[IFT_IDX_W-1:0];
+  assign late_fpu_idx = fpu_done_id_i[IFT_IDX_W-1:0];
+  assign late_prm_idx = prm_done_id_i[IFT_IDX_W-1:0];
 
   // Free the oldest entry once it is done
   assign free_now  = valid_q[free_idx] & done_q[free_idx];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_ptr_q <= {KDY_IFT_ID_W{1'b0}};
-      free_ptr_q  <= {KDY_IFT_ID_W{1'b0}};
+      alloc_ptr_q <= {IFT_ID_W{1'b0}};
+      free_ptr_q  <= {IFT_ID_W{1'b0}};
     end else begin
       if (alloc_valid_i) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
@@ -215,8 +220,8 @@ module kdy_seq_ift (
   genvar e;
   genvar s;
   generate
-    for (e = 0; e < KDY_IFT_DEPTH; e = e + 1) begin : g_ent
-      localparam [KDY_IFT_IDX_W-1:0] IDX = e;
+    for (e = 0; e < IFT_DEPTH; e = e + 1) begin : g_ent
+      localparam [IFT_IDX_W-1:0] IDX = e;
 
       wire                    alloc_hit;
       wire                    free_hit;
@@ -244,23 +249,23 @@ module kdy_seq_ift (
 
       assign alloc_hit = alloc_valid_i & (alloc_idx == IDX);
       assign free_hit = free_now & (free_idx == IDX);
-      assign done_hit    = (alu_done_valid_i & (alu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
-                           (ldu_done_valid_i & (ldu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
-                           (stu_done_valid_i & (stu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
-                           (fpu_done_valid_i & (fpu_done_id_i[KDY_IFT_IDX_W-1:0] == IDX)) |
-                           (prm_done_valid_i & (prm_done_id_i[KDY_IFT_IDX_W-1:0] == IDX));
-      assign alu_dst_hit = alu_dst_upd_valid_i & (alu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
-      assign ldu_dst_hit = ldu_dst_upd_valid_i & (ldu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
-      assign fpu_dst_hit = fpu_dst_upd_valid_i & (fpu_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
-      assign prm_dst_hit = prm_dst_upd_valid_i & (prm_dst_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX);
+      assign done_hit    = (alu_done_valid_i & (alu_done_id_i[IFT_IDX_W-1:0] == IDX)) |
+                           (ldu_done_valid_i & (ldu_done_id_i[IFT_IDX_W-1:0] == IDX)) |
+                           (stu_done_valid_i & (stu_done_id_i[IFT_IDX_W-1:0] == IDX)) |
+                           (fpu_done_valid_i & (fpu_done_id_i[IFT_IDX_W-1:0] == IDX)) |
+                           (prm_done_valid_i & (prm_done_id_i[IFT_IDX_W-1:0] == IDX));
+      assign alu_dst_hit = alu_dst_upd_valid_i & (alu_dst_upd_id_i[IFT_IDX_W-1:0] == IDX);
+      assign ldu_dst_hit = ldu_dst_upd_valid_i & (ldu_dst_upd_id_i[IFT_IDX_W-1:0] == IDX);
+      assign fpu_dst_hit = fpu_dst_upd_valid_i & (fpu_dst_upd_id_i[IFT_IDX_W-1:0] == IDX);
+      assign prm_dst_hit = prm_dst_upd_valid_i & (prm_dst_upd_id_i[IFT_IDX_W-1:0] == IDX);
       assign dst_prog = alu_dst_hit ? alu_dst_upd_prog_i :
                         fpu_dst_hit ? fpu_dst_upd_prog_i :
                         prm_dst_hit ? prm_dst_upd_prog_i : ldu_dst_upd_prog_i;
-      assign alu_src_hit = alu_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
-      assign adr_src_hit = adr_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
-      assign stu_src_hit = stu_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
-      assign fpu_src_hit = fpu_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
-      assign prm_src_hit = prm_src_upd_id_i[KDY_IFT_IDX_W-1:0] == IDX;
+      assign alu_src_hit = alu_src_upd_id_i[IFT_IDX_W-1:0] == IDX;
+      assign adr_src_hit = adr_src_upd_id_i[IFT_IDX_W-1:0] == IDX;
+      assign stu_src_hit = stu_src_upd_id_i[IFT_IDX_W-1:0] == IDX;
+      assign fpu_src_hit = fpu_src_upd_id_i[IFT_IDX_W-1:0] == IDX;
+      assign prm_src_hit = prm_src_upd_id_i[IFT_IDX_W-1:0] == IDX;
 
       // Track entry state
       always @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +310,7 @@ module kdy_seq_ift (
       // Capture the entry at allocation
       always @(posedge clk_i) begin
         if (alloc_hit) begin
-          wrap_q[e] <= alloc_ptr_q[KDY_IFT_ID_W-1];
+          wrap_q[e] <= alloc_ptr_q[IFT_ID_W-1];
         end
       end
 
