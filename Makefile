@@ -8,6 +8,10 @@ JOBS        ?= $(shell nproc)
 export JOBS
 VERILATOR   ?= verilator
 SLANG       ?= slang
+SBY         ?= sby
+
+# Formal front end and the solvers that the proofs name
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yices-smt2 bitwuzla
 
 # Tool-specific commands (synthesis, simulator, equivalence) live in tools/
 include tools/flow.mk
@@ -21,11 +25,11 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 all: lint test elab
 
 # Everything CI runs
-ci: tools-check lint test elab mutants
+ci: tools-check lint test elab mutants formal
 
 # Fail early when a tool of the flow is missing
 tools-check:
-	@for tool in $(VERILATOR) $(SLANG) $(FLOW_TOOLS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(FORMAL_TOOLS) $(FLOW_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "tools-check: missing $$tool"; exit 1; }; \
 	done
 	@echo "tools-check: PASS"
@@ -164,13 +168,13 @@ mutants:
 	  MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
 	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants
 
-# Formal checks of the scoreboard and the reorder buffer (outside CI); an
-# undecided or timed-out proof fails the target
+# Formal checks of the scoreboard and the reorder buffer; an undecided or
+# timed-out proof fails the target
 FORMAL_TASKS := kdy_seq:bmc kdy_seq:prove kdy_rob:bmc kdy_rob:prove
 
 formal:
 	@rc=0; for t in $(FORMAL_TASKS); do echo "formal: $$t"; \
-	  (cd formal && sby -f -d $(abspath $(BUILD))/formal/$${t/:/_} $${t%%:*}.sby $${t##*:}) || rc=1; \
+	  (cd formal && $(SBY) -f -d $(abspath $(BUILD))/formal/$${t/:/_} $${t%%:*}.sby $${t##*:}) || rc=1; \
 	done; exit $$rc
 
 # Ordering models (outside CI)

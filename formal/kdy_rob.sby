@@ -3,7 +3,7 @@ prove
 bmc
 
 [options]
-timeout 900
+timeout 240
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
