@@ -8,7 +8,10 @@ byte and the final memory. The scoreboard, the address check, the reorder
 buffer and the instruction decoder also have testbenches of their own in
 ``dv/unit``, and every unit carries bound checkers from ``dv/sva`` in every
 simulation. ``dv/tb/README.rst`` lists the top-level tests and what each one
-covers, and ``make test`` runs all of them.
+covers, and ``make test`` runs all of them. The scoreboard and the reorder
+buffer are also proved with their own checkers at reduced table sizes, and
+checked to a bounded depth at the shipped sizes (``formal/README.rst``,
+``make formal``).
 
 Generated programs are also run on Spike and replayed through the harness,
 and every register write, the vector CSRs, the flags and the final memory
