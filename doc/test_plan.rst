@@ -12,7 +12,9 @@ random vtype and requires it to refuse every word that its own statement of
 the two-EEW source rule finds. It also runs hand-written cases of that
 rule, legal and illegal, most illegal ones beside a legal twin.
 ``dv/tb/README.rst`` lists the top-level tests and what each one covers, and
-``make test`` runs all of them.
+``make test`` runs all of them. The scoreboard and the reorder buffer are
+also proved with their own checkers at reduced table sizes, and checked to a
+bounded depth at the shipped sizes (``formal/README.rst``, ``make formal``).
 
 Generated programs are also run on Spike and replayed through the harness,
 and every register write, the vector CSRs, the flags and the final memory
