@@ -234,7 +234,7 @@ module kdy_prm (
   reg [ID_W-1:0] x_id_q;
   reg [2:0] x_frm_q;
 
-  // Step control view of the walk
+  // Walk state from the step control
   wire x_load;
   wire x_run;
   wire x_prime;
