@@ -433,7 +433,11 @@ changes (vstart, vl, vtype, registers and memory keep their values):
   vadd.vv v1, v0, v2, v0.t, vwmacc.vv with vs1 or vs2 inside the
   destination group, an indexed store whose data and index groups share
   a register at different EEWs, and vcompress.vm or vrgatherei16.vv
-  (at SEW other than 16) with vs1 inside the vs2 group,
+  (at SEW other than 16) with vs1 inside the vs2 group. A register read
+  twice at one EEW is legal, also at different positions of two groups,
+  and so is v0 as both a mask operand and the mask. The vs1 of a widening
+  reduction counts at 2 x SEW, every field of a segment store counts, and
+  an undisturbed destination element does not make vd a source,
 * a masked instruction (vm = 0) with vd = v0 whose destination is not a
   mask, and vadc or vsbc with vd = v0,
 * whole-register loads and stores with nf not 1, 2, 4 or 8, or vd not a
