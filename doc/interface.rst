@@ -663,10 +663,12 @@ than a vector memory instruction it has dispatched, and holds the scalar
 access while the answer is a hit. ``qry_hit_o`` is high in the cycle after
 the query when any byte line (64 bytes) touched by the scalar access is the
 line of a vector store that has no B response yet, or of a vector load that
-has not returned its data, or when any vector load or store accepted by the
+has not had its last R beat for that line, or when any vector load or store accepted by the
 dispatch port up to and including the query cycle has not yet had its
 translation response. Loads and stores query with the same rule. An
-instruction that kill flushes counts as pending until the kill.
+instruction that kill flushes counts as pending until the kill. A load line
+may go on hitting after its last R beat, until the load has written that
+data to the register file, so a late hit only delays the scalar access.
 
 The core's own duties. The core dispatches a vector load or store only once
 every older scalar store is visible to other agents and every older scalar

@@ -693,7 +693,11 @@ void Bench::sample() {
   query_ = next_query_;
   if (query_.active) {
     query_.must_hit = memory_accepted_now_ || expect_.line_busy(query_.address);
-    query_.must_miss = quiet_before && quiet() && !memory_accepted_now_ && !top_.dsp_valid_i;
+    // A load line may hit until its data is in the register file, so a miss is
+    // required only once no register write is still expected
+    bool writes_due = false;
+    for (const auto& queue : eg_queues_) writes_due = writes_due || !queue.empty();
+    query_.must_miss = quiet_before && quiet() && !writes_due && !memory_accepted_now_ && !top_.dsp_valid_i;
     if (query_.must_hit) ++busy_queries_;
     if (query_.must_miss) ++quiet_queries_;
   }
