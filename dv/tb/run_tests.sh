@@ -25,6 +25,7 @@ done
 
 # Build the simulator once
 mkdir -p "$build/logs"
+[[ -n "${COVERAGE_DIR:-}" ]] && mkdir -p "$COVERAGE_DIR"
 echo "building the testbench in $build"
 cd "$root"
 if ! $verilate --cc --exe --build -j "$jobs" -O2 --assert -Wno-fatal --trace \
@@ -69,8 +70,11 @@ done <"$list"
 # Run one test and leave its exit status and time beside its log
 run_one() {
   local name=$1 start status
+  local coverage=()
   start=$(date +%s)
-  (cd "$build" && ./obj/kdy_tb ${test_options[$name]}) >"$build/logs/$name.log" 2>&1
+  # Give a coverage build one counter file per test
+  [[ -n "${COVERAGE_DIR:-}" ]] && coverage=("+verilator+coverage+file+$COVERAGE_DIR/$name.dat")
+  (cd "$build" && ./obj/kdy_tb ${test_options[$name]} "${coverage[@]}") >"$build/logs/$name.log" 2>&1
   status=$?
   echo "$status $(( $(date +%s) - start ))" >"$build/logs/$name.status"
 }

@@ -8,6 +8,7 @@
 #include "Vkdy_vpu.h"
 #include "Vkdy_vpu__Dpi.h"
 #include "svdpi.h"
+#include "tb_cover.h"
 #include "tb_env.h"
 #include "tb_golden.h"
 #include "verilated.h"
@@ -159,6 +160,7 @@ class Bench {
   Expectations expect_;
   AxiSlave axi_;
   Walker walker_;
+  Cover cover_;
   svScope vrf_scope_ = nullptr;
 
   // Core state
@@ -295,6 +297,7 @@ void Bench::clear_state() {
   expect_.clear();
   for (auto& queue : eg_queues_) queue.clear();
   responses_.clear();
+  cover_.clear();
   memory_pending_ = 0;
   memory_flushed_ = 0;
   offering_ = false;
@@ -430,7 +433,9 @@ void Bench::accept_dispatch() {
   std::vector<uint16_t> required(64, 0);
   if (mask_result)
     for (unsigned eg = 0; eg < 64; ++eg) required[eg] = active_mask_bytes(step.dispatch.insn, eg);
+  cover_.before(*model_);
   kdy::Outcome outcome = model_->dispatch(step.dispatch);
+  cover_.dispatch(step.dispatch, *model_, outcome);
   ++serial_;
   bool memory = is_vector_memory(step.dispatch.insn);
   if (!outcome.flushed) {
@@ -504,6 +509,7 @@ void Bench::accept_response() {
   if (want.kind == kdy::RSP_SCALAR) match = match && seen.scalar == want.scalar;
   if (want.kind == kdy::RSP_TRAP)
     match = match && seen.cause == want.cause && seen.tval == want.tval && seen.vstart == want.vstart;
+  cover_.response(match);
   // Stop at an unexpected trap, because the core model has no kill to send
   if (seen.kind == kdy::RSP_TRAP && want.kind != kdy::RSP_TRAP) diverged_ = true;
   if (!match)
@@ -657,6 +663,8 @@ void Bench::sample() {
   walker_.sample();
   axi_.check_reports();
 
+  if (first_after_reset_ && resets_done_ > 0 && top_.dsp_valid_i && top_.dsp_ready_o)
+    cover_.hit(COVER_DISPATCH_AFTER_RESET);
   if (top_.dsp_valid_i && top_.dsp_ready_o) accept_dispatch();
   if (top_.rsp_valid_o && top_.rsp_ready_i) accept_response();
 
@@ -735,6 +743,7 @@ int Bench::run() {
         reset_delay_ = -1;
         resume_pc_ = trapped_ && !restart_prologue_ ? restart_pc_ : pc_;
         ++resets_done_;
+        if (!responses_.empty() || !expect_.empty() || axi_.bursts_outstanding()) cover_.hit(COVER_RESET_IN_TRAFFIC);
         reset_sequence(2 + random_() % 5);
         pc_ = in_prologue_ ? 0 : resume_pc_;
       }
@@ -773,6 +782,7 @@ int Bench::run() {
               "%zu resets, %zu busy and %zu quiet queries in %llu cycles\n",
               responses_checked_, writes_checked_, empty_writes_, traps_, kills_, walker_.walks(), axi_.errors_injected(),
               resets_done_, busy_queries_, quiet_queries_, static_cast<unsigned long long>(cycle));
+  cover_.report();
   int total = error_count();
   std::printf("[tb] %s %s seed %llu (%d errors)\n", total ? "FAIL" : "PASS", options_.test.c_str(),
               static_cast<unsigned long long>(options_.seed), total);
@@ -860,5 +870,10 @@ int main(int argc, char** argv) {
   tb::bench = &bench_instance;
   int status = bench_instance.run();
   tb::bench = nullptr;
+
+  // Write the coverage counters, to the file that +verilator+coverage+file+ names
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   return status;
 }

@@ -1,0 +1,339 @@
+// Test plan cover points
+#include "tb_cover.h"
+
+#include <cstdio>
+#include <cstring>
+#include <string>
+#include <unordered_map>
+
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace tb {
+namespace {
+
+const char* const cover_names[COVER_COUNT] = {
+    "segment_nf8_straddle_fault",
+    "segment_restart",
+    "ff_trim",
+    "ff_fault_first",
+    "stride_x0",
+    "stride_zero_register",
+    "stride_negative",
+    "index64_sew8",
+    "index_store_duplicate",
+    "ordered_index_segment",
+    "segment_field_fault_unit",
+    "segment_field_fault_strided",
+    "segment_field_fault_indexed",
+    "index_empty_body",
+    "fp_vstart",
+    "fp_widen_convert_e16",
+    "fp_narrow_convert_e16",
+    "fp_reserved_frm",
+    "fp_scalar_not_boxed",
+    "fp_flag_nv",
+    "fp_flag_dz",
+    "fp_flag_of",
+    "fp_flag_uf",
+    "fp_flag_nx",
+    "fp_reduction_vl0",
+    "fp_reduction_vstart",
+    "fp_behind_reduction",
+    "reduction_behind_fp",
+    "reset_in_traffic",
+    "dispatch_after_reset",
+    "vxrm_rnu",
+    "vxrm_rne",
+    "vxrm_rdn",
+    "vxrm_rod",
+    "vxsat_set",
+    "vsmul_saturate",
+    "divide_by_zero",
+    "divide_overflow",
+    "widen_lmul4",
+    "narrow_vd_vs2",
+    "scalar_vl0",
+    "gather_past_vlmax",
+    "slideup_past_vl",
+    "compress_zero_mask",
+    "overwrite_gather_source",
+    "overwrite_slide_source",
+    "overwrite_reduction_source",
+    "widen_lmul8_illegal",
+};
+
+constexpr unsigned OPIVV = 0, OPFVV = 1, OPMVV = 2, OPIVI = 3, OPIVX = 4, OPFVF = 5, OPMVX = 6;
+constexpr uint8_t CAUSE_ILLEGAL = 2;
+
+unsigned field(uint32_t insn, unsigned low, unsigned bits) {
+  return insn >> low & ((1u << bits) - 1);
+}
+
+uint64_t bit(CoverPoint point) {
+  return 1ull << point;
+}
+
+// Registers of a group of the given size, as a mask
+uint32_t group(unsigned reg, unsigned size) {
+  uint32_t mask = 0;
+  for (unsigned index = 0; index < size && reg + index < 32; ++index) mask |= 1u << (reg + index);
+  return mask;
+}
+
+// Bytes of an element of a memory width code
+unsigned width_bytes(unsigned width) {
+  return width == 0 ? 1 : 1u << (width - 4);
+}
+
+bool is_fp_reduction(unsigned funct6) {
+  return funct6 == 0x01 || funct6 == 0x03 || funct6 == 0x05 || funct6 == 0x07 || funct6 == 0x31 || funct6 == 0x33;
+}
+
+}  // namespace
+
+Cover::Cover() {
+#if VM_COVERAGE
+  for (unsigned point = 0; point < COVER_COUNT; ++point)
+    VL_COVER_INSERT(Verilated::threadContextp()->coveragep(), "tb", &counts_[point], "page", "v_user/tb_cover",
+                    "comment", cover_names[point]);
+#endif
+}
+
+const char* Cover::name(CoverPoint point) {
+  return cover_names[point];
+}
+
+void Cover::before(const kdy::Model& model) {
+  state_.vl = model.vl();
+  state_.vtype = model.vtype();
+  state_.vstart = model.vstart();
+  state_.vxrm = model.vxrm();
+  std::memcpy(state_.vrf, model.vreg(0), sizeof(state_.vrf));
+}
+
+void Cover::dispatch(const kdy::Dispatch& dispatch, const kdy::Model& model, const kdy::Outcome& outcome) {
+  if (outcome.flushed) return;
+  Profile profile = classify(dispatch, model, outcome);
+
+  // Compare with the instructions still waiting for their response
+  uint32_t insn = dispatch.insn;
+  unsigned funct3 = field(insn, 12, 3);
+  bool vector_op = field(insn, 0, 7) == 0x57 && funct3 != 7;
+  bool integer = vector_op && funct3 != OPFVV && funct3 != OPFVF;
+  bool done = outcome.rsp.kind != kdy::RSP_TRAP;
+  unsigned lmul_code = state_.vtype & 7;
+  uint32_t written = group(field(insn, 7, 5), lmul_code < 4 ? 1u << lmul_code : 1);
+  for (const Profile& older : outstanding_) {
+    if (integer && done && (written & older.gather_sources)) profile.points |= bit(COVER_OVERWRITE_GATHER_SOURCE);
+    if (integer && done && (written & older.slide_sources)) profile.points |= bit(COVER_OVERWRITE_SLIDE_SOURCE);
+    if (integer && done && (written & older.reduction_sources))
+      profile.points |= bit(COVER_OVERWRITE_REDUCTION_SOURCE);
+    if (done && profile.fp_operation && older.fp_reduction) profile.points |= bit(COVER_FP_BEHIND_REDUCTION);
+    if (done && profile.fp_reduction && older.fp_operation) profile.points |= bit(COVER_REDUCTION_BEHIND_FP);
+  }
+  outstanding_.push_back(profile);
+}
+
+void Cover::response(bool matched) {
+  if (outstanding_.empty()) return;
+  uint64_t points = outstanding_.front().points;
+  outstanding_.pop_front();
+  if (!matched) return;
+  for (unsigned point = 0; point < COVER_COUNT; ++point)
+    if (points >> point & 1) ++counts_[point];
+}
+
+void Cover::report() const {
+  unsigned hit = 0;
+  std::string names;
+  for (unsigned point = 0; point < COVER_COUNT; ++point) {
+    if (!counts_[point]) continue;
+    ++hit;
+    names += std::string(" ") + cover_names[point];
+  }
+  std::printf("[tb] %u of %u test plan cover points hit:%s\n", hit, static_cast<unsigned>(COVER_COUNT), names.c_str());
+}
+
+// Mask bit of an element in v0 before the instruction, or true when unmasked
+bool Cover::active(uint32_t insn, uint64_t index) const {
+  if (field(insn, 25, 1)) return true;
+  return index < 256 && (state_.vrf[index / 8] >> (index % 8) & 1);
+}
+
+// Element of a register group before the instruction, little-endian
+uint64_t Cover::element(unsigned reg, uint64_t index, unsigned bytes) const {
+  uint64_t value = 0;
+  uint64_t offset = reg * 32ull + index * bytes;
+  for (unsigned byte = 0; byte < bytes && offset + byte < sizeof(state_.vrf); ++byte)
+    value |= static_cast<uint64_t>(state_.vrf[offset + byte]) << (8 * byte);
+  return value;
+}
+
+Cover::Profile Cover::classify(const kdy::Dispatch& dispatch, const kdy::Model& model,
+                               const kdy::Outcome& outcome) const {
+  Profile profile;
+  uint32_t insn = dispatch.insn;
+  const kdy::Response& rsp = outcome.rsp;
+  unsigned opcode = field(insn, 0, 7);
+  unsigned funct3 = field(insn, 12, 3);
+  unsigned funct6 = field(insn, 26, 6);
+  unsigned vd = field(insn, 7, 5);
+  unsigned vs1 = field(insn, 15, 5);
+  unsigned vs2 = field(insn, 20, 5);
+  bool done = rsp.kind != kdy::RSP_TRAP;
+  bool illegal = rsp.kind == kdy::RSP_TRAP && rsp.cause == CAUSE_ILLEGAL;
+  bool fault = rsp.kind == kdy::RSP_TRAP && rsp.cause != CAUSE_ILLEGAL;
+  auto set = [&profile](CoverPoint point) { profile.points |= bit(point); };
+
+  // Vector type before the instruction
+  unsigned sew_bytes = 1u << (state_.vtype >> 3 & 3);
+  unsigned lmul_code = state_.vtype & 7;
+  unsigned group_size = lmul_code < 4 ? 1u << lmul_code : 1;
+  uint64_t vlmax = lmul_code < 4 ? (32u / sew_bytes) << lmul_code : (32u / sew_bytes) >> (8 - lmul_code);
+  uint64_t vl = state_.vl;
+  uint64_t vstart = state_.vstart;
+
+  // Memory accesses
+  bool load = opcode == 0x07;
+  bool store = opcode == 0x27;
+  unsigned width = funct3;
+  if ((load || store) && (width == 0 || width >= 5)) {
+    unsigned mop = field(insn, 26, 2);
+    unsigned nf = field(insn, 29, 3) + 1;
+    unsigned lumop = vs2;
+    bool indexed = mop & 1;
+    bool whole = mop == 0 && lumop == 0x08;
+    bool segment = nf > 1 && !whole;
+    bool fault_first = load && mop == 0 && lumop == 0x10;
+    bool page_fault = fault && (rsp.cause == 13 || rsp.cause == 15);
+    unsigned field_bytes = indexed ? sew_bytes : width_bytes(width);
+
+    if (mop == 0 && nf == 8 && (lumop == 0 || lumop == 0x10) && page_fault &&
+        rsp.tval > dispatch.rs1 + rsp.vstart * 8ull * field_bytes)
+      set(COVER_SEGMENT_NF8_STRADDLE_FAULT);
+    if (segment && vstart > 0 && done) set(COVER_SEGMENT_RESTART);
+    if (fault_first && done && model.vl() < vl && model.vl() > 0) set(COVER_FF_TRIM);
+    if (fault_first && fault && rsp.vstart == 0) set(COVER_FF_FAULT_FIRST);
+
+    bool accessed = done && !outcome.accesses.empty();
+    if (mop == 2 && vs2 == 0 && accessed) set(COVER_STRIDE_X0);
+    if (mop == 2 && vs2 != 0 && dispatch.rs2 == 0 && accessed) set(COVER_STRIDE_ZERO_REGISTER);
+    if (mop == 2 && static_cast<int64_t>(dispatch.rs2) < 0 && accessed) set(COVER_STRIDE_NEGATIVE);
+    if (indexed && width == 7 && sew_bytes == 1 && done) set(COVER_INDEX64_SEW8);
+    if (mop == 3 && nf > 1 && accessed) set(COVER_ORDERED_INDEX_SEGMENT);
+    if (indexed && done && (vl == 0 || vstart >= vl)) set(COVER_INDEX_EMPTY_BODY);
+
+    // Two elements of one unordered indexed store on the same byte
+    if (store && mop == 1 && accessed) {
+      std::unordered_map<uint64_t, uint64_t> element_of;
+      for (const kdy::MemAccess& access : outcome.accesses) {
+        auto entry = element_of.emplace(access.pa, access.element);
+        if (!entry.second && entry.first->second != access.element) set(COVER_INDEX_STORE_DUPLICATE);
+      }
+    }
+
+    // A fault on a later field of the segment at vstart
+    if (segment && fault) {
+      uint64_t base = dispatch.rs1;
+      if (mop == 0) base += rsp.vstart * nf * field_bytes;
+      if (mop == 2) base += rsp.vstart * dispatch.rs2;
+      if (indexed) base += element(vs2, rsp.vstart, width_bytes(width));
+      if (rsp.tval > base && rsp.tval < base + nf * field_bytes)
+        set(mop == 0 ? COVER_SEGMENT_FIELD_FAULT_UNIT : mop == 2 ? COVER_SEGMENT_FIELD_FAULT_STRIDED
+                                                                 : COVER_SEGMENT_FIELD_FAULT_INDEXED);
+    }
+    return profile;
+  }
+  if (opcode != 0x57 || funct3 == 7) return profile;
+
+  // Floating point
+  bool fp = funct3 == OPFVV || funct3 == OPFVF;
+  if (fp) {
+    bool reduction = funct3 == OPFVV && is_fp_reduction(funct6);
+    profile.fp_reduction = reduction && done;
+    profile.fp_operation = !reduction && done;
+    if (!reduction && vstart > 0 && done) set(COVER_FP_VSTART);
+    if (funct3 == OPFVV && funct6 == 0x12 && sew_bytes == 2 && done) {
+      if (vs1 == 0x0A || vs1 == 0x0B) set(COVER_FP_WIDEN_CONVERT_E16);
+      if (vs1 == 0x10 || vs1 == 0x11 || vs1 == 0x16 || vs1 == 0x17) set(COVER_FP_NARROW_CONVERT_E16);
+    }
+    if (dispatch.frm >= 5 && illegal) set(COVER_FP_RESERVED_FRM);
+    if (funct3 == OPFVF && sew_bytes == 4 && dispatch.rs1 >> 32 != 0xFFFFFFFFull && done)
+      set(COVER_FP_SCALAR_NOT_BOXED);
+    if (done && (rsp.fflags & 0x10)) set(COVER_FP_FLAG_NV);
+    if (done && (rsp.fflags & 0x08)) set(COVER_FP_FLAG_DZ);
+    if (done && (rsp.fflags & 0x04)) set(COVER_FP_FLAG_OF);
+    if (done && (rsp.fflags & 0x02)) set(COVER_FP_FLAG_UF);
+    if (done && (rsp.fflags & 0x01)) set(COVER_FP_FLAG_NX);
+    if (reduction && vl == 0 && done && outcome.writes.empty()) set(COVER_FP_REDUCTION_VL0);
+    if (reduction && vstart > 0 && illegal) set(COVER_FP_REDUCTION_VSTART);
+    if (funct3 == OPFVV && funct6 == 0x10 && vs1 == 0 && vl == 0 && rsp.kind == kdy::RSP_SCALAR)
+      set(COVER_SCALAR_VL0);
+  }
+
+  // Sources that an older permute instruction reads
+  bool ivv = funct3 == OPIVV, ivx = funct3 == OPIVX, ivi = funct3 == OPIVI;
+  bool mvv = funct3 == OPMVV, mvx = funct3 == OPMVX;
+  bool gather = (funct6 == 0x0C && (ivv || ivx || ivi)) || (funct6 == 0x0E && ivv);
+  bool slide = (funct6 == 0x0E || funct6 == 0x0F) && (ivx || ivi || mvx || funct3 == OPFVF);
+  bool reduction = (mvv && funct6 <= 0x07) || (ivv && (funct6 == 0x30 || funct6 == 0x31)) ||
+                   (funct3 == OPFVV && is_fp_reduction(funct6));
+  if (gather) profile.gather_sources = group(vs2, group_size) | (ivv ? group(vs1, group_size) : 0);
+  if (slide) profile.slide_sources = group(vs2, group_size);
+  if (reduction) profile.reduction_sources = group(vs2, group_size) | group(vs1, 1);
+
+  // Fixed-point rounding under each vxrm
+  bool rounding = ((mvv || mvx) && funct6 >= 0x08 && funct6 <= 0x0B) || ((ivv || ivx) && funct6 == 0x27) ||
+                  ((ivv || ivx || ivi) && (funct6 == 0x2A || funct6 == 0x2B || funct6 == 0x2E || funct6 == 0x2F));
+  if (rounding && done) set(static_cast<CoverPoint>(COVER_VXRM_RNU + (state_.vxrm & 3)));
+  if (done && rsp.vxsat) set(COVER_VXSAT_SET);
+  if ((ivv || ivx) && funct6 == 0x27 && done && rsp.vxsat) set(COVER_VSMUL_SATURATE);
+
+  // Divide by zero and signed overflow on an active element
+  if ((mvv || mvx) && funct6 >= 0x20 && funct6 <= 0x23 && done) {
+    bool is_signed = funct6 & 1;
+    uint64_t sign = 1ull << (8 * sew_bytes - 1);
+    uint64_t ones = sew_bytes == 8 ? ~0ull : (1ull << (8 * sew_bytes)) - 1;
+    for (uint64_t index = vstart; index < vl; ++index) {
+      if (!active(insn, index)) continue;
+      uint64_t divisor = (mvv ? element(vs1, index, sew_bytes) : dispatch.rs1) & ones;
+      uint64_t dividend = element(vs2, index, sew_bytes);
+      if (divisor == 0) set(COVER_DIVIDE_BY_ZERO);
+      if (is_signed && dividend == sign && divisor == ones) set(COVER_DIVIDE_OVERFLOW);
+    }
+  }
+
+  // Widening at LMUL 4 and 8, narrowing onto its own source
+  bool widening = (mvv || mvx) && funct6 >= 0x30;
+  if (widening && lmul_code == 2 && done && !outcome.writes.empty()) set(COVER_WIDEN_LMUL4);
+  if (widening && lmul_code == 3 && illegal) set(COVER_WIDEN_LMUL8_ILLEGAL);
+  if ((ivv || ivx || ivi) && funct6 >= 0x2C && funct6 <= 0x2F && vd == vs2 && done) set(COVER_NARROW_VD_VS2);
+
+  // Scalar results at vl 0
+  if (mvv && funct6 == 0x10 && (vs1 == 0x00 || vs1 == 0x10 || vs1 == 0x11) && vl == 0 &&
+      rsp.kind == kdy::RSP_SCALAR)
+    set(COVER_SCALAR_VL0);
+
+  // Gather indices at or past VLMAX
+  if (gather && done) {
+    bool past = (ivx && dispatch.rs1 >= vlmax) || (ivi && vs1 >= vlmax);
+    unsigned index_bytes = funct6 == 0x0E ? 2 : sew_bytes;
+    for (uint64_t index = vstart; ivv && index < vl && !past; ++index)
+      past = active(insn, index) && element(vs1, index, index_bytes) >= vlmax;
+    if (past) set(COVER_GATHER_PAST_VLMAX);
+  }
+  if (funct6 == 0x0E && ivx && vl > 0 && dispatch.rs1 >= vl && done) set(COVER_SLIDEUP_PAST_VL);
+
+  // Compress with no mask bit set in the body
+  if (mvv && funct6 == 0x17 && vl > 0 && done) {
+    bool empty = true;
+    for (uint64_t index = 0; index < vl && empty; ++index) empty = !(state_.vrf[vs1 * 32 + index / 8] >> (index % 8) & 1);
+    if (empty) set(COVER_COMPRESS_ZERO_MASK);
+  }
+  return profile;
+}
+
+}  // namespace tb

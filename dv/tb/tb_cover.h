@@ -1,0 +1,110 @@
+// Test plan cover points
+#ifndef TB_COVER_H
+#define TB_COVER_H
+
+#include <cstdint>
+#include <deque>
+
+#include "kdy_model.h"
+
+namespace tb {
+
+enum CoverPoint {
+  // Strided, indexed and segment accesses
+  COVER_SEGMENT_NF8_STRADDLE_FAULT,
+  COVER_SEGMENT_RESTART,
+  COVER_FF_TRIM,
+  COVER_FF_FAULT_FIRST,
+  COVER_STRIDE_X0,
+  COVER_STRIDE_ZERO_REGISTER,
+  COVER_STRIDE_NEGATIVE,
+  COVER_INDEX64_SEW8,
+  COVER_INDEX_STORE_DUPLICATE,
+  COVER_ORDERED_INDEX_SEGMENT,
+  COVER_SEGMENT_FIELD_FAULT_UNIT,
+  COVER_SEGMENT_FIELD_FAULT_STRIDED,
+  COVER_SEGMENT_FIELD_FAULT_INDEXED,
+  COVER_INDEX_EMPTY_BODY,
+
+  // Floating point
+  COVER_FP_VSTART,
+  COVER_FP_WIDEN_CONVERT_E16,
+  COVER_FP_NARROW_CONVERT_E16,
+  COVER_FP_RESERVED_FRM,
+  COVER_FP_SCALAR_NOT_BOXED,
+  COVER_FP_FLAG_NV,
+  COVER_FP_FLAG_DZ,
+  COVER_FP_FLAG_OF,
+  COVER_FP_FLAG_UF,
+  COVER_FP_FLAG_NX,
+  COVER_FP_REDUCTION_VL0,
+  COVER_FP_REDUCTION_VSTART,
+  COVER_FP_BEHIND_REDUCTION,
+  COVER_REDUCTION_BEHIND_FP,
+  COVER_RESET_IN_TRAFFIC,
+  COVER_DISPATCH_AFTER_RESET,
+
+  // Arithmetic and permute
+  COVER_VXRM_RNU,
+  COVER_VXRM_RNE,
+  COVER_VXRM_RDN,
+  COVER_VXRM_ROD,
+  COVER_VXSAT_SET,
+  COVER_VSMUL_SATURATE,
+  COVER_DIVIDE_BY_ZERO,
+  COVER_DIVIDE_OVERFLOW,
+  COVER_WIDEN_LMUL4,
+  COVER_NARROW_VD_VS2,
+  COVER_SCALAR_VL0,
+  COVER_GATHER_PAST_VLMAX,
+  COVER_SLIDEUP_PAST_VL,
+  COVER_COMPRESS_ZERO_MASK,
+  COVER_OVERWRITE_GATHER_SOURCE,
+  COVER_OVERWRITE_SLIDE_SOURCE,
+  COVER_OVERWRITE_REDUCTION_SOURCE,
+  COVER_WIDEN_LMUL8_ILLEGAL,
+  COVER_COUNT
+};
+
+// Counts each cover point once the design has answered the instruction as
+// the model did. In a coverage build the counters also go to the coverage
+// data, under the page v_user/tb_cover.
+class Cover {
+ public:
+  Cover();
+  static const char* name(CoverPoint point);
+
+  // Call before the model executes an instruction, then after it
+  void before(const kdy::Model& model);
+  void dispatch(const kdy::Dispatch& dispatch, const kdy::Model& model, const kdy::Outcome& outcome);
+  void response(bool matched);
+  void clear() { outstanding_.clear(); }
+  void hit(CoverPoint point) { ++counts_[point]; }
+  void report() const;
+
+ private:
+  struct Profile {
+    uint64_t points = 0;
+    uint32_t gather_sources = 0;
+    uint32_t slide_sources = 0;
+    uint32_t reduction_sources = 0;
+    bool fp_reduction = false;
+    bool fp_operation = false;
+  };
+  struct State {
+    uint64_t vl = 0, vtype = 0, vstart = 0, vxrm = 0;
+    uint8_t vrf[32 * 32] = {};
+  };
+
+  Profile classify(const kdy::Dispatch& dispatch, const kdy::Model& model, const kdy::Outcome& outcome) const;
+  bool active(uint32_t insn, uint64_t element) const;
+  uint64_t element(unsigned reg, uint64_t index, unsigned bytes) const;
+
+  State state_;
+  std::deque<Profile> outstanding_;
+  uint32_t counts_[COVER_COUNT] = {};
+};
+
+}  // namespace tb
+
+#endif
