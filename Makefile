@@ -16,7 +16,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim
+.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage
 
 all: lint test elab
 
@@ -122,6 +122,39 @@ unit-tests-sim: $(call UNIT_VECTORS,fma)
 
 top-tests-sim:
 	$(SIM_TOP_TESTS)
+
+# Line and branch coverage of the top-level list and the unit testbenches,
+# with the test plan's cover points; dv/tb/README.rst says how they are counted
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE       := $(BUILD)/coverage
+COVERAGE_DATA   = $(abspath $(COVERAGE))/data
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_RUNS   = $(shell sed -e 's/[[:space:]].*//' -e '/^\#/d' -e '/^$$/d' dv/tb/tests.txt) \
+                  $(addprefix unit_,$(UNIT_TESTS))
+
+coverage: $(BUILD)/$(TOP).flat.f $(call UNIT_VECTORS,fma)
+	@rm -rf $(COVERAGE)/data && mkdir -p $(COVERAGE)/data
+	COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)" JOBS=$(JOBS) \
+	  dv/tb/run_tests.sh $(COVERAGE)/tb
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix coverage-unit-,$(UNIT_TESTS))
+	@cat $(BUILD)/$(TOP).flat.f $(foreach unit,$(UNIT_TESTS),dv/unit/$(unit)/tb.f) \
+	  | grep '^rtl/' | sort -u > $(COVERAGE)/sources.f
+	$(VERILATOR_COVERAGE) --write $(COVERAGE)/merged.dat $(COVERAGE)/data/*.dat
+	@rm -rf $(COVERAGE)/annotated
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE)/annotated --annotate-min 1 $(COVERAGE)/merged.dat >/dev/null
+	set -o pipefail; scripts/coverage_report.py $(COVERAGE)/merged.dat --sources $(COVERAGE)/sources.f \
+	  --exclusions dv/tb/coverage_exclusions.txt --runs $(patsubst %,$(COVERAGE_DATA)/%.dat,$(COVERAGE_RUNS)) \
+	  | tee $(COVERAGE)/report.txt
+
+coverage-unit-%: $(call UNIT_VECTORS,fma)
+	@echo "coverage unit test: $*"
+	@$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	  -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(COVERAGE)/unit/$* >$(COVERAGE)/unit_$*.build.log 2>&1 \
+	  || { tail -40 $(COVERAGE)/unit_$*.build.log; exit 1; }
+	@$(COVERAGE)/unit/$*/Vtb_$* +vectors=$(call UNIT_VECTORS,$*) \
+	  +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.dat > $(COVERAGE)/unit_$*.log 2>&1 \
+	  || { tail -20 $(COVERAGE)/unit_$*.log; exit 1; }
+	@grep PASS $(COVERAGE)/unit_$*.log | tail -1
 
 # Generated programs on the ISA simulator and the design; the CI set reuses
 # the harness that top-tests built

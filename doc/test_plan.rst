@@ -301,3 +301,141 @@ from the ISA text.
        ``vmsbf/sif/sof``
      - model results, and an illegal instruction for vstart not 0 where
        RVV 1.0 requires it
+
+Coverage
+--------
+
+``make coverage`` runs the top-level list and the unit testbenches with
+line and branch coverage and counts the cover points below. It fails when
+the RTL under ``rtl/`` has less than 90% of its lines or of its branches
+hit, or when a cover point is missed. ``dv/tb/README.rst`` says how lines
+and branches are counted and where the exclusions are kept.
+
+Each cover point is one case of the tables above, counted by the harness
+(``dv/tb/tb_cover.cpp``) from the instruction, the model's state before it
+and the model's outcome. A point counts only when the unit has answered the
+instruction as the model did. The rows whose outcome is a measured figure
+(``segment_chain``, ``vluxei32_rate``, ``stride_coalesce``,
+``div_m8_cycles``, ``div_then_int``, ``permute_rate``), ``fp_chain`` and
+the generated programs have no point of their own, because their own test
+checks them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+     - Counted on
+   * - ``segment_nf8_straddle_fault``
+     - ``segment_restart``
+     - a unit-stride segment access with nf 8 that takes a page fault on a
+       later field of the segment at vstart
+   * - ``segment_restart``
+     - ``segment_restart``
+     - a segment access that starts at vstart above 0 and completes
+   * - ``ff_trim``
+     - ``ff_element``
+     - a fault-only-first load that completes with vl trimmed, not to 0
+   * - ``ff_fault_first``
+     - ``ff_element``
+     - a fault-only-first load that traps with vstart 0
+   * - ``stride_x0``
+     - ``stride_x0``
+     - a strided access with rs2 = x0 that accesses memory
+   * - ``stride_zero_register``
+     - ``stride_zero_reg``
+     - a strided access whose rs2 is another register holding zero
+   * - ``stride_negative``
+     - ``stride_negative``
+     - a strided access with a negative stride
+   * - ``index64_sew8``
+     - ``index64_sew8``
+     - an indexed access with 64-bit indices at SEW 8 that completes
+   * - ``index_store_duplicate``
+     - ``index_duplicates``
+     - an unordered indexed store in which two active elements write the
+       same byte
+   * - ``ordered_index_segment``
+     - ``index_order``
+     - an ordered indexed segment access
+   * - ``segment_field_fault_unit``, ``segment_field_fault_strided``,
+       ``segment_field_fault_indexed``
+     - ``segment_field_fault``
+     - a segment access of that mode that faults on field 1 or later of
+       the segment at vstart
+   * - ``index_empty_body``
+     - ``index_empty_body``
+     - an indexed access with vl = 0 or vstart at or past vl
+   * - ``fp_vstart``
+     - ``fp_arith``
+     - an FP instruction other than a reduction that completes from vstart
+       above 0
+   * - ``fp_widen_convert_e16``, ``fp_narrow_convert_e16``
+     - ``fp_eew``
+     - ``vfwcvt.f.xu.v`` or ``vfwcvt.f.x.v``, and a narrowing conversion to
+       an integer, at SEW 16
+   * - ``fp_reserved_frm``
+     - ``fp_frm``
+     - an FP instruction under frm 5 to 7 that raises illegal instruction
+   * - ``fp_scalar_not_boxed``
+     - ``fp_nanbox``
+     - an FP instruction with a scalar operand at SEW 32 whose upper half is
+       not all ones
+   * - ``fp_flag_nv``, ``fp_flag_dz``, ``fp_flag_of``, ``fp_flag_uf``,
+       ``fp_flag_nx``
+     - ``fp_fflags``
+     - a response that carries the flag
+   * - ``fp_reduction_vl0``, ``fp_reduction_vstart``
+     - ``fp_reduction``
+     - an FP reduction at vl = 0 with no write, and one at vstart above 0
+       that raises illegal instruction
+   * - ``fp_behind_reduction``, ``reduction_behind_fp``
+     - ``fp_age``
+     - an FP instruction dispatched while an FP reduction waits for its
+       response, and the reverse
+   * - ``reset_in_traffic``, ``dispatch_after_reset``
+     - ``random_fp_reset``
+     - a reset while responses or bus bytes are outstanding, and a dispatch
+       taken in the first cycle after a reset
+   * - ``vxrm_rnu``, ``vxrm_rne``, ``vxrm_rdn``, ``vxrm_rod``
+     - ``vxrm_modes``
+     - an averaging add or subtract, ``vsmul``, scaling shift or narrowing
+       clip under that vxrm
+   * - ``vxsat_set``
+     - ``vxsat_sticky``
+     - a response with vxsat set
+   * - ``vsmul_saturate``
+     - ``vsmul_min``
+     - a ``vsmul`` response with vxsat set
+   * - ``divide_by_zero``, ``divide_overflow``
+     - ``divide_corners``
+     - a divide or remainder with an active element whose divisor is 0, and
+       a signed one with the most negative dividend and a divisor of -1
+   * - ``widen_lmul4``
+     - ``widen_m4``
+     - a widening integer instruction at LMUL 4 that writes its destination
+   * - ``narrow_vd_vs2``
+     - ``narrow_overlap``
+     - a narrowing shift or clip with vd equal to vs2
+   * - ``scalar_vl0``
+     - ``scalar_vl0``
+     - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m`` or ``vfmv.f.s`` answering at
+       vl = 0
+   * - ``gather_past_vlmax``
+     - ``gather_past_vlmax``
+     - a gather with an active index at or past VLMAX
+   * - ``slideup_past_vl``
+     - ``slideup_past_vl``
+     - ``vslideup.vx`` with an offset at or past vl
+   * - ``compress_zero_mask``
+     - ``compress_zero_mask``
+     - ``vcompress.vm`` with no mask bit set below vl
+   * - ``overwrite_gather_source``, ``overwrite_slide_source``,
+       ``overwrite_reduction_source``
+     - ``gather_war``
+     - an integer instruction that writes a source register of an older
+       gather, slide or reduction still waiting for its response
+   * - ``widen_lmul8_illegal``
+     - ``arith_illegal``
+     - a widening integer instruction at LMUL 8 that raises illegal
+       instruction
