@@ -16,7 +16,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage
+.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage coverage-report
 
 all: lint test elab
 
@@ -137,17 +137,23 @@ coverage: $(BUILD)/$(TOP).flat.f $(call UNIT_VECTORS,fma)
 	COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)" JOBS=$(JOBS) \
 	  dv/tb/run_tests.sh $(COVERAGE)/tb
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix coverage-unit-,$(UNIT_TESTS))
+	@$(MAKE) --no-print-directory coverage-report
+
+# Merge the data of the last coverage run and report it
+coverage-report: $(BUILD)/$(TOP).flat.f
 	@cat $(BUILD)/$(TOP).flat.f $(foreach unit,$(UNIT_TESTS),dv/unit/$(unit)/tb.f) \
 	  | grep '^rtl/' | sort -u > $(COVERAGE)/sources.f
-	$(VERILATOR_COVERAGE) --write $(COVERAGE)/merged.dat $(COVERAGE)/data/*.dat
+	@echo "coverage: merging $(words $(wildcard $(COVERAGE)/data/*.dat)) data files"
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE)/merged.dat $(COVERAGE)/data/*.dat
 	@rm -rf $(COVERAGE)/annotated
-	$(VERILATOR_COVERAGE) --annotate $(COVERAGE)/annotated --annotate-min 1 $(COVERAGE)/merged.dat >/dev/null
-	set -o pipefail; scripts/coverage_report.py $(COVERAGE)/merged.dat --sources $(COVERAGE)/sources.f \
+	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE)/annotated --annotate-min 1 $(COVERAGE)/merged.dat >/dev/null
+	@set -o pipefail; scripts/coverage_report.py $(COVERAGE)/merged.dat --sources $(COVERAGE)/sources.f \
 	  --exclusions dv/tb/coverage_exclusions.txt --runs $(patsubst %,$(COVERAGE_DATA)/%.dat,$(COVERAGE_RUNS)) \
 	  | tee $(COVERAGE)/report.txt
 
 coverage-unit-%: $(call UNIT_VECTORS,fma)
 	@echo "coverage unit test: $*"
+	@mkdir -p $(COVERAGE)/unit
 	@$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(COVERAGE)/unit/$* >$(COVERAGE)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(COVERAGE)/unit_$*.build.log; exit 1; }

@@ -52,19 +52,34 @@ def span(keys):
 
 
 def read_exclusions(path):
-    """Each line: path glob, '*' or /regex/ on the source line, then the reason."""
+    """Each line: path glob, a selector ('*', /regex/ or function:NAME), then the reason."""
     rules = []
     for number, line in enumerate(open(path), 1):
         if not line.strip() or line.startswith("#"):
             continue
-        match = re.fullmatch(r"(\S+)\s+(\*|/.+?/)\s+(\S.*)", line.strip())
+        match = re.fullmatch(r"(\S+)\s+(\*|/.+?/|function:\w+)\s+(\S.*)", line.strip())
         if not match:
-            fail(f"{path}:{number}: an exclusion needs a path, '*' or /regex/, and a reason")
+            fail(f"{path}:{number}: an exclusion needs a path, '*', /regex/ or function:NAME, and a reason")
         selector = match.group(2)
-        pattern = None if selector == "*" else re.compile(selector[1:-1])
-        rules.append(dict(where=f"{path}:{number}", files=match.group(1), pattern=pattern,
-                          reason=match.group(3), used=0))
+        rule = dict(where=f"{path}:{number}", files=match.group(1), selector=selector, pattern=None,
+                    function=None, reason=match.group(3), used=0)
+        if selector.startswith("/"):
+            rule["pattern"] = re.compile(selector[1:-1])
+        elif selector.startswith("function:"):
+            rule["function"] = selector.split(":", 1)[1]
+        rules.append(rule)
     return rules
+
+
+def function_lines(source, name):
+    """Line numbers from the header of a function to its endfunction."""
+    header = re.compile(r"^\s*function\b[^;]*\b" + re.escape(name) + r"\s*;")
+    for index, text in enumerate(source):
+        if header.search(text):
+            for end in range(index, len(source)):
+                if re.match(r"^\s*endfunction\b", source[end]):
+                    return range(index + 1, end + 2)
+    return range(0)
 
 
 def main():
@@ -87,11 +102,21 @@ def main():
     rtl = sorted(os.path.normpath(path) for path in glob.glob("rtl/**/*.v", recursive=True))
     rules = read_exclusions(args.exclusions)
 
-    def excluded(path, line_text):
+    spans = {}
+
+    def excluded(path, line):
         for rule in rules:
             if not fnmatch.fnmatch(path, rule["files"]):
                 continue
-            if rule["pattern"] is None or rule["pattern"].search(line_text):
+            whole = rule["selector"] == "*"
+            text = sources[path][line - 1] if line <= len(sources[path]) else ""
+            in_pattern = rule["pattern"] is not None and rule["pattern"].search(text)
+            in_function = False
+            if rule["function"] is not None:
+                if (path, rule["function"]) not in spans:
+                    spans[(path, rule["function"])] = function_lines(sources[path], rule["function"])
+                in_function = line in spans[(path, rule["function"])]
+            if whole or in_pattern or in_function:
                 rule["used"] += 1
                 return True
         return False
@@ -115,8 +140,7 @@ def main():
             if not os.path.isfile(path):
                 fail(f"coverage data names {path}, which does not exist")
             sources[path] = open(path).read().split("\n")
-        text = sources[path][int(keys["l"]) - 1] if int(keys["l"]) <= len(sources[path]) else ""
-        if excluded(path, text):
+        if excluded(path, int(keys["l"])):
             continue
         for line in span(keys):
             lines[(path, line)] = lines.get((path, line), 0) + count
@@ -126,7 +150,7 @@ def main():
 
     # Every RTL file is either built and measured or excluded whole
     for path in rtl:
-        whole = [rule for rule in rules if rule["pattern"] is None and fnmatch.fnmatch(path, rule["files"])]
+        whole = [rule for rule in rules if rule["selector"] == "*" and fnmatch.fnmatch(path, rule["files"])]
         if whole:
             for rule in whole:
                 rule["used"] += 1
@@ -161,8 +185,7 @@ def main():
 
     # Exclusions in force
     for rule in rules:
-        print(f"coverage: excluded {rule['files']} {'(whole file)' if rule['pattern'] is None else rule['pattern'].pattern}"
-              f": {rule['reason']}")
+        print(f"coverage: excluded {rule['files']} {rule['selector']}: {rule['reason']}")
 
     # Test plan cover points
     if not covers:
