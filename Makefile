@@ -21,7 +21,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 all: lint test elab
 
 # Everything CI runs
-ci: tools-check lint test elab mutants
+ci: tools-check lint test elab mutants coverage
 
 # Fail early when a tool of the flow is missing
 tools-check:

@@ -311,6 +311,20 @@ the RTL under ``rtl/`` has less than 90% of its lines or of its branches
 hit, or when a cover point is missed. ``dv/tb/README.rst`` says how lines
 and branches are counted and where the exclusions are kept.
 
+The last run, on the list and seeds of ``dv/tb/tests.txt`` and the five
+unit testbenches, hit 99.6% of the lines (5,358 of 5,379) and took 99.2% of
+the branches (2,948 of 2,971), and it hit all 48 cover points
+(``make coverage``). Every unit folder with coverage points is at 96% or
+more of both. The report lists the branches never taken. The integer and
+FP dividers never held a result in their done state for a late ready, and
+the permute pipe never waited for the FP pipe to take a reduction request.
+The other arms are state-machine and select defaults that no encoding
+reaches, the infinite result of the FP divider's special path, six entries
+of the reciprocal estimate table, the SEW 8 arm of the multiplier lane's
+partial-product select, three forwarding arms of the scoreboard's v0 check,
+one store-unit W arm and one source select each in the integer and FP
+fetch.
+
 Each cover point is one case of the tables above, counted by the harness
 (``dv/tb/tb_cover.cpp``) from the instruction, the model's state before it
 and the model's outcome. A point counts only when the unit has answered the

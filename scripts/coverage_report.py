@@ -183,6 +183,13 @@ def main():
     branch_total = 100.0 * totals[3] / totals[2]
     print(f"{'total':<8} {totals[0]:>7} {totals[1]:>7} {line_total:>7.1f} {totals[2]:>9} {totals[3]:>7} {branch_total:>9.1f}")
 
+    # Arms never taken, for the reader to find in the annotated sources
+    missed_arms = sorted((path, int(line), arm) for (path, line, _, arm), count in branches.items() if not count)
+    for path, line, arm in missed_arms[:40]:
+        print(f"coverage: branch never taken {path}:{line} ({arm})")
+    if len(missed_arms) > 40:
+        print(f"coverage: {len(missed_arms) - 40} more branches never taken")
+
     # Exclusions in force
     for rule in rules:
         print(f"coverage: excluded {rule['files']} {rule['selector']}: {rule['reason']}")
