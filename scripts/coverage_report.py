@@ -204,9 +204,9 @@ def main():
 
     problems = []
     if line_total < args.min:
-        problems.append(f"line coverage {line_total:.1f}% is under {args.min:.0f}%")
+        problems.append(f"line coverage {line_total:.1f}% is under {args.min:g}%")
     if branch_total < args.min:
-        problems.append(f"branch coverage {branch_total:.1f}% is under {args.min:.0f}%")
+        problems.append(f"branch coverage {branch_total:.1f}% is under {args.min:g}%")
     if missed:
         problems.append(f"cover points missed: {' '.join(missed)}")
     if problems:
