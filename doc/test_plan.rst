@@ -191,6 +191,13 @@ each target one rule.
        behind FP-pipe instructions, then the dot product ``vle32.v``,
        ``vle32.v``, ``vfmul.vv``, ``vfredusum.vs`` over two strips
      - every instruction finishes with the model's results; no deadlock
+   * - ``fp_estimate``
+     - ``vfrec7.v`` and ``vfrsqrt7.v`` at e32 and e64, LMUL 8, on 1.0 and
+       2.0 with every value of the upper seven significand bits, then on
+       subnormal and negative operands, then ``vfsqrt.v`` and both
+       estimates of infinities, zeros and NaNs
+     - every entry of both estimate tables and every special operand gives
+       the model's result and flags
    * - ``random_fp``, ``random_fp_red``
      - generated programs of FP instructions at e32 and e64 (now and then
        e8 or e16) with loads, stores and integer ops on the same registers,
@@ -312,27 +319,27 @@ hit, or when a cover point is missed. ``dv/tb/README.rst`` says how lines
 and branches are counted and where the exclusions are kept.
 
 The last run, on the list and seeds of ``dv/tb/tests.txt`` and the five
-unit testbenches, hit 99.6% of the lines (5,358 of 5,379) and took 99.2% of
-the branches (2,948 of 2,971), and it hit all 48 cover points
+unit testbenches, hit 99.8% of the lines (5,366 of 5,379) and took 99.5% of
+the branches (2,955 of 2,971), and it hit all 48 cover points
 (``make coverage``). Every unit folder with coverage points is at 96% or
-more of both. The report lists the branches never taken. The integer and
-FP dividers never held a result in their done state for a late ready, and
+more of both. ``fp_estimate`` was added for the reciprocal estimate table
+entries and the square root of infinity that the rest of the list left
+out. The report lists the branches never taken. The integer and FP
+dividers never held a result in their done state for a late ready, and
 the permute pipe never waited for the FP pipe to take a reduction request.
 The other arms are state-machine and select defaults that no encoding
-reaches, the infinite result of the FP divider's special path, six entries
-of the reciprocal estimate table, the SEW 8 arm of the multiplier lane's
-partial-product select, three forwarding arms of the scoreboard's v0 check,
-one store-unit W arm and one source select each in the integer and FP
-fetch.
+reaches, the SEW 8 arm of the multiplier lane's partial-product select,
+three forwarding arms of the scoreboard's v0 check, one store-unit W arm
+and one source select each in the integer and FP fetch.
 
 Each cover point is one case of the tables above, counted by the harness
 (``dv/tb/tb_cover.cpp``) from the instruction, the model's state before it
 and the model's outcome. A point counts only when the unit has answered the
 instruction as the model did. The rows whose outcome is a measured figure
 (``segment_chain``, ``vluxei32_rate``, ``stride_coalesce``,
-``div_m8_cycles``, ``div_then_int``, ``permute_rate``), ``fp_chain`` and
-the generated programs have no point of their own, because their own test
-checks them.
+``div_m8_cycles``, ``div_then_int``, ``permute_rate``), ``fp_chain``,
+``fp_estimate`` and the generated programs have no point of their own,
+because their own test checks them.
 
 .. list-table::
    :header-rows: 1

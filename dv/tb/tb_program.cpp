@@ -1539,6 +1539,7 @@ const std::map<std::string, TestBuilder>& tests() {
       {"fp_fflags", test_fp_fflags},
       {"fp_chain", test_fp_chain},
       {"fp_age", test_fp_age},
+      {"fp_estimate", test_fp_estimate},
       {"random_fp", [](Builder& b) { random_fp(b, 800, false); }},
       {"random_fp_red", [](Builder& b) { random_fp(b, 600, true); }},
       {"random_fp_reset",

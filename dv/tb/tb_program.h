@@ -224,6 +224,7 @@ void test_fp_nanbox(Builder& builder);
 void test_fp_fflags(Builder& builder);
 void test_fp_chain(Builder& builder);
 void test_fp_age(Builder& builder);
+void test_fp_estimate(Builder& builder);
 
 bool is_vector_memory(uint32_t insn);
 bool is_indexed(uint32_t insn);

@@ -535,4 +535,47 @@ void test_fp_age(Builder& b) {
   b.unit_store(32, 1, a_base + 0x800, false);
 }
 
+// Every entry of the vfrec7 and vfrsqrt7 tables, then the special operands, at e32 and e64
+void test_fp_estimate(Builder& b) {
+  for (unsigned sew : {32u, 64u}) {
+    unsigned shift = sew == 32 ? 16 : 45;
+    uint64_t one = sew == 32 ? 0x3F800000ull : 0x3FF0000000000000ull;
+    uint64_t two = sew == 32 ? 0x40000000ull : 0x4000000000000000ull;
+    b.set(sew, 3, 256);
+
+    // Build the operands: 1.0 and 2.0 with each of the upper seven significand bits
+    for (unsigned half = 0; half < 2; ++half) {
+      unsigned vlmax = 8 * 256 / sew;
+      for (unsigned start = 0; start < 128; start += vlmax) {
+        b.emit(enc::op(0x14, false, 0, 0x11, enc::OPMVV, 8));
+        b.int_op(VADD, VX, 8, 8, 0, start, false);
+        b.int_op(VSLL, VX, 8, 8, 0, shift, false);
+        b.int_op(VADD, VX, 8, 8, 0, half ? two : one, false);
+
+        // Take the reciprocal and square-root estimates of each
+        b.emit(enc::op(0x13, false, 8, 0x05, enc::OPFVV, 16));
+        b.emit(enc::op(0x13, false, 8, 0x04, enc::OPFVV, 24));
+      }
+    }
+
+    // Add subnormal and negative operands
+    b.int_op(VSRL, VX, 8, 8, 0, 12, false);
+    b.emit(enc::op(0x13, false, 8, 0x05, enc::OPFVV, 16));
+    b.emit(enc::op(0x13, false, 8, 0x04, enc::OPFVV, 24));
+    b.emit(enc::op(0x09, false, 8, 8, enc::OPFVV, 16));
+    b.emit(enc::op(0x13, false, 16, 0x05, enc::OPFVV, 24));
+
+    // Take the square root and both estimates of infinities, zeros and NaNs
+    const uint64_t specials32[] = {0x7F800000, 0xFF800000, 0x00000000, 0x80000000, 0x7FC00000, 0x7F800001};
+    const uint64_t specials64[] = {0x7FF0000000000000ull, 0xFFF0000000000000ull, 0, 0x8000000000000000ull,
+                                   0x7FF8000000000000ull, 0x7FF0000000000001ull};
+    for (unsigned index = 0; index < 6; ++index) {
+      splat(b, 8, sew == 32 ? BOX | specials32[index] : specials64[index]);
+      b.emit(enc::op(0x13, false, 8, 0x00, enc::OPFVV, 16));
+      b.emit(enc::op(0x13, false, 8, 0x05, enc::OPFVV, 24));
+      b.emit(enc::op(0x13, false, 8, 0x04, enc::OPFVV, 16));
+    }
+  }
+}
+
 }  // namespace tb
