@@ -87,6 +87,12 @@ struct MemAccess {
   uint8_t value = 0;     // value written, or value the load returns
   uint64_t element = 0;  // element index, or segment index for segments
   unsigned field = 0;    // field within the segment
+  uint64_t va = 0;
+  // Line request of the byte under the coalescing rules, numbered in issue
+  // order. A segment that crosses a line either has its fields join the
+  // requests of their lines (request) or stands alone (request_alone).
+  uint32_t request = 0;
+  uint32_t request_alone = 0;
 };
 
 struct Outcome {

@@ -31,6 +31,92 @@ unsigned whole_regs(unsigned nf) {
 
 unsigned log2_of(unsigned value) { return unsigned(__builtin_ctz(value)); }
 
+constexpr uint64_t kLineBytes = 64;
+
+// How active segments of one access merge into line requests
+enum class Merge { Line, Pitch, Descending, Indexed, Never };
+
+struct RunStart {
+  uint64_t element = 0;
+  uint64_t va = 0;
+  uint64_t row = 0;
+};
+
+bool joins(Merge merge, const RunStart& first, uint64_t element, uint64_t va, uint64_t row,
+           uint64_t segment_bytes) {
+  if (row != first.row) return false;
+  switch (merge) {
+    case Merge::Pitch: return true;
+    case Merge::Descending: return va / kEgBytes == first.va / kEgBytes;
+    case Merge::Indexed: return va - first.va == segment_bytes * (element - first.element);
+    default: return false;
+  }
+}
+
+// Number the line requests of an access in issue order. The accesses hold
+// whole segments in element order, fields in order.
+void assign_requests(std::vector<MemAccess>& accesses, Merge merge, unsigned fields,
+                     unsigned data_bytes) {
+  if (accesses.empty()) return;
+
+  // Give a plain unit-stride access one request per line
+  if (merge == Merge::Line) {
+    uint32_t request = 0;
+    uint64_t line = accesses.front().va / kLineBytes;
+    for (MemAccess& access : accesses) {
+      if (access.va / kLineBytes != line) ++request;
+      line = access.va / kLineBytes;
+      access.request = access.request_alone = request;
+    }
+    return;
+  }
+
+  uint64_t segment_bytes = uint64_t(fields) * data_bytes;
+  uint64_t row_segments = kEgBytes / data_bytes;
+  RunStart run, alone;
+  bool alone_open = false;
+  uint64_t run_count = 0;
+  uint64_t last_run = 0, last_line = 0;
+  uint32_t request = 0, request_alone = 0;
+  bool first_segment = true;
+
+  for (size_t start = 0; start + segment_bytes <= accesses.size(); start += segment_bytes) {
+    uint64_t element = accesses[start].element;
+    uint64_t va = accesses[start].va;
+    uint64_t row = element / row_segments;
+    uint64_t first_line = va / kLineBytes;
+    bool crosses = (va + segment_bytes - 1) / kLineBytes != first_line;
+
+    // Extend the run or start another
+    if (first_segment || !joins(merge, run, element, va, row, segment_bytes)) {
+      run = {element, va, row};
+      ++run_count;
+    }
+
+    // Split the run at each line
+    for (size_t byte = start; byte < start + segment_bytes; ++byte) {
+      uint64_t line = accesses[byte].va / kLineBytes;
+      if (!first_segment && (run_count != last_run || line != last_line)) ++request;
+      first_segment = false;
+      last_run = run_count;
+      last_line = line;
+      accesses[byte].request = request;
+    }
+
+    // Keep a segment that crosses a line out of every merge
+    bool merged = alone_open && !crosses && first_line == alone.va / kLineBytes &&
+                  joins(merge, alone, element, va, row, segment_bytes);
+    if (start > 0 && !merged) ++request_alone;
+    if (!merged) alone = {element, va, row};
+    alone_open = !crosses;
+    for (size_t byte = start; byte < start + segment_bytes; ++byte) {
+      if (crosses && byte > start && accesses[byte].va / kLineBytes != accesses[byte - 1].va / kLineBytes)
+        ++request_alone;
+      accesses[byte].request_alone = request_alone;
+    }
+  }
+}
+
 }  // namespace
 
 // Decoded shape of one memory instruction
@@ -250,6 +336,7 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
         access.write = store;
         access.element = i;
         access.field = f;
+        access.va = base + uint64_t(f) * a.data_bytes + k;
         if (store) {
           access.value = vrf_[byte];
           mem_.write(access.pa, access.value);
@@ -265,6 +352,23 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
   }
 
   vstart_ = out.rsp.kind == RSP_TRAP ? fault_at : 0;
+
+  // Pick the merge rule of the coalescing table
+  Merge merge = Merge::Never;
+  if (a.mode == Mode::Indexed) {
+    merge = Merge::Indexed;
+  } else if (a.mode == Mode::Strided) {
+    int64_t step = rs2_field(insn) ? stride : 0;
+    int64_t size = int64_t(a.data_bytes);
+    int64_t pitch = step > 0 && step % size == 0 ? step / size : 0;
+    if (pitch >= int64_t(a.fields) && pitch <= 8)
+      merge = Merge::Pitch;
+    else if (a.fields == 1 && step == -size)
+      merge = Merge::Descending;
+  } else {
+    merge = a.fields > 1 ? Merge::Pitch : Merge::Line;
+  }
+  assign_requests(out.accesses, merge, a.fields, a.data_bytes);
   if (store) return out;
 
   // Keep every field's original body: EGs past a fault or trim are still

@@ -2581,6 +2581,70 @@ void test_fp() {
   check(out.rsp.kind == RSP_TRAP, "vfredusum.vs with vstart 1 is illegal");
 }
 
+// Request numbers of the listed accesses under both readings of a crossing segment
+void check_requests(const Outcome& out, std::initializer_list<size_t> indices,
+                    std::initializer_list<uint32_t> split, std::initializer_list<uint32_t> alone,
+                    const std::string& what) {
+  bool ok = true;
+  auto split_want = split.begin();
+  auto alone_want = alone.begin();
+  for (size_t index : indices) {
+    ok = ok && index < out.accesses.size() && out.accesses[index].request == *split_want++ &&
+         out.accesses[index].request_alone == *alone_want++;
+  }
+  check(ok, what);
+}
+
+void test_coalescing() {
+  section("line requests of coalesced accesses");
+  PlainBench b;
+
+  // Rows of 48 bytes from 0x403c, with segments 1 and 22 crossing a line
+  b.set_vtype(8, 0, 32);
+  Outcome out = b.run(vlseg(3, 8, 8), 0x403c);
+  check_eq(out.accesses.size(), 96, "vlseg3e8 reads 32 segments");
+  check_requests(out, {0, 3, 4, 47, 48, 68, 69, 95}, {0, 0, 1, 1, 2, 3, 3, 3},
+                 {0, 1, 2, 3, 4, 6, 7, 7}, "vlseg3e8 splits rows and lines");
+
+  // Stride -4 merges within an aligned beat and a row
+  b.set_vtype(32, 0, 8);
+  out = b.run(vlse(32, 8, kStrideReg), 0x4104, uint64_t(-4));
+  check_requests(out, {0, 4, 8, 12, 16, 20, 24, 28}, {0, 0, 1, 1, 2, 2, 3, 3},
+                 {0, 0, 1, 1, 2, 2, 3, 3}, "vlse32 stride -4 pairs by beat");
+
+  // Pitches of three and four elements merge, one element and nine never
+  b.set_vtype(16, 0, 8);
+  out = b.run(vlse(16, 8, kStrideReg, 1, 1), 0x4000, 8);
+  check_requests(out, {0, 31}, {0, 0}, {0, 0}, "vlsseg2e16 stride 8 is one request");
+  out = b.run(vlse(16, 8, kStrideReg, 1, 1), 0x4000, 6);
+  check_requests(out, {0, 31}, {0, 0}, {0, 0}, "vlsseg2e16 stride 6 is one request");
+  out = b.run(vlse(16, 8, kStrideReg, 1, 1), 0x4000, 2);
+  check_requests(out, {0, 3, 4, 31}, {0, 0, 1, 7}, {0, 0, 1, 7}, "vlsseg2e16 stride 2 never merges");
+  out = b.run(vlse(16, 8, kStrideReg), 0x4000, 18);
+  check_requests(out, {0, 2, 14}, {0, 1, 7}, {0, 1, 7}, "vlse16 stride 18 never merges");
+  out = b.run(vlse(16, 8, 0), 0x4000, 0);
+  check_requests(out, {0, 2, 14}, {0, 1, 7}, {0, 1, 7}, "vlse16 with x0 never merges");
+
+  // Indices that step by nf x EEW merge until one does not
+  b.set_vtype(16, 0, 5);
+  b.set_elems(4, 8, {0, 4, 8, 20, 24});
+  out = b.run(vlxei(false, 8, 10, 4, 1, 1), 0x4000);
+  check_requests(out, {0, 4, 8, 12, 16}, {0, 0, 0, 1, 1}, {0, 0, 0, 1, 1},
+                 "vluxseg2ei8 breaks the run at index 20");
+
+  // Masked-off segments leave gaps in one request
+  b.set_vtype(8, 0, 8);
+  b.set_elems(0, 8, {0x25});
+  out = b.run(vlseg(2, 8, 8, 0), 0x4000);
+  check_eq(out.accesses.size(), 6, "three active segments");
+  check_requests(out, {0, 2, 4}, {0, 0, 0}, {0, 0, 0}, "gaps stay in one request");
+
+  // A plain unit-stride load takes one request per line
+  b.set_vtype(8, 0, 32);
+  out = b.run(vle(8, 8), 0x4030);
+  check_requests(out, {0, 15, 16, 31}, {0, 0, 1, 1}, {0, 0, 1, 1}, "vle8 by line");
+}
+
 int main() {
   test_vset();
   test_csr();
@@ -2598,6 +2662,7 @@ int main() {
   test_indexed();
   test_segment();
   test_segment_faults();
+  test_coalescing();
   test_access_sweep();
   test_fp();
   test_random_sweep();
