@@ -34,6 +34,8 @@ void Expectations::add(const kdy::MemAccess& access, uint64_t serial, bool privi
   expect.value = access.value;
   expect.element = access.element;
   expect.field = access.field;
+  expect.pa = access.pa;
+  expect.request = access.request;
   (access.write ? writes_ : reads_)[access.pa].push_back(expect);
   ++busy_lines_[access.pa / LINE_BYTES];
   ++pending_;
@@ -61,24 +63,36 @@ bool Expectations::peek(uint64_t pa, bool write, size_t depth, ByteExpect& expec
   return true;
 }
 
-// Fail when a burst carries a field below one that an earlier burst of its instruction carried
+// Fail when a burst goes back to an earlier line request of its instruction, or below an address that an
+// earlier burst carried within one request. A stride of -EEW outside the shape check is held to request order
+// only, so that a unit that still reads each element alone passes.
 void Expectations::check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address) {
+  constexpr unsigned ADDRESS_BITS = 40;
+  constexpr uint64_t ADDRESS_MASK = (1ull << ADDRESS_BITS) - 1;
   std::unordered_map<uint64_t, std::pair<uint64_t, uint64_t>> span;
+  std::unordered_map<uint64_t, const ByteExpect*> lowest;
   for (const ByteExpect& expect : burst) {
-    if (!element_order_.count(expect.serial)) continue;
-    uint64_t key = expect.element * 8 + expect.field;
+    auto order = element_order_.find(expect.serial);
+    if (order == element_order_.end()) continue;
+    uint64_t key = static_cast<uint64_t>(expect.request) << ADDRESS_BITS;
+    if (order->second.by_address) key |= expect.pa & ADDRESS_MASK;
     auto inserted = span.emplace(expect.serial, std::make_pair(key, key));
     auto& range = inserted.first->second;
+    if (inserted.second || key < range.first) lowest[expect.serial] = &expect;
     range.first = std::min(range.first, key);
     range.second = std::max(range.second, key);
   }
   for (const auto& [serial, range] : span) {
     uint64_t& highest = element_order_[serial].highest;
-    if (range.first < highest)
-      fail("%s at 0x%llx carries element %llu field %llu after element %llu field %llu of the same access", channel,
-           static_cast<unsigned long long>(address), static_cast<unsigned long long>(range.first / 8),
-           static_cast<unsigned long long>(range.first % 8), static_cast<unsigned long long>(highest / 8),
-           static_cast<unsigned long long>(highest % 8));
+    if (range.first < highest) {
+      const ByteExpect& first = *lowest[serial];
+      fail("%s at 0x%llx carries element %llu field %u (request %u, byte 0x%llx) after request %llu byte 0x%llx of "
+           "the same access",
+           channel, static_cast<unsigned long long>(address), static_cast<unsigned long long>(first.element),
+           first.field, first.request, static_cast<unsigned long long>(first.pa),
+           static_cast<unsigned long long>(highest >> ADDRESS_BITS),
+           static_cast<unsigned long long>(highest & ADDRESS_MASK));
+    }
     highest = std::max(highest, range.second);
   }
 }
@@ -313,6 +327,7 @@ void AxiSlave::write_beat() {
 
   expect_.check_order(taken, "W beat", container);
   expect_.check_transfer(taken, static_cast<unsigned>(taken.size()), true, "W beat", container);
+  if (shape_) shape_->write_beat(taken, container);
 
   burst->data_at = cycle + 1 + data_gap(burst->data_gap);
   if (++burst->beats > burst->length) {
@@ -395,6 +410,7 @@ void AxiSlave::sample() {
         ++reading_[pa];
       }
       expect_.check_transfer(transfer, static_cast<unsigned>(end - begin), false, "AR", ar.address);
+      if (shape_) shape_->read_transfer(transfer, begin, static_cast<unsigned>(end - begin));
       wanted.insert(wanted.end(), transfer.begin(), transfer.end());
     }
     expect_.check_order(wanted, "AR", ar.address);

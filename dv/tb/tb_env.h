@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <memory>
 #include <unordered_map>
 #include <vector>
@@ -27,6 +28,43 @@ struct ByteExpect {
   uint8_t value = 0;
   uint64_t element = 0;
   unsigned field = 0;
+  uint64_t pa = 0;
+  uint32_t request = 0;
+};
+
+// Size-16 reads, element reads and write beats of one access
+struct ShapeFigures {
+  std::vector<uint64_t> full_reads;
+  uint64_t element_reads = 0;
+  std::vector<std::pair<uint64_t, uint16_t>> write_beats;
+  bool operator==(const ShapeFigures& other) const {
+    return full_reads == other.full_reads && element_reads == other.element_reads &&
+           write_beats == other.write_beats;
+  }
+};
+
+// Compares the bus transfers of each access with those of its line requests
+class ShapeCheck {
+ public:
+  void expect(uint64_t serial, size_t step, bool prologue, uint32_t insn, unsigned field_bytes,
+              const std::vector<kdy::MemAccess>& accesses);
+  void read_transfer(const std::vector<ByteExpect>& transfer, uint64_t begin, unsigned bytes);
+  void write_beat(const std::vector<ByteExpect>& taken, uint64_t container);
+  void clear();
+  void finish();
+
+ private:
+  struct Entry {
+    size_t step = 0;
+    bool prologue = false;
+    uint32_t insn = 0;
+    unsigned field_bytes = 1;
+    ShapeFigures split, alone, seen;
+    uint64_t other_reads = 0;
+  };
+  std::map<uint64_t, Entry> entries_;
+  size_t checked_ = 0, split_only_ = 0, alone_only_ = 0, discarded_ = 0;
+  uint64_t full_reads_ = 0, element_reads_ = 0, write_beats_ = 0;
 };
 
 class Expectations {
@@ -34,7 +72,9 @@ class Expectations {
   void add(const kdy::MemAccess& access, uint64_t serial, bool privileged);
   bool take(uint64_t pa, bool write, ByteExpect& expect);
   bool peek(uint64_t pa, bool write, size_t depth, ByteExpect& expect) const;
-  void keep_order(uint64_t serial, unsigned field_bytes) { element_order_[serial] = {0, field_bytes}; }
+  void keep_order(uint64_t serial, unsigned field_bytes, bool by_address) {
+    element_order_[serial] = {0, field_bytes, by_address};
+  }
   void check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address);
   void check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, bool write, const char* channel,
                       uint64_t address);
@@ -51,6 +91,7 @@ class Expectations {
   struct Order {
     uint64_t highest = 0;
     unsigned field_bytes = 0;
+    bool by_address = true;
   };
   std::unordered_map<uint64_t, Order> element_order_;
   size_t pending_ = 0;
@@ -70,6 +111,7 @@ class AxiSlave {
     verbose_ = verbose;
   }
   void set_slow_windows(const std::vector<SlowWindow>& windows) { windows_ = windows; }
+  void set_shape(ShapeCheck* shape) { shape_ = shape; }
   void record_events(bool enable) { recording_ = enable; }
   const std::vector<BusEvent>& events() const { return events_; }
   void reset();
@@ -143,6 +185,7 @@ class AxiSlave {
   bool paired_ = false;
   bool verbose_ = false;
   std::vector<SlowWindow> windows_;
+  ShapeCheck* shape_ = nullptr;
 
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> writes_;

@@ -48,6 +48,7 @@ struct Options {
   bool fixed = false;
   bool trace = false;
   bool verbose = false;
+  bool shape = false;
   uint64_t watchdog = 400000;
   std::string golden;
   std::string golden_result;
@@ -110,6 +111,8 @@ class Bench {
     for (const Mapping& mapping : program_.table) apply(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
+    shaped_ = program_.bus_shape || options.shape;
+    if (shaped_) axi_.set_shape(&shape_);
     axi_.record_events(static_cast<bool>(program_.measure));
     model_.reset(new kdy::Model(model_memory_, table_));
     model_->reset();
@@ -159,6 +162,8 @@ class Bench {
   Expectations expect_;
   AxiSlave axi_;
   Walker walker_;
+  ShapeCheck shape_;
+  bool shaped_ = false;
   svScope vrf_scope_ = nullptr;
 
   // Core state
@@ -293,6 +298,7 @@ void Bench::clear_state() {
   axi_.reset();
   walker_.reset();
   expect_.clear();
+  shape_.clear();
   for (auto& queue : eg_queues_) queue.clear();
   responses_.clear();
   memory_pending_ = 0;
@@ -446,8 +452,10 @@ void Bench::accept_dispatch() {
     for (const kdy::EgWrite& write : outcome.writes)
       eg_queues_[write.eg & 63].push_back(
           {write, step.dispatch.insn, pc_, in_prologue_, mask_result, required[write.eg & 63]});
+    unsigned field_bytes = element_bytes(step.dispatch.insn, model_->vtype());
     if (memory && is_element_access(step.dispatch.insn))
-      expect_.keep_order(serial_, element_bytes(step.dispatch.insn, model_->vtype()));
+      expect_.keep_order(serial_, field_bytes, shaped_ || !descending_stride(step.dispatch.insn, step.dispatch.rs2));
+    if (memory && shaped_) shape_.expect(serial_, pc_, in_prologue_, step.dispatch.insn, field_bytes, outcome.accesses);
     for (const kdy::MemAccess& access : outcome.accesses) expect_.add(access, serial_, step.dispatch.priv != 0);
     if (memory && !outcome.accesses.empty()) memory_accepted_now_ = true;
     if (!in_prologue_) step_of_serial_[serial_] = pc_;
@@ -766,6 +774,7 @@ int Bench::run() {
   if (walker_.walks() < static_cast<size_t>(program_.min_walks)) fail("only %zu walks were made", walker_.walks());
   if (!vrf_scope_) fail("the register-file monitor is not bound");
   if (program_.measure) measure();
+  if (shaped_) shape_.finish();
   if (!golden_finish(slave_memory_)) fail("the golden results were not written");
   if (trace_) trace_->close();
 
@@ -803,6 +812,8 @@ Options parse(int argc, char** argv) {
       options.fixed = mode == "fixed";
     } else if (argument == "--verbose") {
       options.verbose = true;
+    } else if (argument == "--shape") {
+      options.shape = true;
     } else if (argument == "--trace") {
       options.trace = true;
     } else if (argument == "--cycles") {

@@ -83,6 +83,14 @@ bool is_element_access(uint32_t insn) {
   return is_vector_memory(insn) && (mop != 0 || (nf != 0 && lumop != 0x08));
 }
 
+// Strided access of one field whose stride is minus its EEW
+bool descending_stride(uint32_t insn, uint64_t stride) {
+  unsigned width = (insn >> 12) & 7;
+  int64_t bytes = width == 0 ? 1 : 1 << (width - 4);
+  bool strided = is_vector_memory(insn) && ((insn >> 26) & 3) == 2;
+  return strided && (insn >> 29) == 0 && ((insn >> 20) & 31) != 0 && static_cast<int64_t>(stride) == -bytes;
+}
+
 // Data bytes of one field: the width field, or SEW for indexed accesses
 unsigned element_bytes(uint32_t insn, uint64_t vtype) {
   unsigned width = (insn >> 12) & 7;

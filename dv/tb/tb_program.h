@@ -87,6 +87,7 @@ struct Program {
   int min_restarts = 0;
   int min_walks = 0;
   bool fixed_memory = false;
+  bool bus_shape = false;
   Measure measure;
 };
 
@@ -228,6 +229,7 @@ void test_fp_age(Builder& builder);
 bool is_vector_memory(uint32_t insn);
 bool is_indexed(uint32_t insn);
 bool is_element_access(uint32_t insn);
+bool descending_stride(uint32_t insn, uint64_t stride);
 unsigned element_bytes(uint32_t insn, uint64_t vtype);
 
 }  // namespace tb
