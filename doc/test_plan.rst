@@ -27,6 +27,21 @@ active bytes of one access, that each W beat strobes only whole fields of
 one access, and that a byte is not read again while its earlier read is outstanding,
 within one load as well.
 
+The tests marked with a bus shape below also hold each access to its line
+requests. The model numbers the requests of every access from the
+coalescing table of the specification (rows, lines and merge patterns), and
+the harness works out from them the size-16 reads (the fully active beats of
+each request), the element reads (every other active field) and, for a
+store, each W beat with its strobe. It compares these with the transfers that
+the AXI monitor saw, as multisets of beat addresses, and fails on any
+difference or on a read that is neither. Because the specification does not
+say whether a segment that crosses a line joins the requests of the two
+lines or stands alone, both outcomes are worked out and either one passes;
+the test prints how many accesses fitted only one of them. Within one
+request the bursts must reach ascending addresses, and requests must come in
+element order. ``--shape`` adds the check to any test, and ``--no-shape``
+takes it off so that only the data and order checks remain.
+
 .. list-table::
    :header-rows: 1
 
@@ -101,6 +116,77 @@ within one load as well.
        element, from line-aligned bases, unmasked
      - one AR burst and one AW burst per 64-byte line, four of each per
        access
+   * - ``segment_coalesce``
+     - unit-stride segment loads and stores at nf 2 to 8 and EEW 8 to 64,
+       twice each, at random LMUL and vl, with line-aligned, beat-aligned,
+       EEW-aligned bases and bases that put the first segments across a
+       line, masked at random and with sparse masks, then 48-byte and
+       80-byte rows placed across line boundaries; bus shape
+     - the model's data and bytes, and the transfers of the coalescing
+       table
+   * - ``segment_vstart``
+     - 48 segment loads and stores, each from a vstart inside a row
+     - only the remaining active segments are accessed, with the transfers
+       of the coalescing table
+   * - ``segment_page``
+     - ``vlseg8`` and ``vsseg8`` at EEW 8 to 64 with one active segment
+       straddling a 4 KB page that faults, masked and unmasked, each fixed and
+       resumed from vstart, and the same across two mapped pages of other
+       frames
+     - a trap at the straddling segment, 16 restarts, then exactly the
+       remaining segments, with the transfers of the coalescing table
+   * - ``stride_pitch``
+     - strided loads and stores with a stride of q x EEW for q = 1 to 8 and
+       nf from 1 to q, at every EEW, plus one stride past 8 elements and an
+       nf = 3 segment at a stride of 2 elements
+     - merged runs for q from nf to 8, one request per segment otherwise
+   * - ``stride_gaps``
+     - 40 strided segments (nf 2 to 4, q from nf to 8) under sparse or
+       random masks
+     - masked-off segments stay inside their row's request and are not
+       accessed
+   * - ``stride_descending``
+     - a stride of -EEW from every element offset in a beat at every EEW and
+       random LMUL, loads and stores, sometimes masked or from vstart, then
+       nf = 2 at -EEW and nf = 1 at -2 x EEW
+     - one request per aligned beat and row, read at ascending addresses;
+       the last two never merge
+   * - ``stride_zero_shape``
+     - 32 loads and stores with a zero stride in x13 or rs2 = x0, nf 1 to 4
+     - one request per active segment, so a segment that fills an aligned
+       beat is one size-16 read
+   * - ``index_pitch``
+     - 48 indexed loads and stores, ordered and unordered, nf 1 to 8, at
+       every SEW and index EEW, with indices i x nf x SEW from ``vid.v`` and
+       ``vmul.vx``, and in every third trial a few indices moved off the step
+     - runs break exactly where an index leaves the step
+   * - ``coalesce_fault``
+     - translated unit-stride segments, strides of q x EEW, a stride of
+       -EEW running down a page and indices stepping by nf x SEW, each with
+       a page fault inside a run; three rounds fixed and resumed, one with an
+       access fault left trapped
+     - earlier segments performed, the faulting one untouched, the restart
+       accesses the rest, and every part keeps the transfers of the table
+   * - ``coalesce_errors``
+     - 64 accesses of the patterns above with 15 % bus errors, slow windows
+       and W gaps
+     - as the model gives, one report per error
+   * - ``segment_rate``
+     - ``vlseg4e8.v`` at m2, ``vlseg2e32.v`` at m4, ``vlseg2e8.v`` at m4,
+       ``vlseg8e8.v`` at m1, ``vlseg3e16.v`` at m2, ``vlseg8e64.v`` at m1 and
+       ``vle8.v`` at m8 for reference, each unmasked at VLMAX from a quiet
+       unit against the fixed 24-cycle memory
+     - prints segments and bytes per cycle from dispatch to the later of the
+       response and the last register-file write; there is no required
+       figure
+   * - ``random_coalesce``, ``random_coalesce_xlate``,
+       ``random_coalesce_errors``
+     - the generated programs of ``random_access`` in which most memory
+       steps are unit-stride segments (fault-only-first among them),
+       strides of q x EEW, a stride of -EEW or indices stepping by nf x SEW,
+       masked and unmasked, fractional LMUL to 8, vl 0 to VLMAX,
+       untranslated, translated with faults, and with bus errors; bus shape
+     - as the model gives, with the transfers of the coalescing table
    * - ``random_access``, ``random_access_xlate``,
        ``random_access_errors``, ``reset_access``
      - the generated programs of ``random``, ``random_xlate``,

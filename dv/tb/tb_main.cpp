@@ -49,6 +49,7 @@ struct Options {
   bool trace = false;
   bool verbose = false;
   bool shape = false;
+  bool no_shape = false;
   uint64_t watchdog = 400000;
   std::string golden;
   std::string golden_result;
@@ -111,7 +112,7 @@ class Bench {
     for (const Mapping& mapping : program_.table) apply(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
-    shaped_ = program_.bus_shape || options.shape;
+    shaped_ = (program_.bus_shape || options.shape) && !options.no_shape;
     if (shaped_) axi_.set_shape(&shape_);
     axi_.record_events(static_cast<bool>(program_.measure));
     model_.reset(new kdy::Model(model_memory_, table_));
@@ -814,6 +815,8 @@ Options parse(int argc, char** argv) {
       options.verbose = true;
     } else if (argument == "--shape") {
       options.shape = true;
+    } else if (argument == "--no-shape") {
+      options.no_shape = true;
     } else if (argument == "--trace") {
       options.trace = true;
     } else if (argument == "--cycles") {

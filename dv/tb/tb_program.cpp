@@ -465,7 +465,7 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 }  // namespace
 
 void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix,
-                    bool every_mode) {
+                    bool every_mode, bool coalesce) {
   GeneratorState state;
   ArithState arith_state;
   arith_state.permutes = mix == ArithMix::ALL;
@@ -485,7 +485,9 @@ void random_program(Builder& builder, unsigned length, bool translate, ArithMix 
     } else if (roll < 54) {
       random_extend(builder, state);
     } else if (roll < 97) {
-      if (every_mode && builder.chance(0.6))
+      if (coalesce && builder.chance(0.6))
+        random_coalesce_access(builder, translate, state.sew, state.lmul_code);
+      else if (every_mode && builder.chance(0.6))
         random_access(builder, state.sew, state.lmul_code, translate);
       else
         random_memory(builder, state, translate);
@@ -1557,6 +1559,7 @@ const std::map<std::string, TestBuilder>& tests() {
        }},
     };
     add_access_tests(entries);
+    add_coalesce_tests(entries);
     add_arith_tests(entries);
     return entries;
   }();

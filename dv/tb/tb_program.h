@@ -202,7 +202,7 @@ const std::map<std::string, TestBuilder>& tests();
 // Mixes of the generated programs
 enum class ArithMix { NONE, INTEGER_PIPE, ALL };
 void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix = ArithMix::NONE,
-                    bool every_mode = false);
+                    bool every_mode = false, bool coalesce = false);
 
 // Fixed point, multiply, divide, reductions and permutes
 struct ArithState {
@@ -214,6 +214,8 @@ void add_arith_tests(std::map<std::string, TestBuilder>& table);
 
 void random_access(Builder& builder, unsigned sew, unsigned lmul_code, bool translate);
 void add_access_tests(std::map<std::string, TestBuilder>& table);
+void random_coalesce_access(Builder& builder, bool translate, unsigned& sew, unsigned& lmul_code);
+void add_coalesce_tests(std::map<std::string, TestBuilder>& table);
 
 // Floating-point programs
 void random_fp(Builder& builder, unsigned length, bool reductions);
