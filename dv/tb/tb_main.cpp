@@ -817,6 +817,8 @@ Options parse(int argc, char** argv) {
       options.shape = true;
     } else if (argument == "--no-shape") {
       options.no_shape = true;
+    } else if (argument == "--max-errors") {
+      max_errors = static_cast<int>(std::strtol(value().c_str(), nullptr, 0));
     } else if (argument == "--trace") {
       options.trace = true;
     } else if (argument == "--cycles") {
