@@ -466,8 +466,10 @@ void Bench::accept_dispatch() {
     ++memory_flushed_;
   }
   if (options_.verbose)
-    std::printf("[tb] cycle %llu: dispatch step %zu%s insn 0x%08x%s\n", static_cast<unsigned long long>(cycle), pc_,
-                in_prologue_ ? " of the prologue" : "", step.dispatch.insn, outcome.flushed ? " (flushed)" : "");
+    std::printf("[tb] cycle %llu: dispatch step %zu%s insn 0x%08x rs1 0x%llx rs2 0x%llx%s\n",
+                static_cast<unsigned long long>(cycle), pc_, in_prologue_ ? " of the prologue" : "", step.dispatch.insn,
+                static_cast<unsigned long long>(step.dispatch.rs1), static_cast<unsigned long long>(step.dispatch.rs2),
+                outcome.flushed ? " (flushed)" : "");
   offering_ = false;
   applied_table_ = false;
   gap_ = options_.fixed ? 0 : (random_() % 4 == 0 ? random_() % 12 : 0);
