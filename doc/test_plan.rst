@@ -147,8 +147,9 @@ takes it off so that only the data and order checks remain.
        accessed
    * - ``stride_descending``
      - a stride of -EEW from every element offset in a beat at every EEW and
-       random LMUL, loads and stores, sometimes masked or from vstart, then
-       nf = 2 at -EEW and nf = 1 at -2 x EEW
+       random LMUL, loads and stores, sometimes masked or from vstart, loads
+       at m8 with vl = VLMAX / 2 + 1 from every element offset in a beat,
+       then nf = 2 at -EEW and nf = 1 at -2 x EEW
      - one request per aligned beat and row, read at ascending addresses;
        the last two never merge
    * - ``stride_zero_shape``

@@ -299,6 +299,12 @@ void test_stride_descending(Builder& b) {
       b.strided(store, eew, reg, line + b.pick(4) * 16 + offset, STRIDE_REG, -static_cast<int64_t>(bytes), masked);
     }
 
+    // Run long loads at m8 whose rows start inside a beat, with a last row of one element
+    b.set(eew, 3, vlmax_of(eew, 3) / 2 + 1);
+    for (unsigned offset = 0; offset < 16; offset += bytes)
+      b.strided(false, eew, 16, LOAD_REGION + (REGION_LINES - 8) * 64 + offset, STRIDE_REG,
+                -static_cast<int64_t>(bytes), false);
+
     // Give the same stride to two fields, and twice the stride to one, which never merge
     Shape shape = pick_shape(b, eew, 2);
     uint64_t top = LOAD_REGION + (REGION_LINES - 8) * 64;
