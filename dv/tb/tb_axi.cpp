@@ -295,6 +295,9 @@ void AxiSlave::write_beat() {
   uint64_t container = (burst->address & ~15ull) + 16ull * burst->beats;
   unsigned strobe = top_.m_axi_wstrb_o;
   record(Channel::W, container);
+  if (verbose_)
+    std::printf("[tb] cycle %llu: W beat %u at 0x%llx strobe 0x%04x\n", static_cast<unsigned long long>(cycle),
+                burst->beats, static_cast<unsigned long long>(container), strobe);
   if (burst->beats == 0 && (strobe & ((1u << (burst->address & 15)) - 1)))
     fail("W strobe 0x%04x is set below the burst address 0x%llx", strobe,
          static_cast<unsigned long long>(burst->address));
