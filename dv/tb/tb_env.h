@@ -63,7 +63,7 @@ class ShapeCheck {
     uint64_t other_reads = 0;
   };
   std::map<uint64_t, Entry> entries_;
-  size_t checked_ = 0, split_only_ = 0, alone_only_ = 0, discarded_ = 0;
+  size_t checked_ = 0, split_only_ = 0, alone_only_ = 0, discarded_ = 0, empty_beats_ = 0;
   uint64_t full_reads_ = 0, element_reads_ = 0, write_beats_ = 0;
 };
 

@@ -101,6 +101,7 @@ void ShapeCheck::read_transfer(const std::vector<ByteExpect>& transfer, uint64_t
 }
 
 void ShapeCheck::write_beat(const std::vector<ByteExpect>& taken, uint64_t container) {
+  if (taken.empty()) ++empty_beats_;
   std::map<uint64_t, uint16_t> strobes;
   for (const ByteExpect& expect : taken) strobes[expect.serial] |= static_cast<uint16_t>(1u << (expect.pa - container));
   for (const auto& [serial, strobe] : strobes) {
@@ -163,11 +164,11 @@ void ShapeCheck::finish() {
          entry.split == entry.alone ? "" : (" or " + describe(entry.alone, store)).c_str(), detail.c_str());
   }
   std::printf("[tb] bus shape: %zu accesses checked (%zu cut short by reset), %llu size-16 reads, %llu element "
-              "reads, %llu write beats; %zu fit only crossing segments joining their lines' requests, %zu only "
+              "reads, %llu write beats (%zu more with no strobe); %zu fit only crossing segments joining their lines' requests, %zu only "
               "crossing segments standing alone\n",
               checked_, discarded_, static_cast<unsigned long long>(full_reads_),
               static_cast<unsigned long long>(element_reads_), static_cast<unsigned long long>(write_beats_),
-              split_only_, alone_only_);
+              empty_beats_, split_only_, alone_only_);
   if (checked_ == 0) fail("the bus shape check saw no access");
   entries_.clear();
 }
