@@ -506,7 +506,8 @@ void random_coalesce_access(Builder& b, bool translate, unsigned& sew, unsigned&
     case 3: {
       shape = pick_shape(b, eew, 1);
       bool masked = pick_mask(b, shape, 0.4);
-      uint64_t top = region + (REGION_MARGIN_LINES + b.pick(REGION_LINES / 2)) * 64 + b.pick(64 / shape.bytes) * shape.bytes;
+      uint64_t top = region + (REGION_MARGIN_LINES + b.pick(REGION_LINES / 2)) * 64 +
+                     b.pick(64 / shape.bytes) * shape.bytes;
       b.strided(store, eew, pick_group(b, shape), top, STRIDE_REG, -static_cast<int64_t>(shape.bytes), masked);
       break;
     }

@@ -153,7 +153,7 @@ void ShapeCheck::finish() {
         detail = text;
       }
       if (entry.other_reads) {
-        std::snprintf(text, sizeof(text), "; %llu reads that are neither", 
+        std::snprintf(text, sizeof(text), "; %llu reads that are neither",
                       static_cast<unsigned long long>(entry.other_reads));
         detail += text;
       }
@@ -164,8 +164,8 @@ void ShapeCheck::finish() {
          entry.split == entry.alone ? "" : (" or " + describe(entry.alone, store)).c_str(), detail.c_str());
   }
   std::printf("[tb] bus shape: %zu accesses checked (%zu cut short by reset), %llu size-16 reads, %llu element "
-              "reads, %llu write beats (%zu more with no strobe); %zu fit only crossing segments joining their lines' requests, %zu only "
-              "crossing segments standing alone\n",
+              "reads, %llu write beats (%zu more with no strobe); %zu fit only crossing segments joining their "
+              "lines' requests, %zu only crossing segments standing alone\n",
               checked_, discarded_, static_cast<unsigned long long>(full_reads_),
               static_cast<unsigned long long>(element_reads_), static_cast<unsigned long long>(write_beats_),
               empty_beats_, split_only_, alone_only_);
