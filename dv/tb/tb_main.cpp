@@ -49,6 +49,8 @@ struct Options {
   bool fixed = false;
   bool trace = false;
   bool verbose = false;
+  bool shape = false;
+  bool no_shape = false;
   uint64_t watchdog = 400000;
   std::string golden;
   std::string golden_result;
@@ -111,6 +113,8 @@ class Bench {
     for (const Mapping& mapping : program_.table) apply(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
+    shaped_ = (program_.bus_shape || options.shape) && !options.no_shape;
+    if (shaped_) axi_.set_shape(&shape_);
     axi_.record_events(static_cast<bool>(program_.measure));
     model_.reset(new kdy::Model(model_memory_, table_));
     model_->reset();
@@ -162,6 +166,8 @@ class Bench {
   AxiSlave axi_;
   Walker walker_;
   Cover cover_;
+  ShapeCheck shape_;
+  bool shaped_ = false;
   svScope vrf_scope_ = nullptr;
 
   // Core state
@@ -296,6 +302,7 @@ void Bench::clear_state() {
   axi_.reset();
   walker_.reset();
   expect_.clear();
+  shape_.clear();
   for (auto& queue : eg_queues_) queue.clear();
   responses_.clear();
   cover_.clear();
@@ -463,8 +470,10 @@ void Bench::accept_dispatch() {
     for (const kdy::EgWrite& write : outcome.writes)
       eg_queues_[write.eg & 63].push_back(
           {write, step.dispatch.insn, pc_, in_prologue_, mask_result, required[write.eg & 63]});
+    unsigned field_bytes = element_bytes(step.dispatch.insn, model_->vtype());
     if (memory && is_element_access(step.dispatch.insn))
-      expect_.keep_order(serial_, element_bytes(step.dispatch.insn, model_->vtype()));
+      expect_.keep_order(serial_, field_bytes, shaped_ || !descending_stride(step.dispatch.insn, step.dispatch.rs2));
+    if (memory && shaped_) shape_.expect(serial_, pc_, in_prologue_, step.dispatch.insn, field_bytes, outcome.accesses);
     for (const kdy::MemAccess& access : outcome.accesses) expect_.add(access, serial_, step.dispatch.priv != 0);
     if (memory && !outcome.accesses.empty()) memory_accepted_now_ = true;
     if (!in_prologue_) step_of_serial_[serial_] = pc_;
@@ -474,8 +483,10 @@ void Bench::accept_dispatch() {
     ++memory_flushed_;
   }
   if (options_.verbose)
-    std::printf("[tb] cycle %llu: dispatch step %zu%s insn 0x%08x%s\n", static_cast<unsigned long long>(cycle), pc_,
-                in_prologue_ ? " of the prologue" : "", step.dispatch.insn, outcome.flushed ? " (flushed)" : "");
+    std::printf("[tb] cycle %llu: dispatch step %zu%s insn 0x%08x rs1 0x%llx rs2 0x%llx%s\n",
+                static_cast<unsigned long long>(cycle), pc_, in_prologue_ ? " of the prologue" : "", step.dispatch.insn,
+                static_cast<unsigned long long>(step.dispatch.rs1), static_cast<unsigned long long>(step.dispatch.rs2),
+                outcome.flushed ? " (flushed)" : "");
   offering_ = false;
   applied_table_ = false;
   gap_ = options_.fixed ? 0 : (random_() % 4 == 0 ? random_() % 12 : 0);
@@ -791,6 +802,7 @@ int Bench::run() {
   if (walker_.walks() < static_cast<size_t>(program_.min_walks)) fail("only %zu walks were made", walker_.walks());
   if (!vrf_scope_) fail("the register-file monitor is not bound");
   if (program_.measure) measure();
+  if (shaped_) shape_.finish();
   if (!golden_finish(slave_memory_)) fail("the golden results were not written");
   if (trace_) trace_->close();
 
@@ -829,6 +841,12 @@ Options parse(int argc, char** argv) {
       options.fixed = mode == "fixed";
     } else if (argument == "--verbose") {
       options.verbose = true;
+    } else if (argument == "--shape") {
+      options.shape = true;
+    } else if (argument == "--no-shape") {
+      options.no_shape = true;
+    } else if (argument == "--max-errors") {
+      max_errors = static_cast<int>(std::strtol(value().c_str(), nullptr, 0));
     } else if (argument == "--trace") {
       options.trace = true;
     } else if (argument == "--cycles") {

@@ -83,6 +83,14 @@ bool is_element_access(uint32_t insn) {
   return is_vector_memory(insn) && (mop != 0 || (nf != 0 && lumop != 0x08));
 }
 
+// Strided access of one field whose stride is minus its EEW
+bool descending_stride(uint32_t insn, uint64_t stride) {
+  unsigned width = (insn >> 12) & 7;
+  int64_t bytes = width == 0 ? 1 : 1 << (width - 4);
+  bool strided = is_vector_memory(insn) && ((insn >> 26) & 3) == 2;
+  return strided && (insn >> 29) == 0 && ((insn >> 20) & 31) != 0 && static_cast<int64_t>(stride) == -bytes;
+}
+
 // Data bytes of one field: the width field, or SEW for indexed accesses
 unsigned element_bytes(uint32_t insn, uint64_t vtype) {
   unsigned width = (insn >> 12) & 7;
@@ -459,7 +467,7 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
 }  // namespace
 
 void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix,
-                    bool every_mode, bool keep_two_eews) {
+                    bool every_mode, bool coalesce, bool keep_two_eews) {
   builder.avoid_two_eews = !keep_two_eews;
   GeneratorState state;
   ArithState arith_state;
@@ -480,7 +488,9 @@ void random_program(Builder& builder, unsigned length, bool translate, ArithMix 
     } else if (roll < 54) {
       random_extend(builder, state);
     } else if (roll < 97) {
-      if (every_mode && builder.chance(0.6))
+      if (coalesce && builder.chance(0.6))
+        random_coalesce_access(builder, translate, state.sew, state.lmul_code);
+      else if (every_mode && builder.chance(0.6))
         random_access(builder, state.sew, state.lmul_code, translate);
       else
         random_memory(builder, state, translate);
@@ -1553,6 +1563,7 @@ const std::map<std::string, TestBuilder>& tests() {
        }},
     };
     add_access_tests(entries);
+    add_coalesce_tests(entries);
     add_arith_tests(entries);
     add_eew_tests(entries);
     return entries;

@@ -91,6 +91,7 @@ struct Program {
   int min_restarts = 0;
   int min_walks = 0;
   bool fixed_memory = false;
+  bool bus_shape = false;
   Measure measure;
 };
 
@@ -210,7 +211,7 @@ const std::map<std::string, TestBuilder>& tests();
 // Mixes of the generated programs
 enum class ArithMix { NONE, INTEGER_PIPE, ALL };
 void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix = ArithMix::NONE,
-                    bool every_mode = false, bool keep_two_eews = false);
+                    bool every_mode = false, bool coalesce = false, bool keep_two_eews = false);
 
 // Registers read at two EEWs
 uint32_t with_one_eew(uint32_t insn, uint64_t vtype);
@@ -227,6 +228,8 @@ void add_arith_tests(std::map<std::string, TestBuilder>& table);
 
 void random_access(Builder& builder, unsigned sew, unsigned lmul_code, bool translate);
 void add_access_tests(std::map<std::string, TestBuilder>& table);
+void random_coalesce_access(Builder& builder, bool translate, unsigned& sew, unsigned& lmul_code);
+void add_coalesce_tests(std::map<std::string, TestBuilder>& table);
 
 // Floating-point programs
 void random_fp(Builder& builder, unsigned length, bool reductions, bool keep_two_eews = false);
@@ -243,6 +246,7 @@ void test_fp_estimate(Builder& builder);
 bool is_vector_memory(uint32_t insn);
 bool is_indexed(uint32_t insn);
 bool is_element_access(uint32_t insn);
+bool descending_stride(uint32_t insn, uint64_t stride);
 unsigned element_bytes(uint32_t insn, uint64_t vtype);
 
 }  // namespace tb
