@@ -43,21 +43,35 @@ module kdy_ldu_sva (
     input logic [  5:0] iss_base,
     input logic         iss_seg,
     input logic [  2:0] iss_nf,
-    input logic [  1:0] iss_fshift
+    input logic [  1:0] iss_fshift,
+    input logic         req_fire,
+    input logic [ 63:0] adr_req_be_i,
+    input logic [  2:0] adr_req_pitch_i,
+    input logic         adr_req_rev_i,
+    input logic         adr_req_last_i,
+    input logic         row_own,
+    input logic [  3:0] win_row,
+    input logic [  4:0] wb_cur,
+    input logic         row_merge,
+    input logic         row_flush,
+    input logic [  2:0] row_slice,
+    input logic [ 15:0] row_hi
 );
 
-  logic [15:0] written_q[16];
-  logic [4:0] bq_count;
-  logic [15:0] body_q[16];
-  logic [5:0] base_q[16];
-  logic [4:0] wr_off;
-  logic [4:0] row_mask;
+  logic [15:0] written_q   [16];
+  logic [ 4:0] bq_count;
+  logic [15:0] body_q      [16];
+  logic [ 5:0] base_q      [16];
+  logic [ 4:0] wr_off;
+  logic [ 4:0] row_mask;
+  logic        req_mid_q;
+  logic [ 2:0] req_pitch_q;
 
   // Offset of the written EG in its group
-  assign wr_off = 5'(ldu_chk_eg_o - base_q[ldu_chk_id_o]);
+  assign wr_off   = 5'(ldu_chk_eg_o - base_q[ldu_chk_id_o]);
   assign row_mask = (5'd2 << iss_fshift) - 5'd1;
   logic [63:0] ar_bytes;
-  logic [5:0] ar_bytes_each;
+  logic [ 5:0] ar_bytes_each;
 
   // Bytes covered by the burst on AR
   always_comb begin
@@ -78,12 +92,18 @@ module kdy_ldu_sva (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bq_count <= '0;
+      req_mid_q <= 1'b0;
+      req_pitch_q <= '0;
       for (int k = 0; k < 16; k++) begin
         written_q[k] <= '0;
         body_q[k]    <= '0;
       end
     end else begin
       bq_count <= bq_count + 5'(bq_push) - 5'(bq_pop);
+      if (req_fire) begin
+        req_mid_q   <= !adr_req_last_i;
+        req_pitch_q <= adr_req_pitch_i;
+      end
       if (iss_fire) begin
         written_q[seq_iss_id_i] <= '0;
         base_q[seq_iss_id_i] <= iss_base;
@@ -144,6 +164,24 @@ module kdy_ldu_sva (
   assert property (ldu_ar_valid_o |->
       {1'b0, ldu_ar_addr_o[5:0]} + ({5'd0, ldu_ar_len_o} + 7'd1) * (7'd1 << ldu_ar_size_o) <= 7'd64);
 
+  // Requests
+  req_same_pitch :
+  assert property (req_fire && req_mid_q |-> adr_req_pitch_i == req_pitch_q);
+  req_rev_linear :
+  assert property (req_fire && adr_req_rev_i |-> adr_req_pitch_i == 3'd0);
+  req_rev_one_beat :
+  assert property (req_fire && adr_req_rev_i |-> $onehot0(
+      {|adr_req_be_i[63:48], |adr_req_be_i[47:32], |adr_req_be_i[31:16], |adr_req_be_i[15:0]}
+  ));
+
+  // Row image
+  row_in_order :
+  assert property (row_own |-> {1'b0, win_row} >= wb_cur);
+  row_merge_idle :
+  assert property (row_merge |-> !row_flush);
+  row_one_row :
+  assert property (row_merge && row_slice == 3'd7 |-> row_hi == 16'd0);
+
   // Writes
   wr_once :
   assert property (ldu_wr_req_o && ldu_wr_gnt_i |-> !written_q[ldu_dst_upd_id_o][wr_off[3:0]]);
@@ -197,5 +235,17 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .iss_base          (dsp_iss_bus_i[KDY_ISS_DST_BASE+:6]),
     .iss_seg           (iss_seg),
     .iss_nf            (iss_nf),
-    .iss_fshift        (iss_fshift[1:0])
+    .iss_fshift        (iss_fshift[1:0]),
+    .req_fire          (req_fire),
+    .adr_req_be_i      (adr_req_be_i),
+    .adr_req_pitch_i   (adr_req_pitch_i),
+    .adr_req_rev_i     (adr_req_rev_i),
+    .adr_req_last_i    (adr_req_last_i),
+    .row_own           (row_head & win_own),
+    .win_row           (win_row),
+    .wb_cur            (wb_cur_q),
+    .row_merge         (row_merge),
+    .row_flush         (row_flush_q),
+    .row_slice         (win_eg[2:0]),
+    .row_hi            (win_hi)
 );

@@ -14,6 +14,8 @@ module kdy_ldu (
     adr_req_line_i,
     adr_req_be_i,
     adr_req_dst_off_i,
+    adr_req_pitch_i,
+    adr_req_rev_i,
     adr_req_last_i,
     stu_stt_valid_i,
     stu_stt_gen_i,
@@ -69,7 +71,9 @@ module kdy_ldu (
   input wire [KDY_IFT_ID_W-1:0] adr_req_id_i;
   input wire [KDY_LINE_W-1:0] adr_req_line_i;
   input wire [KDY_LINE_BYTES-1:0] adr_req_be_i;
-  input wire [8:0] adr_req_dst_off_i;
+  input wire [KDY_DOFF_W-1:0] adr_req_dst_off_i;
+  input wire [KDY_PITCH_W-1:0] adr_req_pitch_i;
+  input wire adr_req_rev_i;
   input wire adr_req_last_i;
   input wire [KDY_STT_DEPTH-1:0] stu_stt_valid_i;
   input wire [KDY_STT_DEPTH-1:0] stu_stt_gen_i;
@@ -128,7 +132,8 @@ module kdy_ldu (
   reg [4:0] iq_end_q[0:IQ_DEPTH-1];
   reg [1:0] iq_eew_q[0:IQ_DEPTH-1];
   reg [IQ_DEPTH-1:0] iq_priv_q;
-  reg [IQ_DEPTH-1:0] iq_seg_q;
+  reg [IQ_DEPTH-1:0] iq_row_q;
+  reg [KDY_PITCH_W-1:0] iq_pitch_q[0:IQ_DEPTH-1];
   reg [IQ_DEPTH-1:0] iq_elem_q;
   reg [2:0] iq_nf_q[0:IQ_DEPTH-1];
   reg [1:0] iq_fshift_q[0:IQ_DEPTH-1];
@@ -158,23 +163,24 @@ module kdy_ldu (
   assign ldu_room_o = ~iq_valid_q[iq_tail_q];
 
   // Load request queue
-  reg [ LRQ_N-1:0] lrq_valid_q;
-  reg [ LRQ_N-1:0] lrq_gen_q;
-  reg [ LRQ_N-1:0] lrq_one_q;
-  reg [LINE_W-1:0] lrq_line_q    [0:LRQ_N-1];
-  reg [LINE_W-1:0] lrq_prev_q    [0:LRQ_N-1];
-  reg [      63:0] lrq_be_q      [0:LRQ_N-1];
-  reg [       8:0] lrq_off_q     [0:LRQ_N-1];
-  reg [  IQ_W-1:0] lrq_slot_q    [0:LRQ_N-1];
-  reg [ LRQ_N-1:0] lrq_st_wait_q;
-  reg [ LRQ_W-1:0] lrq_st_idx_q  [0:LRQ_N-1];
-  reg [ LRQ_N-1:0] lrq_st_gen_q;
-  reg [ LRQ_N-1:0] lrq_ld_wait_q;
-  reg [ LRQ_W-1:0] lrq_ld_idx_q  [0:LRQ_N-1];
-  reg [ LRQ_N-1:0] lrq_ld_gen_q;
-  reg [ LRQ_W-1:0] lrq_tail_q;
-  reg [ LRQ_W-1:0] lrq_head_q;
-  reg [   LRQ_W:0] lrq_count_q;
+  reg [     LRQ_N-1:0] lrq_valid_q;
+  reg [     LRQ_N-1:0] lrq_gen_q;
+  reg [     LRQ_N-1:0] lrq_one_q;
+  reg [    LINE_W-1:0] lrq_line_q    [0:LRQ_N-1];
+  reg [    LINE_W-1:0] lrq_prev_q    [0:LRQ_N-1];
+  reg [          63:0] lrq_be_q      [0:LRQ_N-1];
+  reg [KDY_DOFF_W-1:0] lrq_off_q     [0:LRQ_N-1];
+  reg [     LRQ_N-1:0] lrq_rev_q;
+  reg [      IQ_W-1:0] lrq_slot_q    [0:LRQ_N-1];
+  reg [     LRQ_N-1:0] lrq_st_wait_q;
+  reg [     LRQ_W-1:0] lrq_st_idx_q  [0:LRQ_N-1];
+  reg [     LRQ_N-1:0] lrq_st_gen_q;
+  reg [     LRQ_N-1:0] lrq_ld_wait_q;
+  reg [     LRQ_W-1:0] lrq_ld_idx_q  [0:LRQ_N-1];
+  reg [     LRQ_N-1:0] lrq_ld_gen_q;
+  reg [     LRQ_W-1:0] lrq_tail_q;
+  reg [     LRQ_W-1:0] lrq_head_q;
+  reg [       LRQ_W:0] lrq_count_q;
 
   generate
     for (gi = 0; gi < LRQ_N; gi = gi + 1) begin : g_lrq_view
@@ -253,7 +259,7 @@ module kdy_ldu (
     end
   end
 
-  wire [  LRQ_W-1:0] stt_tail;
+  wire [LRQ_W-1:0] stt_tail;
   wire [  LRQ_W:0] st_hit;
   wire [  LRQ_W:0] ld_hit;
 
@@ -284,8 +290,8 @@ module kdy_ldu (
   );
 
   // Release waits whose entry was freed or reused
-  reg  [LRQ_N-1:0] st_wait_next;
-  reg  [LRQ_N-1:0] ld_wait_next;
+  reg [LRQ_N-1:0] st_wait_next;
+  reg [LRQ_N-1:0] ld_wait_next;
   always @* begin
     for (i = 0; i < LRQ_N; i = i + 1) begin
       st_wait_next[i] = lrq_st_wait_q[i] & stu_stt_valid_i[lrq_st_idx_q[i]] &
@@ -344,82 +350,116 @@ module kdy_ldu (
   assign gen_drain = gen_emit & gen_single_q;
 
   assign ldu_ar_valid_o = ar_valid_q;
-  assign ldu_ar_addr_o  = ar_addr_q;
-  assign ldu_ar_size_o  = ar_size_q;
-  assign ldu_ar_len_o   = ar_len_q;
-  assign ldu_ar_prot_o  = {1'b0, 1'b1, ar_priv_q};
+  assign ldu_ar_addr_o = ar_addr_q;
+  assign ldu_ar_size_o = ar_size_q;
+  assign ldu_ar_len_o = ar_len_q;
+  assign ldu_ar_prot_o = {1'b0, 1'b1, ar_priv_q};
 
   // Outstanding bursts in issue order
-  reg  [LRQ_W-1:0] bq_idx_q                                                          [0:BQ_N-1];
-  reg  [      5:0] bq_off_q                                                          [0:BQ_N-1];
-  reg  [      2:0] bq_size_q                                                         [0:BQ_N-1];
-  reg  [ BQ_N-1:0] bq_last_q;
-  reg  [ BQ_W-1:0] bq_tail_q;
-  reg  [ BQ_W-1:0] bq_head_q;
-  reg              rd_mid_q;
-  reg  [      5:0] rd_off_q;
+  reg [LRQ_W-1:0] bq_idx_q[0:BQ_N-1];
+  reg [5:0] bq_off_q[0:BQ_N-1];
+  reg [2:0] bq_size_q[0:BQ_N-1];
+  reg [BQ_N-1:0] bq_last_q;
+  reg [BQ_W-1:0] bq_tail_q;
+  reg [BQ_W-1:0] bq_head_q;
+  reg rd_mid_q;
+  reg [5:0] rd_off_q;
 
   // Place each returned transfer in its destination EG pair
-  wire             rd_fire = axi_rd_valid_i & ldu_rd_ready_o;
+  wire rd_fire = axi_rd_valid_i & ldu_rd_ready_o;
   wire [LRQ_W-1:0] rd_idx = bq_idx_q[bq_head_q];
-  wire [      2:0] rd_size = bq_size_q[bq_head_q];
-  wire [      5:0] rd_off = rd_mid_q ? rd_off_q : bq_off_q[bq_head_q];
-  wire [     16:0] rd_ones = (17'd1 << (5'd1 << rd_size)) - 17'd1;
-  wire [     31:0] rd_lanes = {15'd0, rd_ones} << rd_off[3:0];
-  wire [      8:0] rd_base = lrq_off_q[rd_idx] + {3'd0, rd_off[5:4], 4'd0};
-  wire [    255:0] rd_twice = {axi_rd_data_i, axi_rd_data_i} << {rd_base[3:0], 3'd0};
-  wire [     31:0] rd_be = {16'd0, rd_lanes[15:0]} << rd_base[3:0];
-  wire             rd_low_empty = ~|rd_be[15:0];
-  wire             rd_entry_done = axi_rd_last_i & bq_last_q[bq_head_q];
+  wire [2:0] rd_size = bq_size_q[bq_head_q];
+  wire [5:0] rd_off = rd_mid_q ? rd_off_q : bq_off_q[bq_head_q];
+  wire [16:0] rd_ones = (17'd1 << (5'd1 << rd_size)) - 17'd1;
+  wire [31:0] rd_lanes = {15'd0, rd_ones} << rd_off[3:0];
+  wire [KDY_DOFF_W-1:0] rd_base = lrq_off_q[rd_idx] + {{(KDY_DOFF_W - 6) {1'b0}}, rd_off[5:4], 4'd0};
+
+  // Exchange the element chunks of a reversed request's beat end for end
+  wire rd_rev = lrq_rev_q[rd_idx];
+  wire [1:0] rd_eew = iq_eew_q[lrq_slot_q[rd_idx]];
+  reg [127:0] rd_data;
+  reg [15:0] rd_beat_lanes;
+  always @* begin
+    for (i = 0; i < 16; i = i + 1) begin
+      if (!rd_rev) begin
+        rd_data[i*8+:8]  = axi_rd_data_i[i*8+:8];
+        rd_beat_lanes[i] = rd_lanes[i];
+      end else begin
+        case (rd_eew)
+          2'd0: begin
+            rd_data[i*8+:8]  = axi_rd_data_i[(i^15)*8+:8];
+            rd_beat_lanes[i] = rd_lanes[i^15];
+          end
+          2'd1: begin
+            rd_data[i*8+:8]  = axi_rd_data_i[(i^14)*8+:8];
+            rd_beat_lanes[i] = rd_lanes[i^14];
+          end
+          2'd2: begin
+            rd_data[i*8+:8]  = axi_rd_data_i[(i^12)*8+:8];
+            rd_beat_lanes[i] = rd_lanes[i^12];
+          end
+          default: begin
+            rd_data[i*8+:8]  = axi_rd_data_i[(i^8)*8+:8];
+            rd_beat_lanes[i] = rd_lanes[i^8];
+          end
+        endcase
+      end
+    end
+  end
+
+  wire [255:0] rd_twice = {rd_data, rd_data} << {rd_base[3:0], 3'd0};
+  wire [ 31:0] rd_be = {16'd0, rd_beat_lanes} << rd_base[3:0];
+  wire         rd_low_empty = ~|rd_be[15:0];
+  wire         rd_entry_done = axi_rd_last_i & bq_last_q[bq_head_q];
   assign lrq_free_now = rd_fire & rd_entry_done;
 
   // Two-entry window between return and assembly.
   // Two entries keep the register-file grant out of the path to RREADY.
-  reg  [      1:0] win_count_q;
-  reg              win_rd_q;
-  reg              win_wr_q;
-  reg  [    127:0] win_data_q                                                        [     0:1];
-  reg  [     15:0] win_lo_q                                                          [     0:1];
-  reg  [     15:0] win_hi_q                                                          [     0:1];
-  reg  [      4:0] win_eg_q                                                          [     0:1];
-  reg  [      1:0] win_slot_q                                                        [     0:1];
+  reg  [     1:0] win_count_q;
+  reg             win_rd_q;
+  reg             win_wr_q;
+  reg  [   127:0] win_data_q                      [0:1];
+  reg  [    15:0] win_lo_q                        [0:1];
+  reg  [    15:0] win_hi_q                        [0:1];
+  reg  [     6:0] win_eg_q                        [0:1];
+  reg  [     1:0] win_slot_q                      [0:1];
 
-  wire             win_valid = win_count_q != 2'd0;
-  wire [    127:0] win_data = win_data_q[win_rd_q];
-  wire [     15:0] win_lo = win_lo_q[win_rd_q];
-  wire [     15:0] win_hi = win_hi_q[win_rd_q];
-  wire [      4:0] win_eg = win_eg_q[win_rd_q];
-  wire [      1:0] win_slot = win_slot_q[win_rd_q];
+  wire            win_valid = win_count_q != 2'd0;
+  wire [   127:0] win_data = win_data_q[win_rd_q];
+  wire [    15:0] win_lo = win_lo_q[win_rd_q];
+  wire [    15:0] win_hi = win_hi_q[win_rd_q];
+  wire [     6:0] win_eg = win_eg_q[win_rd_q];
+  wire [     1:0] win_slot = win_slot_q[win_rd_q];
 
   // Writeback of the oldest instruction
-  reg              wb_started_q;
-  reg  [      4:0] wb_cur_q;
-  reg  [    127:0] asm0_data_q;
-  reg  [     15:0] asm0_be_q;
-  reg  [    127:0] asm1_data_q;
-  reg  [     15:0] asm1_be_q;
+  reg             wb_started_q;
+  reg  [     4:0] wb_cur_q;
+  reg  [   127:0] asm0_data_q;
+  reg  [    15:0] asm0_be_q;
+  reg  [   127:0] asm1_data_q;
+  reg  [    15:0] asm1_be_q;
   // Two-entry write queue. Its full flag, not the write grant, gates new pushes,
   // which keeps the grant out of the assembly and window controls.
-  reg  [      1:0] wq_count_q;
-  reg              wq_head_q;
-  reg              wq_tail_q;
-  reg  [      1:0] wq_last_q;
-  reg  [      5:0] wq_eg_q                                                           [     0:1];
-  reg  [    127:0] wq_data_q                                                         [     0:1];
-  reg  [     15:0] wq_be_q                                                           [     0:1];
-  reg  [      3:0] wq_id_q                                                           [     0:1];
-  reg  [      4:0] wq_prog_q                                                         [     0:1];
-  wire             wr_valid = wq_count_q != 2'd0;
-  wire             wr_last = wq_last_q[wq_head_q];
-  reg  [      5:0] wr_eg_q;
-  reg  [      3:0] wr_id_q;
-  wire [      5:0] wr_eg = wr_eg_q;
-  wire [      3:0] wr_id = wr_id_q;
-  reg              done_valid_q;
-  reg  [      3:0] done_id_q;
+  reg  [     1:0] wq_count_q;
+  reg             wq_head_q;
+  reg             wq_tail_q;
+  reg  [     1:0] wq_last_q;
+  reg  [     5:0] wq_eg_q                         [0:1];
+  reg  [   127:0] wq_data_q                       [0:1];
+  reg  [    15:0] wq_be_q                         [0:1];
+  reg  [     3:0] wq_id_q                         [0:1];
+  reg  [     4:0] wq_prog_q                       [0:1];
+  wire            wr_valid = wq_count_q != 2'd0;
+  wire            wr_last = wq_last_q[wq_head_q];
+  reg  [     5:0] wr_eg_q;
+  reg  [     3:0] wr_id_q;
+  wire [     5:0] wr_eg = wr_eg_q;
+  wire [     3:0] wr_id = wr_id_q;
+  reg             done_valid_q;
+  reg  [     3:0] done_id_q;
 
-  wire [ IQ_W-1:0] head = iq_head_q;
-  reg              head_pending;
+  wire [IQ_W-1:0] head = iq_head_q;
+  reg             head_pending;
   always @* begin
     head_pending = 1'b0;
     for (i = 0; i < LRQ_N; i = i + 1) begin
@@ -433,41 +473,57 @@ module kdy_ldu (
   wire win_own = win_valid & (win_slot == head) & wb_active;
   wire [4:0] cur_next = wb_cur_q + 5'd1;
   wire wb_final = iq_last_q[head] & ~head_pending & ~win_own;
-  wire seg_head = iq_seg_q[head];
-  wire wb_merge = ~seg_head & win_own & (win_eg == wb_cur_q);
-  wire wb_shift_in = ~seg_head & win_own & (win_eg == cur_next) & wr_free;
-  wire wb_flush = ~seg_head & wr_free & ((win_own & (win_eg > cur_next)) | (wb_active & wb_final));
+  wire row_head = iq_row_q[head];
+  wire wb_merge = ~row_head & win_own & (win_eg == {2'd0, wb_cur_q});
+  wire wb_shift_in = ~row_head & win_own & (win_eg == {2'd0, cur_next}) & wr_free;
+  wire wb_flush = ~row_head & wr_free & ((win_own & (win_eg > {2'd0, cur_next})) |
+                                         (wb_active & wb_final));
 
-  // Deinterleave segment fields, one assembly EG per field.
+  // Deinterleave pitched rows through the row image, where wb_cur_q counts rows.
   // A row is written field by field once a later row arrives or the last data is in,
   // so EG j of every field is written before EG j+1 of any field.
-  reg [127:0] seg_data_q[0:7];
-  reg [15:0] seg_be_q[0:7];
-  reg seg_flush_q;
-  reg [2:0] seg_field_q;
-  wire [1:0] seg_fshift = iq_fshift_q[head];
-  wire [4:0] seg_row_mask = (5'd2 << seg_fshift) - 5'd1;
-  wire [4:0] seg_row = win_eg & seg_row_mask;
-  wire [4:0] seg_win_field = win_eg >> (seg_fshift + 2'd1);
-  wire seg_merge = seg_head & win_own & ~seg_flush_q & (seg_row == wb_cur_q);
-  wire seg_start = seg_head & wb_active & ~seg_flush_q & ((win_own & (seg_row != wb_cur_q)) | wb_final);
-  wire seg_push = seg_head & wb_active & seg_flush_q & wr_free;
-  wire seg_row_done = seg_push & (seg_field_q == iq_nf_q[head]);
-  wire [5:0] seg_wr_off = ({3'd0, seg_field_q} << (seg_fshift + 2'd1)) + {1'b0, wb_cur_q};
+  reg row_flush_q;
+  reg [2:0] row_field_q;
+  wire [1:0] row_fshift = iq_fshift_q[head];
+  wire [3:0] win_row = win_eg[6:3];
+  wire row_merge = row_head & win_own & ~row_flush_q & ({1'b0, win_row} == wb_cur_q);
+  wire row_start = row_head & wb_active & ~row_flush_q &
+                   ((win_own & ({1'b0, win_row} != wb_cur_q)) | wb_final);
+  wire row_push = row_head & wb_active & row_flush_q & wr_free;
+  wire row_done = row_push & (row_field_q == iq_nf_q[head]);
+  wire [5:0] row_wr_off = ({3'd0, row_field_q} << (row_fshift + 2'd1)) + {1'b0, wb_cur_q};
+  wire [127:0] row_field_data;
+  wire [15:0] row_field_be;
 
-  wire wb_push = wb_shift_in | wb_flush | seg_push;
-  wire [5:0] wq_push_eg = iq_base_q[head] + (seg_head ? seg_wr_off : {1'b0, wb_cur_q});
+  kdy_ldu_row u_row (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (~wb_started_q | row_done),
+      .merge_i     (row_merge),
+      .slice_i     (win_eg[2:0]),
+      .data_i      (win_data),
+      .lo_i        (win_lo),
+      .hi_i        (win_hi),
+      .shift_i     (row_push),
+      .eew_i       (iq_eew_q[head]),
+      .pitch_i     (iq_pitch_q[head]),
+      .field_data_o(row_field_data),
+      .field_be_o  (row_field_be)
+  );
+
+  wire wb_push = wb_shift_in | wb_flush | row_push;
+  wire [5:0] wq_push_eg = iq_base_q[head] + (row_head ? row_wr_off : {1'b0, wb_cur_q});
   wire wq_push_head = wb_push & (wq_tail_q == (wr_fire ? ~wq_head_q : wq_head_q));
-  wire wb_advance = wb_shift_in | wb_flush | seg_row_done;
+  wire wb_advance = wb_shift_in | wb_flush | row_done;
 
   // Hand over to the next instruction with the push of the last EG.
   // Its first window is merged in the same cycle to keep R at one transfer
   // per cycle across instruction boundaries.
   wire [IQ_W-1:0] next = head + 1'b1;
-  wire wb_finish = (wb_flush | seg_row_done) & (wb_cur_q == iq_end_q[head]);
-  wire wb_switch_take = wb_finish & ~seg_head & ~iq_seg_q[next] & win_valid & (win_slot == next) &
-                        iq_valid_q[next] & (win_eg == iq_first_q[next]);
-  wire wb_take = wb_merge | wb_shift_in | wb_switch_take | seg_merge;
+  wire wb_finish = (wb_flush | row_done) & (wb_cur_q == iq_end_q[head]);
+  wire wb_switch_take = wb_finish & ~row_head & ~iq_row_q[next] & win_valid & (win_slot == next) &
+                        iq_valid_q[next] & (win_eg == {2'd0, iq_first_q[next]});
+  wire wb_take = wb_merge | wb_shift_in | wb_switch_take | row_merge;
 
   assign ldu_rd_ready_o = win_count_q != 2'd2;
 
@@ -529,8 +585,8 @@ module kdy_ldu (
       win_wr_q      <= 1'b0;
       wb_started_q  <= 1'b0;
       wb_cur_q      <= 5'd0;
-      seg_flush_q   <= 1'b0;
-      seg_field_q   <= 3'd0;
+      row_flush_q   <= 1'b0;
+      row_field_q   <= 3'd0;
       wq_count_q    <= 2'd0;
       wq_head_q     <= 1'b0;
       wq_tail_q     <= 1'b0;
@@ -571,7 +627,7 @@ module kdy_ldu (
       lrq_count_q <= lrq_count_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, lrq_free_now};
 
       // Walk each entry into bursts
-      gen_pend_q <= gen_pend_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, gen_load};
+      gen_pend_q  <= gen_pend_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, gen_load};
       if (gen_load) begin
         gen_busy_q <= 1'b1;
         gen_ptr_q  <= gen_ptr_q + 1'b1;
@@ -617,14 +673,14 @@ module kdy_ldu (
         wb_cur_q <= cur_next;
       end
 
-      // Flush segment rows field by field
-      if (seg_start) begin
-        seg_flush_q <= 1'b1;
-        seg_field_q <= 3'd0;
-      end else if (seg_row_done) begin
-        seg_flush_q <= 1'b0;
-      end else if (seg_push) begin
-        seg_field_q <= seg_field_q + 3'd1;
+      // Flush rows field by field
+      if (row_start) begin
+        row_flush_q <= 1'b1;
+        row_field_q <= 3'd0;
+      end else if (row_done) begin
+        row_flush_q <= 1'b0;
+      end else if (row_push) begin
+        row_field_q <= row_field_q + 3'd1;
       end
 
       if (wb_push) begin
@@ -659,10 +715,15 @@ module kdy_ldu (
       iq_end_q[iq_tail_q]   <= iss_end_byte[8:4];
       iq_eew_q[iq_tail_q]   <= iss_eew;
       iq_priv_q[iq_tail_q]  <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
-      iq_seg_q[iq_tail_q]   <= iss_seg;
       iq_elem_q[iq_tail_q]  <= iss_elem;
       iq_nf_q[iq_tail_q]    <= iss_nf;
       iq_fshift_q[iq_tail_q] <= iss_fshift[1:0];
+    end
+
+    // Take the pitch from every request, all of one instruction carry the same
+    if (req_fire) begin
+      iq_row_q[iq_req_q]   <= adr_req_pitch_i != {KDY_PITCH_W{1'b0}};
+      iq_pitch_q[iq_req_q] <= adr_req_pitch_i;
     end
 
     if (req_alloc) begin
@@ -671,18 +732,19 @@ module kdy_ldu (
       lrq_be_q[lrq_tail_q]     <= adr_req_be_i;
       lrq_one_q[lrq_tail_q]    <= req_one;
       lrq_off_q[lrq_tail_q]    <= adr_req_dst_off_i;
+      lrq_rev_q[lrq_tail_q]    <= adr_req_rev_i;
       lrq_slot_q[lrq_tail_q]   <= iq_req_q;
       lrq_st_idx_q[lrq_tail_q] <= st_hit[LRQ_W-1:0];
       lrq_ld_idx_q[lrq_tail_q] <= ld_hit[LRQ_W-1:0];
     end
 
     if (gen_load) begin
-      gen_rem_q  <= lrq_be_q[gen_ptr_q];
-      gen_eew_q  <= iq_eew_q[lrq_slot_q[gen_ptr_q]];
+      gen_rem_q <= lrq_be_q[gen_ptr_q];
+      gen_eew_q <= iq_eew_q[lrq_slot_q[gen_ptr_q]];
       gen_priv_q <= iq_priv_q[lrq_slot_q[gen_ptr_q]];
       gen_single_q <= iq_elem_q[lrq_slot_q[gen_ptr_q]] & lrq_one_q[gen_ptr_q];
       gen_line_q <= lrq_line_q[gen_ptr_q];
-      gen_idx_q  <= gen_ptr_q;
+      gen_idx_q <= gen_ptr_q;
     end else if (gen_emit) begin
       gen_rem_q <= gen_rem_next;
     end
@@ -708,7 +770,7 @@ module kdy_ldu (
       win_data_q[win_wr_q] <= rd_twice[255:128];
       win_lo_q[win_wr_q] <= rd_low_empty ? rd_be[31:16] : rd_be[15:0];
       win_hi_q[win_wr_q] <= rd_low_empty ? 16'd0 : rd_be[31:16];
-      win_eg_q[win_wr_q] <= rd_base[8:4] + {4'd0, rd_low_empty};
+      win_eg_q[win_wr_q] <= rd_base[10:4] + {6'd0, rd_low_empty};
       win_slot_q[win_wr_q] <= lrq_slot_q[rd_idx];
     end
 
@@ -736,23 +798,13 @@ module kdy_ldu (
       asm1_be_q   <= asm1_be_q | win_hi;
     end
 
-    if (seg_merge) begin
-      seg_data_q[seg_win_field[2:0]] <= merge_bytes(seg_data_q[seg_win_field[2:0]], win_data, win_lo);
-      seg_be_q[seg_win_field[2:0]]   <= seg_be_q[seg_win_field[2:0]] | win_lo;
-    end
-    if (!wb_started_q || seg_row_done) begin
-      for (i = 0; i < 8; i = i + 1) begin
-        seg_be_q[i] <= 16'd0;
-      end
-    end
-
-    // Segment loads count a row once its last field is written
+    // Pitched loads count a row once its last field is written
     if (wb_push) begin
       wq_eg_q[wq_tail_q]   <= wq_push_eg;
-      wq_data_q[wq_tail_q] <= seg_head ? seg_data_q[seg_field_q] : asm0_data_q;
-      wq_be_q[wq_tail_q]   <= seg_head ? seg_be_q[seg_field_q] : asm0_be_q;
+      wq_data_q[wq_tail_q] <= row_head ? row_field_data : asm0_data_q;
+      wq_be_q[wq_tail_q]   <= row_head ? row_field_be : asm0_be_q;
       wq_id_q[wq_tail_q]   <= iq_id_q[head];
-      wq_prog_q[wq_tail_q] <= (seg_head & ~seg_row_done) ? wb_cur_q : cur_next;
+      wq_prog_q[wq_tail_q] <= (row_head & ~row_done) ? wb_cur_q : cur_next;
     end
 
     // Keep the head's EG and id in their own registers, so the scoreboard
@@ -769,7 +821,7 @@ module kdy_ldu (
   // Requests arrive in instruction order, so the request ID is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_start_byte, iss_end_byte,
-                     rd_lanes[31:16], rd_twice[127:0], iss_fshift[3:2], seg_win_field[4:3]};
+                     rd_lanes[31:16], rd_twice[127:0], iss_fshift[3:2], iss_seg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

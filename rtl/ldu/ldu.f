@@ -1,2 +1,3 @@
 rtl/ldu/kdy_ldu_ar.v
 rtl/ldu/kdy_ldu.v
+rtl/ldu/kdy_ldu_row.v

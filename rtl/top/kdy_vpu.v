@@ -220,6 +220,8 @@ module kdy_vpu (
   wire [KDY_LINE_W-1:0]             adr_req_line;
   wire [KDY_LINE_BYTES-1:0]         adr_req_be;
   wire [8:0]                        adr_req_dst_off;
+  wire [KDY_PITCH_W-1:0]            adr_req_pitch = {KDY_PITCH_W{1'b0}};
+  wire                              adr_req_rev = 1'b0;
   wire                              adr_req_last;
 
   // Hazard views
@@ -702,7 +704,9 @@ module kdy_vpu (
       .adr_req_id_i        (adr_req_id),
       .adr_req_line_i      (adr_req_line),
       .adr_req_be_i        (adr_req_be),
-      .adr_req_dst_off_i   (adr_req_dst_off),
+      .adr_req_dst_off_i   ({{2{adr_req_dst_off[8]}}, adr_req_dst_off}),
+      .adr_req_pitch_i     (adr_req_pitch),
+      .adr_req_rev_i       (adr_req_rev),
       .adr_req_last_i      (adr_req_last),
       .stu_stt_valid_i     (stu_stt_valid),
       .stu_stt_gen_i       (stu_stt_gen),
