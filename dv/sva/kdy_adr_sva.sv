@@ -20,7 +20,9 @@ module kdy_adr_sva (
     input logic [ 3:0] adr_req_id_o,
     input logic [33:0] adr_req_line_o,
     input logic [63:0] adr_req_be_o,
-    input logic [ 8:0] adr_req_dst_off_o,
+    input logic [10:0] adr_req_dst_off_o,
+    input logic [ 2:0] adr_req_pitch_o,
+    input logic        adr_req_rev_o,
     input logic        adr_req_last_o,
     input logic        adr_xlt_done_o,
     input logic        adr_xlt_trap_o,
@@ -32,6 +34,9 @@ module kdy_adr_sva (
   logic walk_open;
   logic insn_open;
   logic req_fire;
+  logic req_seen;
+  logic [2:0] req_pitch;
+  logic req_rev;
 
   assign req_fire = adr_req_valid_o && (adr_req_store_o ? stu_req_ready_i : ldu_req_ready_i);
 
@@ -40,6 +45,7 @@ module kdy_adr_sva (
     if (!rst_ni) begin
       walk_open <= 1'b0;
       insn_open <= 1'b0;
+      req_seen  <= 1'b0;
     end else begin
       if (ptw_req_valid_o && ptw_req_ready_i) begin
         walk_open <= 1'b1;
@@ -51,6 +57,19 @@ module kdy_adr_sva (
       end else if (req_fire && adr_req_last_o) begin
         insn_open <= 1'b0;
       end
+      if (seq_adr_valid_i && adr_idle_o) begin
+        req_seen <= 1'b0;
+      end else if (req_fire) begin
+        req_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Keep the first request's layout fields
+  always_ff @(posedge clk_i) begin
+    if (req_fire && !req_seen) begin
+      req_pitch <= adr_req_pitch_o;
+      req_rev   <= adr_req_rev_o;
     end
   end
 
@@ -74,13 +93,23 @@ module kdy_adr_sva (
       adr_req_valid_o && !req_fire |=> adr_req_valid_o
           && $stable(
       {adr_req_store_o, adr_req_id_o, adr_req_line_o, adr_req_be_o,
-                      adr_req_dst_off_o, adr_req_last_o}
+                      adr_req_dst_off_o, adr_req_pitch_o, adr_req_rev_o, adr_req_last_o}
   ));
   a_req_in_insn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adr_req_valid_o |-> insn_open);
   a_req_empty_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      adr_req_valid_o && adr_req_be_o == '0 |-> adr_req_last_o);
+      adr_req_valid_o && adr_req_be_o == '0 |-> adr_req_last_o
+          && adr_req_line_o == '0 && adr_req_dst_off_o == '0);
+
+  // One pitch and one reversal per instruction; a reversed request lies in one beat
+  a_req_layout_fixed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_req_valid_o && req_seen |-> adr_req_pitch_o == req_pitch && adr_req_rev_o == req_rev);
+  a_req_rev_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_req_valid_o && adr_req_rev_o |-> adr_req_pitch_o == '0
+          && $onehot0({|adr_req_be_o[63:48], |adr_req_be_o[47:32], |adr_req_be_o[31:16], |adr_req_be_o[15:0]}));
 
   // One instruction at a time, one outcome with its last request
   a_issue_idle :
@@ -146,6 +175,8 @@ bind kdy_adr kdy_adr_sva u_kdy_adr_sva (
     .adr_req_line_o     (adr_req_line_o),
     .adr_req_be_o       (adr_req_be_o),
     .adr_req_dst_off_o  (adr_req_dst_off_o),
+    .adr_req_pitch_o    (adr_req_pitch_o),
+    .adr_req_rev_o      (adr_req_rev_o),
     .adr_req_last_o     (adr_req_last_o),
     .adr_xlt_done_o     (adr_xlt_done_o),
     .adr_xlt_trap_o     (adr_xlt_trap_o),

@@ -45,6 +45,8 @@ module kdy_adr (
     adr_req_line_o,
     adr_req_be_o,
     adr_req_dst_off_o,
+    adr_req_pitch_o,
+    adr_req_rev_o,
     adr_req_last_o,
     adr_xlt_done_o,
     adr_xlt_id_o,
@@ -119,7 +121,9 @@ module kdy_adr (
   output wire [KDY_IFT_ID_W-1:0] adr_req_id_o;
   output wire [KDY_LINE_W-1:0] adr_req_line_o;
   output wire [KDY_LINE_BYTES-1:0] adr_req_be_o;
-  output wire [8:0] adr_req_dst_off_o;
+  output wire [KDY_DOFF_W-1:0] adr_req_dst_off_o;
+  output wire [KDY_PITCH_W-1:0] adr_req_pitch_o;
+  output wire adr_req_rev_o;
   output wire adr_req_last_o;
 
   // Translation outcome
@@ -224,7 +228,7 @@ module kdy_adr (
   reg                          out_valid_q;
   reg     [    KDY_LINE_W-1:0] out_line_q;
   reg     [KDY_LINE_BYTES-1:0] out_be_q;
-  reg     [               8:0] out_dst_off_q;
+  reg     [    KDY_DOFF_W-1:0] out_dst_off_q;
   reg                          out_last_q;
 
   wire                         accept;
@@ -287,7 +291,9 @@ module kdy_adr (
   wire                         el_req_ready;
   wire    [    KDY_LINE_W-1:0] el_req_line;
   wire    [KDY_LINE_BYTES-1:0] el_req_be;
-  wire    [               8:0] el_req_dst_off;
+  wire    [    KDY_DOFF_W-1:0] el_req_dst_off;
+  wire    [   KDY_PITCH_W-1:0] el_req_pitch;
+  wire                         el_req_rev;
   wire                         el_req_last;
   wire                         el_fault;
   wire    [               4:0] el_fault_cause;
@@ -435,6 +441,8 @@ module kdy_adr (
       .req_line_o     (el_req_line),
       .req_be_o       (el_req_be),
       .req_dst_off_o  (el_req_dst_off),
+      .req_pitch_o    (el_req_pitch),
+      .req_rev_o      (el_req_rev),
       .req_last_o     (el_req_last),
       .fault_o        (el_fault),
       .fault_cause_o  (el_fault_cause),
@@ -715,11 +723,11 @@ module kdy_adr (
       if (emit_end) begin
         out_line_q    <= {KDY_LINE_W{1'b0}};
         out_be_q      <= {KDY_LINE_BYTES{1'b0}};
-        out_dst_off_q <= 9'd0;
+        out_dst_off_q <= {KDY_DOFF_W{1'b0}};
       end else begin
         out_line_q    <= {line_ppn, line_va[5:0]};
         out_be_q      <= line_be;
-        out_dst_off_q <= {line_idx, 6'd0} - {3'd0, base_lo_q[5:0]};
+        out_dst_off_q <= {{(KDY_DOFF_W - 9) {1'b0}}, line_idx, 6'd0} - {{(KDY_DOFF_W - 6) {1'b0}}, base_lo_q[5:0]};
       end
     end
   end
@@ -733,6 +741,8 @@ module kdy_adr (
   assign adr_req_line_o    = elem_q ? el_req_line : out_line_q;
   assign adr_req_be_o      = elem_q ? el_req_be : out_be_q;
   assign adr_req_dst_off_o = elem_q ? el_req_dst_off : out_dst_off_q;
+  assign adr_req_pitch_o   = elem_q ? el_req_pitch : {KDY_PITCH_W{1'b0}};
+  assign adr_req_rev_o     = elem_q & el_req_rev;
   assign adr_req_last_o    = elem_q ? el_req_last : out_last_q;
   assign req_accept        = adr_req_valid_o & req_ready;
 

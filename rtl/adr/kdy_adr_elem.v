@@ -35,6 +35,8 @@ module kdy_adr_elem (
     req_line_o,
     req_be_o,
     req_dst_off_o,
+    req_pitch_o,
+    req_rev_o,
     req_last_o,
     fault_o,
     fault_cause_o,
@@ -93,7 +95,9 @@ module kdy_adr_elem (
   input wire req_ready_i;
   output wire [KDY_LINE_W-1:0] req_line_o;
   output wire [KDY_LINE_BYTES-1:0] req_be_o;
-  output wire [8:0] req_dst_off_o;
+  output wire [KDY_DOFF_W-1:0] req_dst_off_o;
+  output wire [KDY_PITCH_W-1:0] req_pitch_o;
+  output wire req_rev_o;
   output wire req_last_o;
 
   // Fault
@@ -104,33 +108,47 @@ module kdy_adr_elem (
 
   localparam PAGE_HI_W = KDY_VA_W - 12;
 
-  localparam [1:0] CS_IDLE = 2'd0;
-  localparam [1:0] CS_LOOK = 2'd1;
-  localparam [1:0] CS_WREQ = 2'd2;
-  localparam [1:0] CS_WRSP = 2'd3;
+  localparam ROW_W = KDY_DOFF_W - 7;
+
+  localparam [2:0] CS_IDLE = 3'd0;
+  localparam [2:0] CS_LOOK = 3'd1;
+  localparam [2:0] CS_WREQ = 3'd2;
+  localparam [2:0] CS_WRSP = 3'd3;
+  localparam [2:0] CS_NEXT = 3'd4;
 
   // Decode the issue bus
   wire [2:0] iss_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
   wire [2:0] iss_nf = dsp_iss_bus_i[KDY_ISS_MEM_NF+:3];
   wire [1:0] iss_eew = dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
   wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
-  wire [2:0] iss_lmul = dsp_iss_bus_i[KDY_ISS_LMUL+:3];
+  wire [63:0] iss_stride = dsp_iss_bus_i[KDY_ISS_RS2+:64];
+  wire iss_strided = (iss_mode == KDY_MEM_STRIDE);
   wire iss_index = (iss_mode == KDY_MEM_IDX_UNO) || (iss_mode == KDY_MEM_IDX_ORD);
   wire [1:0] iss_dshift = iss_index ? iss_sew : iss_eew;
   wire [6:0] iss_seg_bytes = {3'd0, 1'b0, iss_nf} + 7'd1 << iss_dshift;
 
-  // Size one field in whole registers, EMUL carried as log2 + 3
-  wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
-  wire [3:0] iss_emul_bias = iss_index ? iss_lmul_bias : iss_lmul_bias + {2'd0, iss_eew} - {2'd0, iss_sew};
-  wire [8:0] iss_field_bytes = (iss_emul_bias > 4'd3) ? (9'd32 << (iss_emul_bias - 4'd3)) : 9'd32;
+  // Pitch a stride of q elements, q from nf to 8 and at least 2, found with shifts and compares
+  wire [6:0] iss_stride_elems = iss_stride[6:0] >> iss_dshift;
+  wire iss_stride_exact = ~|(iss_stride[2:0] & ~(3'b111 << iss_dshift));
+  wire iss_stride_small = ~|iss_stride[63:7] & ~|iss_stride_elems[6:4];
+  wire [3:0] iss_q = iss_stride_elems[3:0];
+  wire iss_q_fits = (iss_q >= 4'd2) & (iss_q <= 4'd8) & (iss_q > {1'b0, iss_nf});
+  wire iss_pitched = iss_strided & iss_stride_exact & iss_stride_small & iss_q_fits;
+  wire [KDY_PITCH_W-1:0] iss_pitch = iss_pitched ? iss_q[2:0] - 3'd1 : iss_nf;
+  wire [6:0] iss_pitch_bytes = {3'd0, 1'b0, iss_pitch} + 7'd1 << iss_dshift;
+
+  // Reverse each beat for a stride of minus one element
+  wire [6:0] iss_minus_one = 7'h7f << iss_dshift;
+  wire iss_rev = iss_strided & (iss_nf == 3'd0) & (&iss_stride[63:7]) & (iss_stride[6:0] == iss_minus_one);
 
   // Instruction state
   reg index_q;
   reg [1:0] dshift_q;
   reg [1:0] ishift_q;
   reg [6:0] seg_last_q;
-  reg [2:0] nf_q;
-  reg [8:0] field_bytes_q;
+  reg [KDY_PITCH_W-1:0] pitch_q;
+  reg [6:0] pitch_bytes_q;
+  reg rev_q;
   reg [63:0] base_q;
   reg [63:0] stride_q;
   reg [KDY_VSTART_W-1:0] vstart_q;
@@ -143,15 +161,18 @@ module kdy_adr_elem (
       dshift_q      <= iss_dshift;
       ishift_q      <= iss_eew;
       seg_last_q    <= iss_seg_bytes - 7'd1;
-      nf_q          <= iss_nf;
-      field_bytes_q <= iss_field_bytes;
+      pitch_q       <= iss_pitch;
+      pitch_bytes_q <= iss_pitch_bytes;
+      rev_q         <= iss_rev;
       base_q        <= dsp_iss_bus_i[KDY_ISS_SCALAR+:64];
-      stride_q      <= (iss_mode == KDY_MEM_STRIDE) ? dsp_iss_bus_i[KDY_ISS_RS2+:64] : {57'd0, iss_seg_bytes};
+      stride_q      <= iss_strided ? iss_stride : {57'd0, iss_seg_bytes};
       vstart_q      <= dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
       evl_q         <= dsp_iss_bus_i[KDY_ISS_VL+:KDY_VL_W];
       idx_base_q    <= dsp_iss_bus_i[KDY_ISS_S2_BASE+:KDY_EG_W];
     end
   end
+
+  wire row_space = (pitch_q != {KDY_PITCH_W{1'b0}});
 
   // Walk state
   reg g_run_q;
@@ -159,6 +180,8 @@ module kdy_adr_elem (
   reg [31:0] g_acc_low_q;
   reg [31:0] g_acc_high_q;
   reg g_acc_carry_q;
+  reg [ROW_W-1:0] g_row_q;
+  reg [6:0] g_col_q;
   reg fault_q;
   reg walk_done_q;
 
@@ -177,31 +200,32 @@ module kdy_adr_elem (
   reg [KDY_EGCNT_W-1:0] upd_prog_q;
 
   // Check stage
-  reg [1:0] c_state_q;
+  reg [2:0] c_state_q;
   reg [63:0] c_va_q;
   reg [PAGE_HI_W-1:0] c_page_q;
   reg c_cross_q;
+  reg c_line_cross_q;
   reg c_page_b_q;
   reg [7:0] c_elem_q;
+  reg [KDY_DOFF_W-1:0] c_dst_q;
+  reg [ROW_W-1:0] c_row_q;
   reg [KDY_PPN_W-1:0] c_ppn_a_q;
+  reg [KDY_PPN_W-1:0] c_ppn_b_q;
 
-  // Emit stage
+  // Held request
   reg e_valid_q;
-  reg [2:0] e_left_q;
-  reg [12:0] e_off_q;
-  reg [8:0] e_dst_q;
-  reg [KDY_PPN_W-1:0] e_ppn_a_q;
-  reg [KDY_PPN_W-1:0] e_ppn_b_q;
   reg e_open_q;
+  reg [KDY_LINE_W-1:0] e_line_q;
+  reg [KDY_LINE_BYTES-1:0] e_be_q;
+  reg [KDY_DOFF_W-1:0] e_dst_q;
   reg [KDY_VA_W-7:0] e_vline_q;
-  reg [8:0] e_rel_q;
-  reg [KDY_LINE_BYTES-1:0] e_merge_q;
+  reg [ROW_W-1:0] e_row_q;
 
   // Output register
   reg o_valid_q;
   reg [KDY_LINE_W-1:0] o_line_q;
   reg [KDY_LINE_BYTES-1:0] o_be_q;
-  reg [8:0] o_dst_q;
+  reg [KDY_DOFF_W-1:0] o_dst_q;
   reg o_last_q;
 
   reg [4:0] fault_cause_q;
@@ -235,6 +259,14 @@ module kdy_adr_elem (
   wire g_to_addr = g_step & g_active;
   wire g_stop = g_run_q & (g_end | fault_q);
 
+  // Place segment i = r x E + k of a pitched access at r x 128 + ((k x p) << eew), where E is
+  // 16 >> eew. The column adds the pitch in bytes per segment and restarts at each row, so no
+  // multiplier is needed. Linear accesses place element i at i << eew.
+  wire [3:0] row_mask = 4'hf >> dshift_q;
+  wire g_row_end = ((g_elem_q[3:0] & row_mask) == row_mask);
+  wire [KDY_DOFF_W-1:0] g_linear = {{(KDY_DOFF_W - KDY_VL_W) {1'b0}}, g_elem_q} << dshift_q;
+  wire [KDY_DOFF_W-1:0] g_pos = row_space ? {g_row_q, g_col_q} : g_linear;
+
   // Build the address over two stages after the walk: the low half of the index add
   // in one, the high half with the low half's carry in the next, so neither the
   // index select nor a 64-bit adder shares a stage with another adder. The
@@ -243,10 +275,12 @@ module kdy_adr_elem (
   reg [32:0] r_low_q;
   reg [31:0] r_high_q;
   reg [7:0] r_elem_q;
+  reg [KDY_DOFF_W-1:0] r_pos_q;
   reg x_valid_q;
   reg [32:0] x_low_q;
   reg [31:0] x_high_q;
   reg [7:0] x_elem_q;
+  reg [KDY_DOFF_W-1:0] x_pos_q;
   wire x_to_check = x_valid_q & c_free & ~fault_q;
   wire x_free = ~x_valid_q | x_to_check;
   wire r_to_x = r_valid_q & x_free & ~fault_q;
@@ -257,14 +291,20 @@ module kdy_adr_elem (
   wire g_eg_last = ((g_elem_q[3:0] & idx_pos_mask) == idx_pos_mask);
   wire f_pop = index_q & g_step & ~g_below & g_eg_last;
 
+  // Offset of the segment in the request image: the line offset, with the element chunks of its
+  // beat exchanged end for end on a reversed access
+  wire [3:0] chunk_flip = rev_q ? 4'hf << dshift_q : 4'h0;
+  wire [5:0] x_image_off = x_low_q[5:0] ^ {2'b00, chunk_flip};
+  wire [6:0] x_line_end = {1'b0, x_low_q[5:0]} + {1'b0, seg_last_q[5:0]};
+
   // Start index reads at the EG of vstart
   wire [11:0] f_first_byte = {4'd0, vstart_q} << ishift_q;
   wire [11:0] f_last_byte = ({3'd0, evl_q} << ishift_q) - 12'd1;
   wire f_room = ({1'b0, f_count_q} + {2'd0, f_inflight_q}) < 3'd2;
   assign idx_chk_valid_o = f_run_q & (f_eg_q <= f_last_q) & f_room;
-  assign idx_chk_eg_o = f_abs_q;
-  assign idx_rd_req_o = idx_chk_valid_o & idx_chk_ok_i;
-  assign idx_rd_eg_o = idx_chk_eg_o;
+  assign idx_chk_eg_o    = f_abs_q;
+  assign idx_rd_req_o    = idx_chk_valid_o & idx_chk_ok_i;
+  assign idx_rd_eg_o     = idx_chk_eg_o;
   wire f_fire = idx_rd_req_o & idx_rd_gnt_i;
   wire f_push = f_inflight_q & f_run_q;
   assign idx_upd_valid_o = upd_valid_q;
@@ -279,27 +319,41 @@ module kdy_adr_elem (
   wire look_pass = ~look_fault & (~xlate_i | tlb_hit_i);
   wire [KDY_PPN_W-1:0] look_ppn = xlate_i ? tlb_ppn_i : c_page_q[KDY_PPN_W-1:0];
   wire c_look = (c_state_q == CS_LOOK);
+  wire c_next = (c_state_q == CS_NEXT);
   wire c_whole = ~c_cross_q | c_page_b_q;
   wire walk_fault = ptw_rsp_pf_i | ptw_rsp_af_i;
   wire walk_back = (c_state_q == CS_WRSP) & ptw_rsp_valid_i;
   wire c_fault = (c_look & look_fault) | (walk_back & walk_fault);
-  wire e_free;
   wire c_ok = c_look & look_pass & c_whole;
 
-  // Merge the checked element into the held one when both map their line bytes to the
-  // group with one offset. Such elements never share a byte, and one line lies in one page.
-  // The held element waits on the candidate without its lookup result, which keeps the
-  // micro-TLB out of the emit stage; a candidate that misses or faults costs one cycle.
-  reg [7:0] e_ones;
-  wire [8:0] c_rel = ({1'b0, c_elem_q} << dshift_q) - {3'd0, c_va_q[5:0]};
-  wire [KDY_LINE_BYTES-1:0] c_be = {56'd0, e_ones} << c_va_q[5:0];
-  wire c_joins = c_look & e_valid_q & (nf_q == 3'd0) & (c_va_q[63:6] == e_vline_q) & (c_rel == e_rel_q);
+  // Join the checked segment to the held request when both lie in one line and one row of a
+  // pitched access, and place their line bytes with one offset. Such segments never share a
+  // byte, and one line lies in one page. Reversed elements need no beat compare, because two
+  // beats of one line differ in offset by 32 per beat. The held request waits on a candidate
+  // that is still looking up or walking, without its lookup result, which keeps the micro-TLB
+  // out of the emit stage; a candidate that faults costs one cycle.
+  wire c_checking = c_look | (c_state_q == CS_WREQ) | (c_state_q == CS_WRSP);
+  wire c_joins = c_checking & e_valid_q & (c_va_q[63:6] == e_vline_q) & (c_dst_q == e_dst_q) &
+      (~row_space | (c_row_q == e_row_q));
   wire c_merge = c_ok & c_joins;
-  wire c_pass = c_ok & e_free;
-  assign c_free = (c_state_q == CS_IDLE) | c_pass | c_merge;
 
-  assign look_vpn_o = c_page_q[KDY_VPN_W-1:0];
-  assign tlb_fill_o = walk_back & ~walk_fault;
+  // Let the held request go when the output is free and nothing joins it
+  wire o_free = ~o_valid_q | req_ready_i;
+  wire e_leave = e_valid_q & o_free & ~c_joins;
+  wire e_free = ~e_valid_q | e_leave;
+  wire c_first = c_ok & ~c_joins & e_free;
+  wire c_second = c_next & e_free;
+  wire c_taken = c_first | c_merge;
+  assign c_free = (c_state_q == CS_IDLE) | (c_taken & ~c_line_cross_q) | c_second;
+
+  // Split the segment's bytes at the line end
+  wire [KDY_LINE_BYTES-1:0] seg_ones = ~({KDY_LINE_BYTES{1'b1}} << seg_last_q[5:0] << 1);
+  wire [2*KDY_LINE_BYTES-1:0] seg_be = {{KDY_LINE_BYTES{1'b0}}, seg_ones} << c_va_q[5:0];
+  wire [KDY_PPN_W-1:0] first_ppn = c_page_b_q ? c_ppn_a_q : look_ppn;
+  wire [5:0] next_line = c_va_q[11:6] + 6'd1;
+
+  assign look_vpn_o      = c_page_q[KDY_VPN_W-1:0];
+  assign tlb_fill_o      = walk_back & ~walk_fault;
   assign ptw_req_valid_o = (c_state_q == CS_WREQ);
 
   reg [4:0] fault_cause;
@@ -316,24 +370,10 @@ module kdy_adr_elem (
     end
   end
 
-  // Emit one request per field, holding a single-field element while the next one merges
-  wire o_free = ~o_valid_q | req_ready_i;
-  wire e_step = e_valid_q & o_free & ~c_joins;
-  assign e_free = ~e_valid_q | (e_step & (e_left_q == 3'd0));
-  wire [KDY_PPN_W-1:0] e_ppn = e_off_q[12] ? e_ppn_b_q : e_ppn_a_q;
-  always @* begin
-    case (dshift_q)
-      2'd0: e_ones = 8'h01;
-      2'd1: e_ones = 8'h03;
-      2'd2: e_ones = 8'h0f;
-      default: e_ones = 8'hff;
-    endcase
-  end
-  wire [KDY_LINE_BYTES-1:0] e_be = {56'd0, e_ones} << e_off_q[5:0];
-  // Mark the last field of the walk as last, or close with an empty request when
-  // the walk ended on inactive elements
+  // Mark the last request of the walk as last, or close with an empty request when the walk
+  // ended on inactive elements or with a fault
   wire walk_empty = ~g_run_q & ~r_valid_q & ~x_valid_q & (c_state_q == CS_IDLE);
-  wire e_final = e_step & (e_left_q == 3'd0) & walk_empty;
+  wire e_final = e_leave & walk_empty & ~fault_q;
   wire e_close = e_open_q & walk_empty & ~e_valid_q & o_free;
 
   // Control state
@@ -341,6 +381,8 @@ module kdy_adr_elem (
     if (!rst_ni) begin
       g_run_q      <= 1'b0;
       g_elem_q     <= {KDY_VL_W{1'b0}};
+      g_row_q      <= {ROW_W{1'b0}};
+      g_col_q      <= 7'd0;
       fault_q      <= 1'b0;
       walk_done_q  <= 1'b0;
       f_run_q      <= 1'b0;
@@ -358,7 +400,6 @@ module kdy_adr_elem (
       c_state_q    <= CS_IDLE;
       c_page_b_q   <= 1'b0;
       e_valid_q    <= 1'b0;
-      e_left_q     <= 3'd0;
       e_open_q     <= 1'b0;
       o_valid_q    <= 1'b0;
       o_last_q     <= 1'b0;
@@ -369,6 +410,8 @@ module kdy_adr_elem (
       if (start_i) begin
         g_run_q      <= 1'b1;
         g_elem_q     <= {KDY_VL_W{1'b0}};
+        g_row_q      <= {ROW_W{1'b0}};
+        g_col_q      <= 7'd0;
         fault_q      <= 1'b0;
         e_open_q     <= 1'b1;
         f_run_q      <= index_q & ({1'b0, vstart_q} < evl_q);
@@ -382,6 +425,12 @@ module kdy_adr_elem (
       end else begin
         if (g_step) begin
           g_elem_q <= g_elem_q + 1'b1;
+          if (g_row_end) begin
+            g_row_q <= g_row_q + 1'b1;
+            g_col_q <= 7'd0;
+          end else begin
+            g_col_q <= g_col_q + pitch_bytes_q;
+          end
         end
         if (g_stop) begin
           g_run_q <= 1'b0;
@@ -409,7 +458,7 @@ module kdy_adr_elem (
         upd_prog_q <= f_head_q + 5'd1;
       end
 
-      // Drop the held elements once a fault is found
+      // Drop the elements behind a fault
       if (c_fault | fault_q) begin
         r_valid_q <= 1'b0;
         x_valid_q <= 1'b0;
@@ -426,7 +475,8 @@ module kdy_adr_elem (
         end
       end
 
-      // Step the check stage
+      // Step the check stage; a segment that crosses a line hands over its second piece
+      // in the cycle after the first
       case (c_state_q)
         CS_IDLE: ;
         CS_LOOK: begin
@@ -435,8 +485,8 @@ module kdy_adr_elem (
           end else if (look_pass) begin
             if (~c_whole) begin
               c_page_b_q <= 1'b1;
-            end else if (e_free | c_merge) begin
-              c_state_q <= CS_IDLE;
+            end else if (c_taken) begin
+              c_state_q <= c_line_cross_q ? CS_NEXT : CS_IDLE;
             end
           end else begin
             c_state_q <= CS_WREQ;
@@ -447,9 +497,14 @@ module kdy_adr_elem (
             c_state_q <= CS_WRSP;
           end
         end
-        default: begin
+        CS_WRSP: begin
           if (ptw_rsp_valid_i) begin
             c_state_q <= walk_fault ? CS_IDLE : CS_LOOK;
+          end
+        end
+        default: begin
+          if (e_free) begin
+            c_state_q <= CS_IDLE;
           end
         end
       endcase
@@ -461,18 +516,14 @@ module kdy_adr_elem (
         c_page_b_q <= 1'b0;
       end
 
-      // Step the emit stage
-      if (c_pass) begin
+      // Step the held request
+      if (c_first | c_second) begin
         e_valid_q <= 1'b1;
-        e_left_q  <= nf_q;
-      end else if (e_step) begin
-        e_left_q <= e_left_q - 3'd1;
-        if (e_left_q == 3'd0) begin
-          e_valid_q <= 1'b0;
-        end
+      end else if (e_leave) begin
+        e_valid_q <= 1'b0;
       end
 
-      if (e_step | e_close) begin
+      if (e_leave | e_close) begin
         o_valid_q <= 1'b1;
         o_last_q  <= e_close | e_final;
       end else if (req_ready_i) begin
@@ -508,12 +559,14 @@ module kdy_adr_elem (
       r_low_q  <= index_q ? {1'b0, idx_value[31:0]} : {g_acc_carry_q, g_acc_low_q};
       r_high_q <= index_q ? idx_value[63:32] : g_acc_high_q;
       r_elem_q <= g_elem_q[7:0];
+      r_pos_q  <= g_pos;
     end
 
     if (r_to_x) begin
       x_low_q  <= r_low;
       x_high_q <= r_high_q;
       x_elem_q <= r_elem_q;
+      x_pos_q  <= r_pos_q;
     end
 
     if (start_i) begin
@@ -523,16 +576,22 @@ module kdy_adr_elem (
     end
 
     if (x_to_check) begin
-      c_va_q    <= x_va;
-      c_page_q  <= x_va[63:12];
-      c_cross_q <= ({1'b0, x_va[11:0]} + {6'd0, seg_last_q}) > 13'hfff;
-      c_elem_q  <= x_elem_q;
+      c_va_q         <= x_va;
+      c_page_q       <= x_va[63:12];
+      c_cross_q      <= ({1'b0, x_va[11:0]} + {6'd0, seg_last_q}) > 13'hfff;
+      c_line_cross_q <= x_line_end[6];
+      c_elem_q       <= x_elem_q;
+      c_dst_q        <= x_pos_q - {{(KDY_DOFF_W - 6) {1'b0}}, x_image_off};
+      c_row_q        <= x_pos_q[KDY_DOFF_W-1:7];
     end else if (c_look & look_pass & ~c_whole) begin
       c_page_q <= c_page_q + 1'b1;
     end
 
     if (c_look & look_pass & ~c_page_b_q) begin
       c_ppn_a_q <= look_ppn;
+    end
+    if (c_ok) begin
+      c_ppn_b_q <= look_ppn;
     end
 
     if (c_fault) begin
@@ -541,32 +600,31 @@ module kdy_adr_elem (
       fault_elem_q  <= c_elem_q;
     end
 
-    if (c_pass) begin
-      e_off_q   <= {1'b0, c_va_q[11:0]};
-      e_dst_q   <= {1'b0, c_elem_q} << dshift_q;
-      e_ppn_a_q <= c_page_b_q ? c_ppn_a_q : look_ppn;
-      e_ppn_b_q <= look_ppn;
+    // Open a request with the first or the second piece, or add the first piece
+    if (c_first) begin
+      e_line_q  <= {first_ppn, c_va_q[11:6]};
+      e_be_q    <= seg_be[KDY_LINE_BYTES-1:0];
+      e_dst_q   <= c_dst_q;
       e_vline_q <= c_va_q[63:6];
-      e_rel_q   <= c_rel;
-    end else if (e_step) begin
-      e_off_q <= e_off_q + ({12'd0, 1'b1} << dshift_q);
-      e_dst_q <= e_dst_q + field_bytes_q;
-    end
-
-    if (c_pass) begin
-      e_merge_q <= {KDY_LINE_BYTES{1'b0}};
+      e_row_q   <= c_row_q;
+    end else if (c_second) begin
+      e_line_q  <= {c_ppn_b_q, next_line};
+      e_be_q    <= seg_be[2*KDY_LINE_BYTES-1:KDY_LINE_BYTES];
+      e_dst_q   <= c_dst_q + KDY_LINE_BYTES[KDY_DOFF_W-1:0];
+      e_vline_q <= c_va_q[63:6] + 1'b1;
+      e_row_q   <= c_row_q;
     end else if (c_merge) begin
-      e_merge_q <= e_merge_q | c_be;
+      e_be_q <= e_be_q | seg_be[KDY_LINE_BYTES-1:0];
     end
 
     if (e_close) begin
       o_line_q <= {KDY_LINE_W{1'b0}};
       o_be_q   <= {KDY_LINE_BYTES{1'b0}};
-      o_dst_q  <= 9'd0;
-    end else if (e_step) begin
-      o_line_q <= {e_ppn, e_off_q[11:6]};
-      o_be_q   <= e_be | e_merge_q;
-      o_dst_q  <= e_dst_q - {3'd0, e_off_q[5:0]};
+      o_dst_q  <= {KDY_DOFF_W{1'b0}};
+    end else if (e_leave) begin
+      o_line_q <= e_line_q;
+      o_be_q   <= e_be_q;
+      o_dst_q  <= e_dst_q;
     end
   end
 
@@ -575,6 +633,8 @@ module kdy_adr_elem (
   assign req_line_o    = o_line_q;
   assign req_be_o      = o_be_q;
   assign req_dst_off_o = o_dst_q;
+  assign req_pitch_o   = pitch_q;
+  assign req_rev_o     = rev_q;
   assign req_last_o    = o_last_q;
   assign fault_o       = fault_q;
   assign fault_cause_o = fault_q ? fault_cause_q : 5'd0;
@@ -583,7 +643,7 @@ module kdy_adr_elem (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, f_first_byte[11:9], f_first_byte[3:0], f_last_byte[11:9], f_last_byte[3:0],
-                     idx_shifted[127:64]};
+                     idx_shifted[127:64], x_line_end[5:0], iss_q[3]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -219,7 +219,9 @@ module kdy_vpu (
   wire [KDY_IFT_ID_W-1:0]           adr_req_id;
   wire [KDY_LINE_W-1:0]             adr_req_line;
   wire [KDY_LINE_BYTES-1:0]         adr_req_be;
-  wire [8:0]                        adr_req_dst_off;
+  wire [KDY_DOFF_W-1:0]             adr_req_dst_off;
+  wire [KDY_PITCH_W-1:0]            adr_req_pitch;
+  wire                              adr_req_rev;
   wire                              adr_req_last;
 
   // Hazard views
@@ -678,6 +680,8 @@ module kdy_vpu (
       .adr_req_line_o      (adr_req_line),
       .adr_req_be_o        (adr_req_be),
       .adr_req_dst_off_o   (adr_req_dst_off),
+      .adr_req_pitch_o     (adr_req_pitch),
+      .adr_req_rev_o       (adr_req_rev),
       .adr_req_last_o      (adr_req_last),
       .adr_xlt_done_o      (adr_xlt_done),
       .adr_xlt_id_o        (adr_xlt_id),
@@ -702,7 +706,7 @@ module kdy_vpu (
       .adr_req_id_i        (adr_req_id),
       .adr_req_line_i      (adr_req_line),
       .adr_req_be_i        (adr_req_be),
-      .adr_req_dst_off_i   (adr_req_dst_off),
+      .adr_req_dst_off_i   (adr_req_dst_off[8:0]),
       .adr_req_last_i      (adr_req_last),
       .stu_stt_valid_i     (stu_stt_valid),
       .stu_stt_gen_i       (stu_stt_gen),
@@ -752,7 +756,7 @@ module kdy_vpu (
       .adr_req_id_i        (adr_req_id),
       .adr_req_line_i      (adr_req_line),
       .adr_req_be_i        (adr_req_be),
-      .adr_req_dst_off_i   (adr_req_dst_off),
+      .adr_req_dst_off_i   (adr_req_dst_off[8:0]),
       .adr_req_last_i      (adr_req_last),
       .ldu_lrq_valid_i     (ldu_lrq_valid),
       .ldu_lrq_gen_i       (ldu_lrq_gen),
@@ -859,5 +863,10 @@ module kdy_vpu (
       .berr_write_o     (berr_write_o),
       .axi_idle_o       (axi_idle)
   );
+
+  // The load and store units place requests linearly until they take the row-space fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_req = &{1'b0, adr_req_dst_off[KDY_DOFF_W-1:9], adr_req_pitch, adr_req_rev};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
