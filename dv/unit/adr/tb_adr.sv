@@ -6,11 +6,17 @@ module tb_adr;
   `include "kdy_isa.vh"
   `include "kdy_uop.vh"
 
+  // A request, with the virtual line, row and beat that decide which pieces may join
   typedef struct packed {
     logic [33:0] line;
     logic [63:0] be;
-    logic [8:0]  dst_off;
+    logic [10:0] dst_off;
+    logic [2:0]  pitch;
+    logic        rev;
     logic        last;
+    logic [57:0] vline;
+    logic [3:0]  row;
+    logic [1:0]  beat;
   } req_t;
 
   typedef struct {
@@ -57,7 +63,9 @@ module tb_adr;
   logic [3:0]    req_id;
   logic [33:0]   req_line;
   logic [63:0]   req_be;
-  logic [8:0]    req_dst_off;
+  logic [10:0]   req_dst_off;
+  logic [2:0]    req_pitch;
+  logic          req_rev;
   logic          req_last;
   logic          xlt_done;
   logic [3:0]    xlt_id;
@@ -120,6 +128,8 @@ module tb_adr;
       .adr_req_line_o      (req_line),
       .adr_req_be_o        (req_be),
       .adr_req_dst_off_o   (req_dst_off),
+      .adr_req_pitch_o     (req_pitch),
+      .adr_req_rev_o       (req_rev),
       .adr_req_last_o      (req_last),
       .adr_xlt_done_o      (xlt_done),
       .adr_xlt_id_o        (xlt_id),
@@ -156,6 +166,9 @@ module tb_adr;
   logic        cur_store;
   logic        cur_element;
   logic        cur_indexed;
+  logic        cur_gapless;
+  logic [2:0]  exp_pitch;
+  logic        exp_rev;
 
   // Index group of the current indexed access, with the cycle each EG is ready
   logic [7:0]  idx_bytes [0:255];
@@ -202,6 +215,10 @@ module tb_adr;
   int n_field_fault;
   int n_idx_reads;
   int n_idx_insns;
+  int n_pitched;
+  int n_rev;
+  int n_line_cross;
+  int n_row_split;
   logic exp_cross;
   string cur_desc;
   int    latency;
@@ -327,6 +344,8 @@ module tb_adr;
     exp_elem  = 8'd0;
     open      = 1'b0;
     exp_cross = 1'b0;
+    exp_pitch = 3'd0;
+    exp_rev   = 1'b0;
     line_va   = '0;
     req       = '0;
     for (int i = vstart; i < evl; i++) begin
@@ -349,7 +368,7 @@ module tb_adr;
           line_va     = (va + 64'(b)) >> 6;
           req         = '0;
           req.line    = pa[39:6];
-          req.dst_off = 9'((line_va << 6) - base);
+          req.dst_off = 11'((line_va << 6) - base);
         end
         req.be[(int'(va[5:0]) + b) & 63] = 1'b1;
       end
@@ -376,7 +395,19 @@ module tb_adr;
     return value;
   endfunction
 
-  // Build the expected pieces of a strided, indexed or segment access, one per field
+  // Choose the pitch of an access: p = q for a stride of q elements with q from nf to 8 and
+  // at least 2, otherwise nf
+  function automatic int pitch_of(input logic [2:0] mode, input int eew_bytes, input int fields,
+                                  input logic [63:0] stride);
+    logic signed [63:0] q;
+    if (mode != KDY_MEM_STRIDE) return fields;
+    if ((stride % 64'(eew_bytes)) != 0) return fields;
+    q = $signed(stride) / $signed(64'(eew_bytes));
+    if (q >= 2 && q <= 8 && q >= fields) return int'(q);
+    return fields;
+  endfunction
+
+  // Build the expected pieces of a strided, indexed or segment access: one per segment and line
   task automatic model_element(input logic [2:0] mode, input logic store, input int eew_bytes,
                                input int fields, input logic [63:0] stride, input int vstart,
                                input int evl, input logic masked, input logic [255:0] v0,
@@ -388,17 +419,32 @@ module tb_adr;
     logic [4:0]  cause;
     logic        fault;
     req_t        req;
+    int          pitch;
+    logic        rev;
+    int          per_row;
+    int          pos;
+    int          seg_bytes;
+    logic [5:0]  flip;
     exp_q.delete();
     exp_fault = 1'b0;
     exp_trim  = 1'b0;
     exp_cause = 5'd0;
     exp_tval  = 64'd0;
     exp_elem  = 8'd0;
+    pitch     = pitch_of(mode, eew_bytes, fields, stride);
+    rev       = (mode == KDY_MEM_STRIDE) && fields == 1 && stride == -64'(eew_bytes);
+    per_row   = 16 / eew_bytes;
+    seg_bytes = fields * eew_bytes;
+    flip      = rev ? 6'(16 - eew_bytes) : 6'd0;
+    exp_pitch = 3'(pitch - 1);
+    exp_rev   = rev;
+    if (pitch > 1) n_pitched++;
+    if (rev) n_rev++;
     for (int i = vstart; i < evl; i++) begin
       if (masked && !v0[i]) continue;
       if (mode == KDY_MEM_STRIDE) seg_va = base + 64'(i) * stride;
       else if (mode == KDY_MEM_IDX_UNO || mode == KDY_MEM_IDX_ORD) seg_va = base + index_of(i);
-      else seg_va = base + 64'(i * fields * eew_bytes);
+      else seg_va = base + 64'(i * seg_bytes);
 
       // Check every field before any piece of the segment
       for (int f = 0; f < fields; f++) begin
@@ -415,25 +461,54 @@ module tb_adr;
         end
       end
       if (exp_fault) break;
+      if ((seg_va >> 12) != ((seg_va + 64'(seg_bytes - 1)) >> 12)) n_split++;
 
-      // Send each field as its own piece
-      for (int f = 0; f < fields; f++) begin
-        va = seg_va + 64'(f * eew_bytes);
-        if (f != 0 && (va >> 12) != (seg_va >> 12)) n_split++;
-        req      = '0;
-        req.line = pa[f][39:6];
-        for (int b = 0; b < eew_bytes; b++) req.be[int'(va[5:0]) + b] = 1'b1;
-        exp_q.push_back(req);
+      // Place segment i = r x E + k at r x 128 + k x pitch x EEW, or element i at i x EEW
+      if (pitch == 1) pos = i * eew_bytes;
+      else pos = (i / per_row) * 128 + (i % per_row) * pitch * eew_bytes;
+
+      // Send one piece per line of the segment
+      req = '0;
+      for (int b = 0; b < seg_bytes; b++) begin
+        va = seg_va + 64'(b);
+        if (b == 0 || va[5:0] == 6'd0) begin
+          if (b != 0) begin
+            exp_q.push_back(req);
+            n_line_cross++;
+          end
+          req         = '0;
+          req.line    = pa[b / eew_bytes][39:6];
+          req.vline   = va[63:6];
+          req.dst_off = 11'(pos + b - int'(va[5:0] ^ flip));
+          req.pitch   = 3'(pitch - 1);
+          req.rev     = rev;
+          req.row     = 4'(pos / 128);
+          req.beat    = va[5:4];
+        end
+        req.be[va[5:0]] = 1'b1;
       end
+      exp_q.push_back(req);
+    end
+    for (int k = 1; k < exp_q.size(); k++) begin
+      if (pitch > 1 && exp_q[k].vline == exp_q[k-1].vline && exp_q[k].row != exp_q[k-1].row) n_row_split++;
     end
     if (!exp_fault && exp_q.size() != 0) begin
       exp_q[exp_q.size()-1].last = 1'b1;
     end else begin
-      req      = '0;
-      req.last = 1'b1;
+      req       = '0;
+      req.pitch = 3'(pitch - 1);
+      req.rev   = rev;
+      req.last  = 1'b1;
       exp_q.push_back(req);
     end
   endtask
+
+  // Tell whether a piece may join the request that starts with another
+  function automatic logic joins(input req_t head, input req_t piece);
+    return piece.be != 0 && piece.vline == head.vline && piece.dst_off == head.dst_off
+           && (head.pitch == 0 || piece.row == head.row) && (!head.rev || piece.beat == head.beat)
+           && (piece.be & head.be) == 0;
+  endfunction
 
   // Drive the walker, the ready inputs and the v0 view as registered outputs
   always @(posedge clk) begin
@@ -570,29 +645,40 @@ module tb_adr;
         if (exp_q.size() == 0) $fatal(1, "request beyond the expected list");
         exp = exp_q.pop_front();
 
-        // Let one request carry consecutive pieces of one line whose bytes do not overlap
-        while (cur_element && exp.be != 0 && req_be != exp.be && exp_q.size() != 0
-               && exp_q[0].be != 0 && exp_q[0].line == exp.line && (exp_q[0].be & exp.be) == 0
-               && ((exp_q[0].be | exp.be) & ~req_be) == 0) begin
-          exp.be   = exp.be | exp_q[0].be;
-          exp.last = exp_q[0].last;
-          void'(exp_q.pop_front());
-          n_merged++;
+        // Join the following pieces that the merge rule allows: every one of them when the walk
+        // has no gaps, otherwise those that the request carries
+        if (cur_element && exp.be != 0) begin
+          req_t head;
+          head = exp;
+          while (exp_q.size() != 0 && joins(head, exp_q[0])
+                 && (cur_gapless || (exp_q[0].be & ~req_be) == 0)) begin
+            exp.be   = exp.be | exp_q[0].be;
+            head.be  = exp.be;
+            exp.last = exp_q[0].last;
+            void'(exp_q.pop_front());
+            n_merged++;
+          end
         end
 
-        // Accept the end of the instruction on the last piece or on an empty request after it
-        if (cur_element && exp.be != 0 && req_be == exp.be) begin
+        // Accept the end of a masked or indexed walk on its last piece or on an empty request
+        // after it; a fault always ends with the empty request
+        if (cur_element && !cur_gapless && !exp_fault && exp.be != 0 && req_be == exp.be) begin
           if (!exp.last && req_last && exp_q.size() == 1 && exp_q[0].be == 0) begin
             exp.last = 1'b1;
             void'(exp_q.pop_front());
           end else if (exp.last && !req_last) begin
             exp.last = 1'b0;
-            exp_q.push_front('{line: '0, be: '0, dst_off: '0, last: 1'b1});
+            exp_q.push_front('{pitch: exp_pitch, rev: exp_rev, last: 1'b1, default: '0});
           end
+        end
+        if (req_pitch != exp_pitch || req_rev != exp_rev) begin
+          $display("got  pitch %0d rev %0d, want pitch %0d rev %0d", req_pitch, req_rev, exp_pitch, exp_rev);
+          $display("instruction: %s", cur_desc);
+          $fatal(1, "request layout mismatch");
         end
         if (req_store != cur_store || req_id != cur_id) $fatal(1, "bad request route or ID");
         if (req_be != exp.be || req_last != exp.last
-            || (exp.be != 0 && (req_line != exp.line || (!cur_element && req_dst_off != exp.dst_off)))) begin
+            || (exp.be != 0 && (req_line != exp.line || req_dst_off != exp.dst_off))) begin
           $display("got  line %h be %h dst %0d last %0d", req_line, req_be, req_dst_off, req_last);
           $display("want line %h be %h dst %0d last %0d", exp.line, exp.be, exp.dst_off, exp.last);
           $display("instruction: %s", cur_desc);
@@ -657,8 +743,15 @@ module tb_adr;
     return base;
   endfunction
 
+  // Directed accesses, with an unmasked, aligned, untranslated vle32.v at m8 as the first
+  localparam int DIR_UNIT = 1;
+  localparam int DIR_SEG4 = 2;
+  localparam int DIR_SEG3 = 3;
+  localparam int DIR_PITCH = 4;
+  localparam int DIR_REV = 5;
+
   // Issue one instruction and wait for its outcome, or reset part-way through
-  task automatic run_insn(input int number, input logic reset_inside, input logic directed);
+  task automatic run_insn(input int number, input logic reset_inside, input int directed);
     logic [2:0]  mode;
     logic        store;
     int          eew;
@@ -756,12 +849,15 @@ module tb_adr;
       end
       vl  = ($urandom_range(3) == 0) ? evl : $urandom_range(evl);
       evl = vl;
-      case ($urandom_range(5))
+      case ($urandom_range(8))
         0:       stride = '0;
         1:       stride = 64'(fields * eew_bytes * $urandom_range(4));
         2:       stride = -64'(fields * eew_bytes * (1 + $urandom_range(4)));
         3:       stride = 64'(4096 - fields * eew_bytes * $urandom_range(3));
         4:       stride = 64'(eew_bytes) * (64'($urandom_range(2000)) - 64'd1000);
+        5:       stride = 64'(eew_bytes * (fields + $urandom_range(8 - fields)));
+        6:       stride = -64'(eew_bytes);
+        7:       stride = 64'(eew_bytes * (1 + $urandom_range(9)));
         default: stride = 64'(64 * $urandom_range(70));
       endcase
       if ($urandom_range(39) == 0) stride = stride + 64'd1;
@@ -780,11 +876,12 @@ module tb_adr;
       vs2 = (s2_cnt > 2) ? (s2_cnt / 2) * $urandom_range(32 / (s2_cnt / 2) - 1) : $urandom_range(31);
       s2_base = 2 * vs2;
       s2_prog = 0;
-      pattern = $urandom_range(4);
+      pattern = $urandom_range(5);
       for (int b = 0; b < 256; b++) idx_bytes[b] = 8'($urandom);
       for (int i = 0; i < evl; i++) begin
         case (pattern)
           0:       value = 64'(i * fields * eew_bytes * (1 + $urandom_range(2)));
+          5:       value = 64'((i + 3) * fields * eew_bytes);
           1:       value = 64'($urandom_range(16383));
           2:       value = 64'(64 * $urandom_range(3));
           3:       value = 64'(4096 - 64 + 8 * $urandom_range(16));
@@ -835,7 +932,7 @@ module tb_adr;
     if (!xlate && $urandom_range(1) == 1) priv = KDY_PRIV_M;
 
     // Replace the draw with an aligned vle32.v at m8 for the latency check
-    if (directed) begin
+    if (directed != 0) begin
       element = 1'b0;
       indexed = 1'b0;
       fields = 1;
@@ -854,12 +951,41 @@ module tb_adr;
       sum    = 1'b1;
       mxr    = 1'b0;
       base   = 64'h0000_0012_3456_7000;
+      case (directed)
+        DIR_SEG4: begin
+          element = 1'b1;
+          fields  = 4;
+          eew     = 1;
+        end
+        DIR_SEG3: begin
+          element = 1'b1;
+          fields  = 3;
+          eew     = 0;
+        end
+        DIR_PITCH: begin
+          element = 1'b1;
+          mode    = KDY_MEM_STRIDE;
+          stride  = 64'd16;
+        end
+        DIR_REV: begin
+          element = 1'b1;
+          mode    = KDY_MEM_STRIDE;
+          eew     = 3;
+          stride  = -64'd8;
+          base    = 64'h0000_0012_3456_70f8;
+        end
+        default: ;
+      endcase
+      eew_bytes = 1 << eew;
+      vl  = (directed == DIR_PITCH) ? 64 : 256 / (fields * eew_bytes);
+      evl = vl;
     end
 
     cur_masked  = !vm && (mode != KDY_MEM_WHOLE);
     cur_store   = store;
     cur_element = element;
     cur_indexed = indexed;
+    cur_gapless = element && !cur_masked && !indexed;
     cur_id      = 4'($urandom);
     if (element)
       model_element(mode, store, eew_bytes, fields, stride, vstart, vl, cur_masked, cur_v0, base, xlate,
@@ -931,6 +1057,12 @@ module tb_adr;
     latency   = guard;
   endtask
 
+  // Allow the walk, address, check and emit stages on top of one cycle per segment
+  task automatic check_rate(input string what, input int cycles);
+    $display("%s: outcome %0d cycles after issue", what, latency);
+    if (latency > cycles + 8) $fatal(1, "%s took %0d cycles, more than %0d", what, latency, cycles + 8);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("insns=%d", num_insns)) num_insns = 4000;
@@ -964,6 +1096,7 @@ module tb_adr;
     {n_cross, n_late_fault, n_super, n_flush} = '0;
     {n_elem, n_split, n_merged, n_field_fault} = '0;
     {n_idx_reads, n_idx_insns} = '0;
+    {n_pitched, n_rev, n_line_cross, n_row_split} = '0;
     cur_indexed   = 1'b0;
     s2_base       = 0;
     s2_cnt        = 0;
@@ -977,8 +1110,19 @@ module tb_adr;
 
     // Measure an aligned 256-byte load without translation or backpressure
     ready_pct = 100;
-    run_insn(-1, 1'b0, 1'b1);
+    run_insn(-1, 1'b0, DIR_UNIT);
     $display("vle32.v at m8, aligned: outcome %0d cycles after issue", latency);
+
+    // Check that unpitched segments, pitched strides and reversed beats leave at one segment per
+    // cycle, with one more cycle for each segment that crosses a line
+    run_insn(-1, 1'b0, DIR_SEG4);
+    check_rate("vlseg4e16.v, 32 segments", 32);
+    run_insn(-1, 1'b0, DIR_SEG3);
+    check_rate("vlseg3e8.v, 85 segments, 2 crossing a line", 87);
+    run_insn(-1, 1'b0, DIR_PITCH);
+    check_rate("vlse32.v with a stride of 16, 64 elements", 64);
+    run_insn(-1, 1'b0, DIR_REV);
+    check_rate("vlse64.v with a stride of -8, 32 elements", 32);
 
     for (int n = 0; n < num_insns; n++) begin
       // Vary fault rate and backpressure by phase, and flush because the tables change
@@ -1028,7 +1172,10 @@ module tb_adr;
       $display("element requests %0d, merged pieces %0d, segments split by a page %0d, faults at a later field %0d",
                n_elem, n_merged, n_split, n_field_fault);
       $display("indexed accesses %0d, index EG reads %0d", n_idx_insns, n_idx_reads);
-      if (n_elem == 0 || n_split == 0 || n_field_fault == 0 || n_idx_reads == 0)
+      $display("pitched accesses %0d, reversed accesses %0d, segments crossing a line %0d, rows splitting a line %0d",
+               n_pitched, n_rev, n_line_cross, n_row_split);
+      if (n_elem == 0 || n_split == 0 || n_field_fault == 0 || n_idx_reads == 0 || n_merged == 0
+          || n_pitched == 0 || n_rev == 0 || n_line_cross == 0 || n_row_split == 0)
         $fatal(1, "element mix missed a case");
     end
     $display("%0d cycles", cycle);
