@@ -71,6 +71,9 @@ unit-tests: $(call UNIT_VECTORS,fma)
 	@mkdir -p $(BUILD)/unit
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-test-,$(UNIT_TESTS))
 
+# A second run of a unit testbench with the options given here
+UNIT_SECOND_RUN_adr := +index_vstart
+
 unit-test-%:
 	@echo "unit test: $*"
 	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -79,6 +82,12 @@ unit-test-%:
 	@$(BUILD)/unit/$*/Vtb_$* +vectors=$(call UNIT_VECTORS,$*) > $(BUILD)/unit_$*.log 2>&1 \
 	  || { tail -20 $(BUILD)/unit_$*.log; exit 1; }
 	@grep PASS $(BUILD)/unit_$*.log | tail -1
+	@if [ -n "$(UNIT_SECOND_RUN_$*)" ]; then \
+	  echo "unit test: $* $(UNIT_SECOND_RUN_$*)"; \
+	  $(BUILD)/unit/$*/Vtb_$* +seed=2 $(UNIT_SECOND_RUN_$*) > $(BUILD)/unit_$*_second.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit_$*_second.log; exit 1; }; \
+	  grep PASS $(BUILD)/unit_$*_second.log || exit 1; \
+	fi
 
 # Python packages of the checks, in a venv of the build folder
 PYTHON_VENV := $(BUILD)/venv

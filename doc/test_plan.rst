@@ -111,28 +111,41 @@ within one load as well.
 
 The address check testbench mixes strided accesses, ordered and unordered
 indexed accesses, and unit-stride, strided, indexed and fault-only-first
-segments into half of its random instructions. It expects one piece per
-field in element order, accepts a request that joins consecutive pieces of
-one line whose bytes do not overlap, and accepts the end of an instruction
-either on its last piece or on an empty request after it. Every field of a
-segment is checked before any piece of it, so a fault at a later field
-sends nothing of that segment. The destination offset of these requests is
-not checked, because the specification leaves its encoding to the unit.
+segments into half of its random instructions. Its strides include zero,
+one element, minus one element, the pitched strides of nf to 8 elements,
+page-sized and random ones, and its index patterns include contiguous
+segments. Its reference builds one piece per segment and line, with the
+line, byte enables, ``dst_off``, pitch and reversal flag of the line request
+contract, and the checker joins consecutive pieces that the merge rule
+allows (one virtual line, one ``dst_off``, one row when pitched, one beat
+when reversed). For an unmasked strided or unit-stride walk, which has no
+gaps, it requires every such join and ``last`` on the final piece. Otherwise
+it accepts a request that joins some of them, and the end of the
+instruction on the last piece or on an empty request after it. A fault
+always ends with an empty request. Every field of a segment is checked
+before any piece of it, so a fault at a later field sends nothing of that
+segment.
+
+Directed runs measure the outcome latency of an aligned vle32.v at m8,
+vlseg4e16.v (32 segments), vlseg3e8.v (85 segments, two of them crossing a
+line), vlse32.v with a stride of 16 (pitched) and vlse64.v with a stride of
+-8 (reversed). Each must finish within 8 cycles of one cycle per segment
+plus one per line crossing.
 
 For indexed accesses the testbench plays the scoreboard and the register
 file. Each EG of the index group is ready after a random delay, a read is
 granted in seven cycles of ten and its data arrives in the next cycle. The
 unit must check an index EG, and see it ready, before it reads it, must
 stay within the index group, and must never read an EG below the index
-progress it has reported. The run fails when no segment is split by a page,
-no later field faults or no index EG is read. ``+unit_only`` leaves out the
-new accesses.
+progress it has reported. The run fails when no segment is split by a page
+or crosses a line, no later field faults, no index EG is read, nothing is
+merged, or no pitched access, reversed access or row split of a line is
+drawn. ``+unit_only`` leaves out the new accesses.
 
 ``+index_vstart`` adds indexed accesses with vl = 0 and a vstart past the
 index group, which the dispatch unit never sends to the address check.
-An earlier address check read an index EG outside the group for them (for
-example ``Vtb_adr +seed=3 +index_vstart``). Seeds 1 to 6 pass now, but
-``make test`` still leaves this option out.
+An earlier address check read an index EG outside the group for them.
+``make test`` runs the testbench a second time, at seed 2, with this option.
 
 Floating-point cases
 --------------------
