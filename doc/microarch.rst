@@ -1243,9 +1243,17 @@ permissions) and emits the line requests of each page one per cycle:
      - physical line address (bits 39 to 6)
    * - ``adr_req_be`` (64)
      - active bytes in the line
-   * - ``adr_req_dst_off`` (9)
-     - destination byte offset of line byte 0, modulo 512, so line byte
-       ``b`` goes to group byte ``(dst_off + b) mod 512``
+   * - ``adr_req_dst_off`` (11)
+     - destination position of image byte 0, modulo 2048, so image byte
+       ``x`` goes to position ``(dst_off + x) mod 2048``
+   * - ``adr_req_pitch`` (3)
+     - ``p - 1``, where ``p`` (1 to 8) is the element pitch of the
+       destination layout in units of the data EEW, the same for every
+       request of one instruction
+   * - ``adr_req_rev``
+     - the request lies in one aligned 16-byte beat, and its image is that
+       beat with its EEW-sized chunks exchanged end for end (only with
+       ``p`` = 1 and nf = 1)
    * - ``adr_req_last``
      - the last request of the instruction
 
@@ -1273,13 +1281,13 @@ Address check details:
   combinationally on the target's request ready.
 
 Element mode. Strided, indexed and segment accesses (every addressing mode
-with nf above 1) are walked by ``kdy_adr_elem`` one element per cycle, in
+with nf above 1) are walked by ``kdy_adr_elem`` one segment per cycle, in
 five registered stages:
 
-* The walk steps through elements 0 to vl - 1 and passes on the active
+* The walk steps through segments 0 to vl - 1 and passes on the active
   ones (from vstart, v0 bit set when masked). A strided or unit-stride
   segment address is kept in an accumulator that adds the stride every
-  element, so a restart from vstart walks the skipped elements at one per
+  segment, so a restart from vstart walks the skipped segments at one per
   cycle. An indexed address is the base plus the index element, taken from
   a two-EG queue that reads the index group in order through read port 4
   and check port 9, from the EG of vstart on. Index source progress is
@@ -1292,21 +1300,51 @@ five registered stages:
   with the walker on a miss, and checks alignment and permissions in the
   order of the unit-stride path. When the segment crosses a page, it then
   checks the next page, so a crossing segment takes two cycles.
-* The emit stage sends one request per field, with the field's bytes
-  enabled and ``dst_off`` placing them at element ``i`` of field ``f``.
-  With nf = 1 it coalesces. An element that passes the check while the
-  stage holds an element of the same virtual line with the same
-  ``dst_off`` (a stride of EEW, or indices stepping by EEW) is merged into
-  the held request instead of taking the stage. The held request leaves as
-  soon as the output register is free and no merge happens in that cycle,
-  so a line coalesces while its elements arrive one per cycle and a gap in
-  the walk sends what has been merged so far. Elements with one
-  ``dst_off`` never share a byte, and a line lies in one page.
+* The emit stage sends one request per segment and line, so a segment
+  (nf x EEW contiguous bytes) is one request, or two when it crosses a
+  line. The second piece follows in the next cycle.
 
-The last field of the walk carries ``last``. A walk that ends on inactive
-elements, or with a fault, closes with an empty request. The ports of the
-unit-stride path serve both modes, and the micro-TLB and walker port are
-shared.
+Each request places its bytes in the destination layout of the load and
+store units. With a pitch ``p`` of 1 the layout is linear, and element
+``i`` lies at ``i`` x EEW. With ``p`` above 1 the layout is row space:
+segment ``i = r x E + k``, where ``E`` = 16 / EEW, starts at
+``r`` x 128 + ``k`` x ``p`` x EEW, and its field ``f`` follows at ``f`` x
+EEW. The walk keeps ``k`` x ``p`` x EEW in a column register that adds
+``p`` x EEW per segment and restarts at every row, so no multiplier is
+needed. The pitch is chosen once, when the instruction is accepted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Pitch ``p``
+   * - unit-stride segment
+     - nf
+   * - strided, stride ``q`` x EEW with ``q`` from nf to 8 and at least 2
+     - ``q``
+   * - any other strided, and indexed
+     - nf
+   * - strided, nf = 1, stride -EEW
+     - 1, with ``adr_req_rev`` set
+
+The stride test takes bits 6 to 0 of the stride shifted right by the EEW,
+and compares bits 63 to 7 with zero, so no divider is needed.
+
+A checked segment joins the held request instead of taking the stage when
+it lies in the held request's virtual line, in the same row when ``p`` is
+above 1, and has the same ``dst_off``. Segments with one ``dst_off`` never
+share a byte. A reversed access needs no beat compare, because elements of
+two beats of one line differ in ``dst_off`` by 32 per beat. The held request
+waits while a candidate looks up its page or walks, and leaves as soon as
+the output register is free and no candidate joins it. An unmasked strided
+or unit-stride walk therefore merges every segment that the rule allows,
+while a gap in a masked or indexed walk sends what has been merged so far.
+
+The last request of the walk carries ``last``. A walk that ends on inactive
+elements closes with an empty request when the held request has already
+left, and a walk that ends with a fault always closes with one, after the
+held request. The ports of the unit-stride path serve both modes, and the
+micro-TLB and walker port are shared.
 
 Load and store units record their hazards when they accept a request, so a
 request never waits for a younger one:
