@@ -1375,21 +1375,60 @@ byte enable low.
 
 Store unit. ``kdy_stu`` holds the four-entry instruction queue and the
 16-entry store table, allocated in order at request acceptance and freed in
-order on B. It reads the data EGs of each entry through read port 3 and
-check port 6, builds the line's beats, and issues one AW burst over the
-beats that carry an active byte, with strobes on exactly the active bytes.
-It also holds the query port.
+order on B. A gather stage takes one entry at a time, reads its data EGs
+through read port 3 and check port 6, and builds the line's beats in a
+64-byte line buffer. The emit stage then issues one AW burst over the beats
+that carry an active byte, with strobes on exactly the active bytes. The
+unit also holds the query port.
+
+The instruction's pitch (``adr_req_pitch``) decides how an entry is
+gathered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - EGs read
+     - Line buffer
+   * - linear (pitch 1)
+     - the EGs of the register group that hold the entry's bytes, in
+       ascending order
+     - each returned EG is rotated by ``dst_off`` bits 3 to 0 into one or
+       two beats
+   * - row (pitch 2 to 8)
+     - EG ``r`` of every field, from field nf - 1 down to field 0, where
+       ``r`` is bits 10 to 7 of the position of the entry's first byte
+     - the row image is built, then each 16-byte slice of it that the entry
+       covers is rotated in as a linear EG would be, one slice per cycle
+
+The row image (``kdy_stu_row``) is a 128-byte register. Each field EG is
+spread with the field-0 pattern (element ``k`` at byte ``(k x p) << eew``)
+while the fields already inserted move up by one element, so after field 0
+field ``f`` element ``k`` sits at ``((k x p + f) << eew)``. The spread
+depends only on p and the EEW, which are fixed for an instruction, so every
+image byte selects from at most five field bytes and no field-indexed
+crossbar is needed. Every entry rebuilds its row, even when the previous
+entry lay in the same row. A row entry takes nf read grants, one cycle for
+the last insert, and one cycle per slice (at most five).
+
+A reversed request (``adr_req_rev``) lies in one 16-byte beat. Its entry is
+gathered as a linear one in image order, and its W beat has its
+EEW-sized chunks exchanged end for end on the way out. Strobes stay in
+memory order. The first and last image bytes of every request are found
+at acceptance and kept in the table, so the gather stage does not search
+the byte enables. For a reversed request they are the mirrors of its last
+and first bytes.
 
 The store unit offers AW and W together, and its request ready is low
-while the table is full. Segment stores read their fields out of order and
-report no source progress, so their data group is released by
-``stu_done``. Each store-table entry and each LRQ entry also keeps its line
-minus one (``ldu_lrq_prev``), so that a query crossing into the next line
-is compared without an adder on the query address. Store source progress is reported in the cycle
-after each read grant. A line's last EG counts as unread, because the next
-line may read it again. The query hit also counts a request with active
-bytes that is offered in the query cycle, load or store, and ignores
-``qry_store``.
+while the table is full. Segment stores and row entries read their fields
+out of order and report no source progress, so their data group is
+released by ``stu_done``. Each store-table entry and each LRQ entry also
+keeps its line minus one (``ldu_lrq_prev``), so that a query crossing into
+the next line is compared without an adder on the query address. Store
+source progress is reported in the cycle after each read grant. A line's
+last EG counts as unread, because the next line may read it again. The
+query hit also counts a request with active bytes that is offered in the
+query cycle, load or store, and ignores ``qry_store``.
 
 AXI master. ``kdy_axi`` gives each AR burst the next free reorder-buffer
 slot (its AXI ID) and writes each R beat into row ``4 x slot + beat``. It

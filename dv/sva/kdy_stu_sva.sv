@@ -24,6 +24,16 @@ module kdy_stu_sva (
     input logic         stu_rd_gnt_i,
     input logic         axi_b_done_i,
     input logic         req_alloc,
+    input logic [ 63:0] req_be,
+    input logic [ 10:0] req_first_pos,
+    input logic [ 10:0] req_final_pos,
+    input logic [  2:0] req_pitch,
+    input logic         req_rev,
+    input logic         gat_valid,
+    input logic         gat_row,
+    input logic         gat_read_done,
+    input logic         gat_fill,
+    input logic         gat_built,
     input logic         gat_load,
     input logic [  4:0] gat_pend,
     input logic         gat_move,
@@ -72,6 +82,22 @@ module kdy_stu_sva (
   emit_free :
   assert property (gat_move |-> !emt_busy || emt_sent);
 
+  // Line requests
+  rev_one_beat :
+  assert property (req_alloc && req_rev |-> req_pitch == 3'd0 && $onehot(
+      {|req_be[48+:16], |req_be[32+:16], |req_be[16+:16], |req_be[0+:16]}
+  ));
+  row_one_row :
+  assert property (req_alloc && req_pitch != 3'd0 |-> req_first_pos[10:7] == req_final_pos[10:7]);
+
+  // Row image
+  fill_after_reads :
+  assert property (gat_fill |-> gat_valid && gat_row && gat_read_done && !gat_built);
+  built_after_fill :
+  assert property (gat_built |-> gat_valid && gat_row && !gat_fill);
+  no_read_while_filling :
+  assert property (gat_fill || gat_built |-> !stu_chk_valid_o);
+
   // Writes
   w_after_hazard :
   assert property (stu_w_valid_o |-> !w_wait);
@@ -110,6 +136,16 @@ bind kdy_stu kdy_stu_sva u_stu_sva (
     .stu_rd_gnt_i   (stu_rd_gnt_i),
     .axi_b_done_i   (axi_b_done_i),
     .req_alloc      (req_alloc),
+    .req_be         (adr_req_be_i),
+    .req_first_pos  (adr_req_dst_off_i + {5'd0, req_first}),
+    .req_final_pos  (adr_req_dst_off_i + {5'd0, req_final}),
+    .req_pitch      (adr_req_pitch_i),
+    .req_rev        (adr_req_rev_i),
+    .gat_valid      (gat_valid_q),
+    .gat_row        (gat_row_q),
+    .gat_read_done  (gat_read_done_q),
+    .gat_fill       (gat_fill_q),
+    .gat_built      (gat_built_q),
     .gat_load       (gat_load),
     .gat_pend       (gat_pend_q),
     .gat_move       (gat_move),

@@ -14,6 +14,8 @@ module kdy_stu (
     adr_req_line_i,
     adr_req_be_i,
     adr_req_dst_off_i,
+    adr_req_pitch_i,
+    adr_req_rev_i,
     adr_req_last_i,
     ldu_lrq_valid_i,
     ldu_lrq_gen_i,
@@ -77,7 +79,9 @@ module kdy_stu (
   input wire [KDY_IFT_ID_W-1:0] adr_req_id_i;
   input wire [KDY_LINE_W-1:0] adr_req_line_i;
   input wire [KDY_LINE_BYTES-1:0] adr_req_be_i;
-  input wire [8:0] adr_req_dst_off_i;
+  input wire [KDY_DOFF_W-1:0] adr_req_dst_off_i;
+  input wire [KDY_PITCH_W-1:0] adr_req_pitch_i;
+  input wire adr_req_rev_i;
   input wire adr_req_last_i;
   input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_valid_i;
   input wire [KDY_LRQ_DEPTH-1:0] ldu_lrq_gen_i;
@@ -126,6 +130,8 @@ module kdy_stu (
   localparam STT_N = KDY_STT_DEPTH;
   localparam STT_W = KDY_STT_IDX_W;
   localparam LINE_W = KDY_LINE_W;
+  localparam OFF_W = KDY_DOFF_W;
+  localparam VEG_W = KDY_DOFF_W - 4;
 
 
   // Lowest and highest set bit of a line mask
@@ -156,21 +162,43 @@ module kdy_stu (
   endfunction
 
   genvar gi;
-  integer                i;
-  integer                j;
+  integer i;
+  integer j;
 
   // Instruction queue
-  reg     [IQ_DEPTH-1:0] iq_valid_q;
-  reg     [IQ_DEPTH-1:0] iq_last_q;
-  reg     [    IQ_W-1:0] iq_tail_q;
-  reg     [    IQ_W-1:0] iq_req_q;
-  reg     [    IQ_W-1:0] iq_head_q;
-  reg     [         3:0] iq_id_q                                             [0:IQ_DEPTH-1];
-  reg     [         5:0] iq_base_q                                           [0:IQ_DEPTH-1];
-  reg     [IQ_DEPTH-1:0] iq_priv_q;
-  reg     [IQ_DEPTH-1:0] iq_seg_q;
+  reg [IQ_DEPTH-1:0] iq_valid_q;
+  reg [IQ_DEPTH-1:0] iq_last_q;
+  reg [IQ_W-1:0] iq_tail_q;
+  reg [IQ_W-1:0] iq_req_q;
+  reg [IQ_W-1:0] iq_head_q;
+  reg [3:0] iq_id_q[0:IQ_DEPTH-1];
+  reg [5:0] iq_base_q[0:IQ_DEPTH-1];
+  reg [IQ_DEPTH-1:0] iq_priv_q;
+  reg [IQ_DEPTH-1:0] iq_seg_q;
+  reg [1:0] iq_eew_q[0:IQ_DEPTH-1];
+  reg [2:0] iq_nf_q[0:IQ_DEPTH-1];
+  reg [1:0] iq_fshift_q[0:IQ_DEPTH-1];
+  reg [5:0] iq_top_q[0:IQ_DEPTH-1];
+  reg [KDY_PITCH_W-1:0] iq_pitch_q[0:IQ_DEPTH-1];
 
-  wire                   iss_fire = seq_stu_valid_i & ~iq_valid_q[iq_tail_q];
+  // Decode the issue bus, taking SEW as the data width of indexed stores
+  wire [2:0] iss_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
+  wire [2:0] iss_nf = dsp_iss_bus_i[KDY_ISS_MEM_NF+:3];
+  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
+  wire [2:0] iss_lmul = dsp_iss_bus_i[KDY_ISS_LMUL+:3];
+  wire [5:0] iss_base = dsp_iss_bus_i[KDY_ISS_S3_BASE+:6];
+  wire iss_index = (iss_mode == KDY_MEM_IDX_UNO) || (iss_mode == KDY_MEM_IDX_ORD);
+  wire [1:0] iss_eew = iss_index ? iss_sew : dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
+  wire iss_seg = (iss_nf != 3'd0) && (iss_mode != KDY_MEM_WHOLE);
+
+  // Size one field in EGs, EMUL carried as log2 + 3
+  wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
+  wire [3:0] iss_emul_bias = iss_lmul_bias + {2'd0, iss_eew} - {2'd0, iss_sew};
+  wire [3:0] iss_data_bias = iss_index ? iss_lmul_bias : iss_emul_bias;
+  wire [3:0] iss_fshift = (iss_data_bias > 4'd3) ? iss_data_bias - 4'd3 : 4'd0;
+  wire [5:0] iss_top = iss_base + ({3'd0, iss_nf} << (iss_fshift[1:0] + 2'd1));
+
+  wire iss_fire = seq_stu_valid_i & ~iq_valid_q[iq_tail_q];
 
   assign stu_room_o = ~iq_valid_q[iq_tail_q];
 
@@ -181,7 +209,10 @@ module kdy_stu (
   reg [LINE_W-1:0] stt_line_q     [0:STT_N-1];
   reg [LINE_W-1:0] stt_prev_q     [0:STT_N-1];
   reg [      63:0] stt_be_q       [0:STT_N-1];
-  reg [       8:0] stt_off_q      [0:STT_N-1];
+  reg [ OFF_W-1:0] stt_off_q      [0:STT_N-1];
+  reg [       5:0] stt_first_q    [0:STT_N-1];
+  reg [       5:0] stt_final_q    [0:STT_N-1];
+  reg [ STT_N-1:0] stt_rev_q;
   reg [  IQ_W-1:0] stt_slot_q     [0:STT_N-1];
   reg [ STT_N-1:0] stt_wait_q;
   reg [ STT_W-1:0] stt_wait_idx_q [0:STT_N-1];
@@ -206,6 +237,14 @@ module kdy_stu (
   wire req_fire = adr_req_valid_i & adr_req_store_i & stu_req_ready_o;
   wire req_alloc = req_fire & (|adr_req_be_i);
 
+  // Find the first and last image byte of the request. A reversed request
+  // lies in one beat and holds whole elements, so its image bytes run from
+  // the mirror of its highest byte to the mirror of its lowest.
+  wire [5:0] req_lowest = lowest64(adr_req_be_i);
+  wire [5:0] req_highest = highest64(adr_req_be_i);
+  wire [5:0] req_first = adr_req_rev_i ? {req_lowest[5:4], ~req_highest[3:0]} : req_lowest;
+  wire [5:0] req_final = adr_req_rev_i ? {req_lowest[5:4], ~req_lowest[3:0]} : req_highest;
+
   // Match loads of the same line that still wait for data
   reg [STT_N-1:0] ld_match;
   always @* begin
@@ -214,7 +253,7 @@ module kdy_stu (
     end
   end
 
-  wire [  STT_W-1:0] lrq_tail;
+  wire [STT_W-1:0] lrq_tail;
   wire [  STT_W:0] ld_hit;
 
   kdy_lsu_gen_tail #(
@@ -235,7 +274,7 @@ module kdy_stu (
   );
 
   // Release waits whose load was freed or reused
-  reg  [STT_N-1:0] wait_next;
+  reg [STT_N-1:0] wait_next;
   always @* begin
     for (i = 0; i < STT_N; i = i + 1) begin
       wait_next[i] = stt_wait_q[i] & ldu_lrq_valid_i[stt_wait_idx_q[i]] &
@@ -244,65 +283,95 @@ module kdy_stu (
   end
 
   // Gather stage
-  reg               gat_valid_q;
-  reg  [ STT_W-1:0] gat_ptr_q;
-  reg  [   STT_W:0] gat_pend_q;
-  reg  [ STT_W-1:0] gat_idx_q;
-  reg  [LINE_W-1:0] gat_line_q;
-  reg  [      63:0] gat_be_q;
-  reg  [       8:0] gat_off_q;
-  reg  [       3:0] gat_id_q;
-  reg  [       5:0] gat_base_q;
-  reg               gat_priv_q;
-  reg               gat_seg_q;
-  reg  [       4:0] gat_eg_q;
-  reg  [       4:0] gat_eg_last_q;
-  reg               gat_read_done_q;
-  reg               gat_data_q;
-  reg  [       4:0] gat_data_eg_q;
-  reg  [     511:0] gat_buf_q;
+  reg gat_valid_q;
+  reg [STT_W-1:0] gat_ptr_q;
+  reg [STT_W:0] gat_pend_q;
+  reg [STT_W-1:0] gat_idx_q;
+  reg [LINE_W-1:0] gat_line_q;
+  reg [63:0] gat_be_q;
+  reg [OFF_W-1:0] gat_off_q;
+  reg [3:0] gat_id_q;
+  reg gat_priv_q;
+  reg gat_row_q;
+  reg gat_quiet_q;
+  reg gat_rev_q;
+  reg [1:0] gat_eew_q;
+  reg [KDY_PITCH_W-1:0] gat_pitch_q;
+  reg [1:0] gat_fshift_q;
+  reg [2:0] gat_field_q;
+  reg [5:0] gat_rd_eg_q;
+  reg [VEG_W-1:0] gat_eg_q;
+  reg [VEG_W-1:0] gat_eg_last_q;
+  reg gat_read_done_q;
+  reg gat_data_q;
+  reg [VEG_W-1:0] gat_data_eg_q;
+  reg gat_fill_q;
+  reg gat_built_q;
+  reg [511:0] gat_buf_q;
 
-  wire [      63:0] load_be = stt_be_q[gat_ptr_q];
-  wire [       8:0] load_off = stt_off_q[gat_ptr_q];
-  wire [       5:0] load_first = lowest64(load_be);
-  wire [       5:0] load_final = highest64(load_be);
-  wire [       8:0] load_first_byte = load_off + {3'd0, load_first};
-  wire [       8:0] load_final_byte = load_off + {3'd0, load_final};
-  wire              gat_move;
-  wire              gat_load = (~gat_valid_q | gat_move) & (gat_pend_q != 0);
+  wire [IQ_W-1:0] load_slot = stt_slot_q[gat_ptr_q];
+  wire [OFF_W-1:0] load_off = stt_off_q[gat_ptr_q];
+  wire [OFF_W-1:0] load_first_pos = load_off + {{(OFF_W - 6) {1'b0}}, stt_first_q[gat_ptr_q]};
+  wire [OFF_W-1:0] load_final_pos = load_off + {{(OFF_W - 6) {1'b0}}, stt_final_q[gat_ptr_q]};
+  wire load_row = iq_pitch_q[load_slot] != {KDY_PITCH_W{1'b0}};
+  wire [       5:0] load_rd_eg = load_row ? iq_top_q[load_slot] + {2'd0, load_first_pos[OFF_W-1:7]} :
+                                            iq_base_q[load_slot] + load_first_pos[9:4];
+  wire gat_move;
+  wire gat_load = (~gat_valid_q | gat_move) & (gat_pend_q != 0);
 
-  // Read source EGs in order
+  // Read source EGs, in order for linear entries and from the last field down in a row
   assign stu_chk_valid_o = gat_valid_q & ~gat_read_done_q;
   assign stu_chk_id_o    = gat_id_q;
-  assign stu_chk_eg_o    = gat_base_q + {1'b0, gat_eg_q};
+  assign stu_chk_eg_o    = gat_rd_eg_q;
   assign stu_chk_write_o = 1'b0;
   assign stu_rd_req_o    = stu_chk_valid_o & stu_chk_ok_i;
   assign stu_rd_eg_o     = stu_chk_eg_o;
 
   wire rd_fire = stu_rd_req_o & stu_rd_gnt_i;
+  wire rd_final = gat_row_q ? (gat_field_q == 3'd0) : (gat_eg_q == gat_eg_last_q);
+  wire [5:0] field_egs = 6'd2 << gat_fshift_q;
 
-  // Rotate a returned EG into the line's beats
+  // Build the row image, then hand its slices on one per cycle
+  wire [127:0] row_slice;
+  wire fill_start = gat_valid_q & gat_row_q & gat_read_done_q & gat_data_q;
+  wire fill_final = gat_fill_q & (gat_eg_q == gat_eg_last_q);
+
+  kdy_stu_row u_row (
+      .clk_i       (clk_i),
+      .row_insert_i(gat_data_q & gat_row_q),
+      .row_pitch_i (gat_pitch_q),
+      .row_eew_i   (gat_eew_q),
+      .row_field_i (stu_rd_data_i),
+      .row_slice_i (gat_eg_q[2:0]),
+      .row_slice_o (row_slice)
+  );
+
+  // Rotate a returned EG or an image slice into the line's beats
+  wire rot_valid = gat_row_q ? gat_fill_q : gat_data_q;
+  wire [127:0] rot_data = gat_row_q ? row_slice : stu_rd_data_i;
+  wire [VEG_W-1:0] rot_eg = gat_row_q ? gat_eg_q : gat_data_eg_q;
   wire [3:0] gat_shift = gat_off_q[3:0];
-  wire [255:0] rd_twice = {stu_rd_data_i, stu_rd_data_i} >> {gat_shift, 3'd0};
+  wire [255:0] rd_twice = {rot_data, rot_data} >> {gat_shift, 3'd0};
   wire [127:0] rd_rot = rd_twice[127:0];
   wire [15:0] rd_low_mask = 16'hffff >> gat_shift;
-  wire [4:0] rd_beat = gat_data_eg_q - gat_off_q[8:4];
+  wire [VEG_W-1:0] rd_beat = rot_eg - gat_off_q[OFF_W-1:4];
   reg [511:0] gat_buf_next;
   always @* begin
     gat_buf_next = gat_buf_q;
     for (i = 0; i < 4; i = i + 1) begin
       for (j = 0; j < 16; j = j + 1) begin
-        if ((rd_beat == i[4:0] && rd_low_mask[j]) || (rd_beat == i[4:0] + 5'd1 && !rd_low_mask[j])) begin
+        if ((rd_beat == i[VEG_W-1:0] && rd_low_mask[j]) ||
+            (rd_beat == i[VEG_W-1:0] + 1'b1 && !rd_low_mask[j])) begin
           gat_buf_next[(i*16+j)*8+:8] = rd_rot[j*8+:8];
         end
       end
     end
   end
 
-  // The last EG is still in flight when the line moves on, so the move takes
-  // the merged buffer rather than the registered one.
-  wire gat_complete = gat_valid_q & gat_read_done_q;
-  wire [511:0] gat_buf_final = gat_data_q ? gat_buf_next : gat_buf_q;
+  // The last EG or slice is still in flight when the line moves on, so the
+  // move takes the merged buffer rather than the registered one.
+  wire gat_complete = gat_valid_q & gat_read_done_q & (~gat_row_q | gat_built_q | fill_final);
+  wire [511:0] gat_buf_final = rot_valid ? gat_buf_next : gat_buf_q;
 
   // Emit stage
   reg emt_valid_q;
@@ -315,6 +384,8 @@ module kdy_stu (
   reg [1:0] emt_final_q;
   reg emt_aw_done_q;
   reg emt_w_done_q;
+  reg emt_rev_q;
+  reg [1:0] emt_eew_q;
   reg [511:0] emt_buf_q;
 
   wire emt_go = emt_valid_q & ~stt_wait_q[emt_idx_q];
@@ -324,8 +395,20 @@ module kdy_stu (
   wire emt_sent = emt_valid_q & (emt_aw_done_q | aw_fire) & (emt_w_done_q | w_last_fire);
   assign gat_move = gat_complete & (~emt_valid_q | emt_sent);
 
-  wire [5:0] gat_first_byte = lowest64(gat_be_q);
-  wire [5:0] gat_final_byte = highest64(gat_be_q);
+  wire [  5:0] gat_first_byte = lowest64(gat_be_q);
+  wire [  5:0] gat_final_byte = highest64(gat_be_q);
+
+  // Exchange the elements of a reversed beat end for end
+  wire [127:0] emt_beat_data = emt_buf_q[emt_beat_q*128+:128];
+  wire [  3:0] emt_elem_mask = (4'd1 << emt_eew_q) - 4'd1;
+  reg  [127:0] emt_beat_reversed;
+  reg  [  3:0] emt_mirror;
+  always @* begin
+    for (i = 0; i < 16; i = i + 1) begin
+      emt_mirror = ((4'd15 - i[3:0]) & ~emt_elem_mask) | (i[3:0] & emt_elem_mask);
+      emt_beat_reversed[i*8+:8] = emt_beat_data[emt_mirror*8+:8];
+    end
+  end
 
   // Offer AW and W together, which AXI allows, instead of holding W for AW
   assign stu_aw_valid_o = emt_go & ~emt_aw_done_q;
@@ -333,7 +416,7 @@ module kdy_stu (
   assign stu_aw_len_o   = emt_final_q - emt_first_q;
   assign stu_aw_prot_o  = {1'b0, 1'b1, emt_priv_q};
   assign stu_w_valid_o  = emt_go & ~emt_w_done_q;
-  assign stu_w_data_o   = emt_buf_q[emt_beat_q*128+:128];
+  assign stu_w_data_o   = emt_rev_q ? emt_beat_reversed : emt_beat_data;
   assign stu_w_strb_o   = emt_be_q[emt_beat_q*16+:16];
   assign stu_w_last_o   = emt_beat_q == emt_final_q;
 
@@ -411,6 +494,8 @@ module kdy_stu (
       gat_pend_q      <= {(STT_W + 1) {1'b0}};
       gat_read_done_q <= 1'b0;
       gat_data_q      <= 1'b0;
+      gat_fill_q      <= 1'b0;
+      gat_built_q     <= 1'b0;
       emt_valid_q     <= 1'b0;
       emt_aw_done_q   <= 1'b0;
       emt_w_done_q    <= 1'b0;
@@ -460,10 +545,22 @@ module kdy_stu (
       end
 
       // Step through the source EGs
-      if (rd_fire && gat_eg_q == gat_eg_last_q) begin
+      if (rd_fire && rd_final) begin
         gat_read_done_q <= 1'b1;
       end
       gat_data_q <= rd_fire;
+
+      // Pass the row image on once its field 0 is in
+      if (fill_start) begin
+        gat_fill_q <= 1'b1;
+      end else if (fill_final) begin
+        gat_fill_q  <= 1'b0;
+        gat_built_q <= 1'b1;
+      end
+      if (gat_move || gat_load) begin
+        gat_fill_q  <= 1'b0;
+        gat_built_q <= 1'b0;
+      end
 
       // Hand the line to the emit stage
       if (gat_move) begin
@@ -487,8 +584,8 @@ module kdy_stu (
         stt_sent_q[emt_idx_q] <= 1'b1;
       end
 
-      // Report source progress, except for segments, which read their fields out of order
-      upd_valid_q  <= rd_fire & ~gat_seg_q;
+      // Report source progress, except for segments and rows, which read out of order
+      upd_valid_q  <= rd_fire & ~gat_quiet_q;
 
       // Retire the oldest instruction
       done_valid_q <= head_finish;
@@ -506,11 +603,19 @@ module kdy_stu (
   // Datapath state
   always @(posedge clk_i) begin
     if (iss_fire) begin
-      iq_id_q[iq_tail_q]   <= seq_iss_id_i;
-      iq_base_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_S3_BASE+:6];
+      iq_id_q[iq_tail_q] <= seq_iss_id_i;
+      iq_base_q[iq_tail_q] <= iss_base;
       iq_priv_q[iq_tail_q] <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
-      iq_seg_q[iq_tail_q]  <= (dsp_iss_bus_i[KDY_ISS_MEM_NF+:3] != 3'd0) &&
-                              (dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3] != KDY_MEM_WHOLE);
+      iq_seg_q[iq_tail_q] <= iss_seg;
+      iq_eew_q[iq_tail_q] <= iss_eew;
+      iq_nf_q[iq_tail_q] <= iss_nf;
+      iq_fshift_q[iq_tail_q] <= iss_fshift[1:0];
+      iq_top_q[iq_tail_q] <= iss_top;
+    end
+
+    // Take the pitch from the requests with active bytes, which all carry the same one
+    if (req_alloc) begin
+      iq_pitch_q[iq_req_q] <= adr_req_pitch_i;
     end
 
     if (req_alloc) begin
@@ -518,6 +623,9 @@ module kdy_stu (
       stt_prev_q[stt_tail_q]     <= adr_req_line_i - 1'b1;
       stt_be_q[stt_tail_q]       <= adr_req_be_i;
       stt_off_q[stt_tail_q]      <= adr_req_dst_off_i;
+      stt_first_q[stt_tail_q]    <= req_first;
+      stt_final_q[stt_tail_q]    <= req_final;
+      stt_rev_q[stt_tail_q]      <= adr_req_rev_i;
       stt_slot_q[stt_tail_q]     <= iq_req_q;
       stt_wait_idx_q[stt_tail_q] <= ld_hit[STT_W-1:0];
     end
@@ -525,26 +633,42 @@ module kdy_stu (
     if (gat_load) begin
       gat_idx_q     <= gat_ptr_q;
       gat_line_q    <= stt_line_q[gat_ptr_q];
-      gat_be_q      <= load_be;
+      gat_be_q      <= stt_be_q[gat_ptr_q];
       gat_off_q     <= load_off;
-      gat_id_q      <= iq_id_q[stt_slot_q[gat_ptr_q]];
-      gat_base_q    <= iq_base_q[stt_slot_q[gat_ptr_q]];
-      gat_priv_q    <= iq_priv_q[stt_slot_q[gat_ptr_q]];
-      gat_seg_q     <= iq_seg_q[stt_slot_q[gat_ptr_q]];
-      gat_eg_q      <= load_first_byte[8:4];
-      gat_eg_last_q <= load_final_byte[8:4];
-    end else if (rd_fire && gat_eg_q != gat_eg_last_q) begin
-      gat_eg_q <= gat_eg_q + 5'd1;
+      gat_id_q      <= iq_id_q[load_slot];
+      gat_priv_q    <= iq_priv_q[load_slot];
+      gat_row_q     <= load_row;
+      gat_quiet_q   <= load_row | iq_seg_q[load_slot];
+      gat_rev_q     <= stt_rev_q[gat_ptr_q];
+      gat_eew_q     <= iq_eew_q[load_slot];
+      gat_pitch_q   <= iq_pitch_q[load_slot];
+      gat_fshift_q  <= iq_fshift_q[load_slot];
+      gat_field_q   <= iq_nf_q[load_slot];
+      gat_rd_eg_q   <= load_rd_eg;
+      gat_eg_q      <= load_first_pos[OFF_W-1:4];
+      gat_eg_last_q <= load_final_pos[OFF_W-1:4];
+    end else begin
+      // Step linear reads up by one EG and row reads down by one field
+      if (rd_fire && !rd_final) begin
+        gat_rd_eg_q <= gat_row_q ? gat_rd_eg_q - field_egs : gat_rd_eg_q + 6'd1;
+        gat_field_q <= gat_field_q - 3'd1;
+        if (!gat_row_q) begin
+          gat_eg_q <= gat_eg_q + 1'b1;
+        end
+      end
+      if (gat_fill_q && !fill_final) begin
+        gat_eg_q <= gat_eg_q + 1'b1;
+      end
     end
 
     // Keep the line's last EG counted as unread, because the next line can start in it
     if (rd_fire) begin
       gat_data_eg_q <= gat_eg_q;
       upd_id_q      <= gat_id_q;
-      upd_prog_q    <= (gat_eg_q == gat_eg_last_q) ? gat_eg_q : gat_eg_q + 5'd1;
+      upd_prog_q    <= (gat_eg_q == gat_eg_last_q) ? gat_eg_q[4:0] : gat_eg_q[4:0] + 5'd1;
     end
 
-    if (gat_data_q) begin
+    if (rot_valid) begin
       gat_buf_q <= gat_buf_next;
     end
 
@@ -555,6 +679,8 @@ module kdy_stu (
       emt_priv_q  <= gat_priv_q;
       emt_first_q <= gat_first_byte[5:4];
       emt_final_q <= gat_final_byte[5:4];
+      emt_rev_q   <= gat_rev_q;
+      emt_eew_q   <= gat_eew_q;
       emt_buf_q   <= gat_buf_final;
     end
   end
@@ -562,8 +688,9 @@ module kdy_stu (
   // Requests arrive in instruction order, so the request ID is not needed.
   // Loads and stores query with the same rule.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, qry_store_i, load_first_byte, load_final_byte,
-                     gat_first_byte[3:0], gat_final_byte[3:0], rd_twice[255:128], qry_end[5:0]};
+  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, qry_store_i, gat_first_byte[3:0],
+                     gat_final_byte[3:0], rd_twice[255:128], qry_end[5:0], iss_fshift[3:2],
+                     load_first_pos[3:0], load_final_pos[3:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

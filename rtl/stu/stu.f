@@ -1,1 +1,2 @@
+rtl/stu/kdy_stu_row.v
 rtl/stu/kdy_stu.v
