@@ -1395,13 +1395,105 @@ in the cycle its head entry frees, and the request takes that entry. A
 request with no enabled byte needs no entry and is accepted when the LRQ is
 full.
 
-Indexed loads use SEW as their element width. Segment loads go through the
-deinterleave buffer, one assembly EG per field. Returned fields of row
-``j`` (EG ``j`` of each field) merge into their field's EG. When a field of
-a later row arrives, or the last data of the instruction is in, row ``j`` is
-written field by field, one EG per cycle, so EG ``j`` of every field is
-written before EG ``j+1`` of any field. The load reports a row as written
-once its last field is written, so a consumer of any field chains.
+Indexed loads use SEW as their element width. The instruction's pitch
+(``adr_req_pitch``, taken from its requests) decides how returned bytes
+reach the register file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Placement
+     - Write order
+   * - linear (pitch 1)
+     - the two assembly EGs, as above
+     - ascending EGs of the group
+   * - row (pitch 2 to 8)
+     - the row image, at bits 6 to 0 of the position; bits 10 to 7 give
+       the row
+     - EG ``r`` of field 0, 1 up to nf - 1, then row ``r + 1``
+
+The row image (``kdy_ldu_row``) is a 128-byte register with one enable per
+byte. A returned transfer merges into the one or two 16-byte slices that it
+covers. When data of a later row arrives, or the last data of the
+instruction is in, the row is written field by field, one EG per cycle, so
+EG ``j`` of every field is written before EG ``j+1`` of any field. A row
+with no data is written with every byte enable low. The load reports a row
+as written once its last field is written, so a consumer of any field
+chains.
+
+The image always presents field 0, whose element ``k`` is the image element
+at ``(k x p) << eew``. After each field is written the image moves down by
+one element, which brings the next field into place. The select of each
+output byte depends only on the pitch and the EEW of the instruction, so an
+output byte chooses from at most 23 image bytes, and the decode is shared by
+its eight bits. A field costs one AND-OR level of 23 inputs after the image
+flops, and the move costs a four-way multiplexer per image bit.
+
+The image takes no transfer while it is being written out, so a row costs
+its transfers plus nf cycles. A second 128-byte image, filled while the
+first drains, would hide the nf cycles. It is left out. Its 1,152 flops
+alone take 347 µm², which is 9 % of the load unit's 3,853 µm² (both from
+``make synth-unit UNIT=kdy_ldu_row UNIT_FILES=rtl/ldu/ldu.f
+UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=3000`` and the same for ``kdy_ldu``
+with ``rtl/lsu/lsu.f``), in each of the eight units. Little is lost,
+because the address check issues one segment per cycle, so a row of
+16 / EEW segments takes 16 / EEW cycles to request and hides the write-out
+whenever 2 x nf is at most 16 / EEW. That covers every EEW 8 segment load
+and EEW 16 loads of up to four fields. Wider elements with three or more
+fields run at about half the rate that a second image would give. The top-level test ``row_rate`` (``make test``)
+measured, from the first to the last EG write of each load, against the
+fixed 24-cycle memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - EG writes
+     - Cycles
+     - EG per cycle
+   * - vlseg3e8, LMUL 2
+     - 12
+     - 56
+     - 0.21
+   * - vlseg2e8, LMUL 4
+     - 16
+     - 103
+     - 0.16
+   * - vlseg4e16, LMUL 2
+     - 16
+     - 31
+     - 0.52
+   * - vlseg4e32, LMUL 2
+     - 16
+     - 31
+     - 0.52
+   * - vlseg2e32, LMUL 4
+     - 16
+     - 37
+     - 0.43
+   * - vlseg8e64, LMUL 1
+     - 16
+     - 25
+     - 0.64
+   * - vlse32, stride 16, LMUL 4
+     - 8
+     - 49
+     - 0.16
+
+The address check's one segment per cycle holds the EEW 8 loads,
+vlseg4e16 and vlseg2e32. The row write-out holds vlseg4e32 and vlseg8e64,
+and the pitched strided load is held by its element-sized bursts, one per
+element.
+
+A reversed request (``adr_req_rev``, pitch 1) lies in one 16-byte beat.
+Each of its returned transfers has its data and lanes exchanged end for end
+in EEW-sized chunks (byte ``b`` takes byte ``b`` XOR 15, 14, 12 or 8 for EEW
+8 to 64) before the rotation. Its lowest address holds its highest
+position, so its transfers reach the assembly from the upper of its two
+EGs down. Each of them therefore names the lower EG whenever the request
+places any byte there, a flag found at acceptance, so that the lower EG is
+not written before the rest of the request is in.
 
 The youngest store-table and LRQ entries are found from the generation bits
 (``kdy_lsu_gen_tail`` and ``kdy_lsu_youngest``, shared by both units), which

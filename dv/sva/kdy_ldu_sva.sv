@@ -50,6 +50,8 @@ module kdy_ldu_sva (
     input logic         adr_req_rev_i,
     input logic         adr_req_last_i,
     input logic         row_own,
+    input logic         linear_own,
+    input logic [  6:0] win_eg,
     input logic [  3:0] win_row,
     input logic [  4:0] wb_cur,
     input logic         row_merge,
@@ -174,9 +176,13 @@ module kdy_ldu_sva (
       {|adr_req_be_i[63:48], |adr_req_be_i[47:32], |adr_req_be_i[31:16], |adr_req_be_i[15:0]}
   ));
 
-  // Row image
+  // Assembly order
+  linear_in_order :
+  assert property (linear_own |-> win_eg >= {2'd0, wb_cur});
   row_in_order :
   assert property (row_own |-> {1'b0, win_row} >= wb_cur);
+
+  // Row image
   row_merge_idle :
   assert property (row_merge |-> !row_flush);
   row_one_row :
@@ -242,6 +248,8 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .adr_req_rev_i     (adr_req_rev_i),
     .adr_req_last_i    (adr_req_last_i),
     .row_own           (row_head & win_own),
+    .linear_own        (~row_head & win_own),
+    .win_eg            (win_eg),
     .win_row           (win_row),
     .wb_cur            (wb_cur_q),
     .row_merge         (row_merge),

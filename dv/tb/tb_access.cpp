@@ -543,6 +543,58 @@ void test_segment_chain(Builder& b) {
   };
 }
 
+// Measure the register-file write rate of segment and pitched strided loads against the fixed memory
+void test_row_rate(Builder& b) {
+  struct RateCase {
+    unsigned eew;
+    unsigned lmul_code;
+    unsigned vl;
+    unsigned fields;
+    unsigned stride;
+  };
+  const RateCase cases[] = {
+      {8, 1, 64, 3, 0},  {8, 2, 128, 2, 0}, {16, 1, 32, 4, 0}, {32, 1, 16, 4, 0},
+      {32, 2, 32, 2, 0}, {64, 0, 4, 8, 0},  {32, 2, 32, 1, 16},
+  };
+  std::vector<std::pair<size_t, RateCase>> loads;
+  b.program.fixed_memory = true;
+  b.program.query_rate = 0.0;
+  uint64_t base = RATE_BASE;
+  for (const RateCase& rate_case : cases) {
+    b.set(rate_case.eew, rate_case.lmul_code, rate_case.vl);
+    b.settle_next();
+    loads.emplace_back(b.next_step(), rate_case);
+    if (rate_case.stride)
+      b.strided(false, rate_case.eew, 8, base, STRIDE_REG, rate_case.stride, false, rate_case.fields);
+    else
+      b.segment(false, rate_case.fields, rate_case.eew, 8, base, false);
+    base += 0x1000;
+  }
+
+  // Report EG writes per cycle between each load's first and last write
+  b.program.measure = [loads](const Timeline& timeline) -> std::string {
+    for (const auto& [step, rate_case] : loads) {
+      unsigned egs = rate_case.fields * std::max(1u, rate_case.vl * rate_case.eew / 128);
+      auto first = timeline.first_write.find(step);
+      auto last = timeline.last_write.find(step);
+      auto count = timeline.write_count.find(step);
+      auto dispatched = timeline.dispatch.find(step);
+      if (first == timeline.first_write.end() || last == timeline.last_write.end() ||
+          count == timeline.write_count.end() || dispatched == timeline.dispatch.end() || count->second != egs)
+        return "a load of EEW " + std::to_string(rate_case.eew) + " and " + std::to_string(rate_case.fields) +
+               " fields did not make its " + std::to_string(egs) + " register-file writes";
+      uint64_t span = last->second - first->second;
+      std::printf("[tb] row_rate: EEW %u, %u fields, stride %u: %u EG writes in %llu cycles, %.2f EG per cycle, "
+                  "first write %llu cycles after dispatch\n",
+                  rate_case.eew, rate_case.fields, rate_case.stride ? rate_case.stride : rate_case.fields * rate_case.eew / 8,
+                  egs, static_cast<unsigned long long>(span + 1),
+                  static_cast<double>(egs) / static_cast<double>(span + 1),
+                  static_cast<unsigned long long>(first->second - dispatched->second));
+    }
+    return "";
+  };
+}
+
 void test_random_access(Builder& b) {
   random_program(b, 800, false, ArithMix::NONE, true);
 }
@@ -587,6 +639,7 @@ void add_access_tests(std::map<std::string, TestBuilder>& table) {
   table["index_empty_body"] = test_index_empty_body;
   table["segment_chain"] = test_segment_chain;
   table["stride_coalesce"] = test_stride_coalesce;
+  table["row_rate"] = test_row_rate;
 }
 
 }  // namespace tb

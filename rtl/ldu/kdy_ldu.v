@@ -171,6 +171,7 @@ module kdy_ldu (
   reg [          63:0] lrq_be_q      [0:LRQ_N-1];
   reg [KDY_DOFF_W-1:0] lrq_off_q     [0:LRQ_N-1];
   reg [     LRQ_N-1:0] lrq_rev_q;
+  reg [     LRQ_N-1:0] lrq_rev_lo_q;
   reg [      IQ_W-1:0] lrq_slot_q    [0:LRQ_N-1];
   reg [     LRQ_N-1:0] lrq_st_wait_q;
   reg [     LRQ_W-1:0] lrq_st_idx_q  [0:LRQ_N-1];
@@ -245,6 +246,26 @@ module kdy_ldu (
       default: req_one = one_chunk({56'd0, req_octets});
     endcase
   end
+
+  // Note whether a reversed request places any byte in the lower of its two EGs.
+  // Its lowest address lands highest, so its transfers arrive from the top EG
+  // down, and each of them must name the lower EG to keep the assembly from
+  // writing that EG before the rest of the request is in.
+  wire [15:0] req_beat = adr_req_be_i[15:0] | adr_req_be_i[31:16] | adr_req_be_i[47:32] |
+                         adr_req_be_i[63:48];
+  wire [15:0] req_lo_lanes = 16'hffff >> adr_req_dst_off_i[3:0];
+  reg [15:0] req_image;
+  always @* begin
+    for (i = 0; i < 16; i = i + 1) begin
+      case (iq_eew_q[iq_req_q])
+        2'd0: req_image[i] = req_beat[i^15];
+        2'd1: req_image[i] = req_beat[i^14];
+        2'd2: req_image[i] = req_beat[i^12];
+        default: req_image[i] = req_beat[i^8];
+      endcase
+    end
+  end
+  wire req_rev_lo = |(req_image & req_lo_lanes);
 
   // Match older stores and loads of the same line. Within one instruction only a
   // repeated byte waits (zero stride, duplicate indices), so that two reads of a
@@ -409,7 +430,7 @@ module kdy_ldu (
 
   wire [255:0] rd_twice = {rd_data, rd_data} << {rd_base[3:0], 3'd0};
   wire [ 31:0] rd_be = {16'd0, rd_beat_lanes} << rd_base[3:0];
-  wire         rd_low_empty = ~|rd_be[15:0];
+  wire         rd_low_empty = rd_rev ? ~lrq_rev_lo_q[rd_idx] : ~|rd_be[15:0];
   wire         rd_entry_done = axi_rd_last_i & bq_last_q[bq_head_q];
   assign lrq_free_now = rd_fire & rd_entry_done;
 
@@ -495,6 +516,11 @@ module kdy_ldu (
   wire [127:0] row_field_data;
   wire [15:0] row_field_be;
 
+  // Take the layout from flops at the start of each row, to keep the head
+  // queue read off the image's move and field selects
+  reg [1:0] row_eew_q;
+  reg [KDY_PITCH_W-1:0] row_pitch_q;
+
   kdy_ldu_row u_row (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -505,8 +531,8 @@ module kdy_ldu (
       .lo_i        (win_lo),
       .hi_i        (win_hi),
       .shift_i     (row_push),
-      .eew_i       (iq_eew_q[head]),
-      .pitch_i     (iq_pitch_q[head]),
+      .eew_i       (row_eew_q),
+      .pitch_i     (row_pitch_q),
       .field_data_o(row_field_data),
       .field_be_o  (row_field_be)
   );
@@ -733,6 +759,7 @@ module kdy_ldu (
       lrq_one_q[lrq_tail_q]    <= req_one;
       lrq_off_q[lrq_tail_q]    <= adr_req_dst_off_i;
       lrq_rev_q[lrq_tail_q]    <= adr_req_rev_i;
+      lrq_rev_lo_q[lrq_tail_q] <= req_rev_lo;
       lrq_slot_q[lrq_tail_q]   <= iq_req_q;
       lrq_st_idx_q[lrq_tail_q] <= st_hit[LRQ_W-1:0];
       lrq_ld_idx_q[lrq_tail_q] <= ld_hit[LRQ_W-1:0];
@@ -796,6 +823,11 @@ module kdy_ldu (
       asm0_be_q   <= asm0_be_q | win_lo;
       asm1_data_q <= merge_bytes(asm1_data_q, win_data, win_hi);
       asm1_be_q   <= asm1_be_q | win_hi;
+    end
+
+    if (row_start) begin
+      row_eew_q   <= iq_eew_q[head];
+      row_pitch_q <= iq_pitch_q[head];
     end
 
     // Pitched loads count a row once its last field is written
