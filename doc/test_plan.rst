@@ -147,6 +147,14 @@ index group, which the dispatch unit never sends to the address check.
 An earlier address check read an index EG outside the group for them.
 ``make test`` runs the testbench a second time, at seed 2, with this option.
 
+The row image testbench (``dv/unit/ldu_row``) drives ``kdy_ldu_row`` alone.
+It fills a reference row for every EEW, pitch and field count, and then
+for 2,000 random layouts with inactive elements, sends the row as windows
+of 1 to 16 positions in random order with stray data on the lanes that are
+not enabled, and writes it out field by field. Every field byte and enable
+must match the reference, no enable may remain after the row, and a reset
+in the middle of a row must clear every enable.
+
 Floating-point cases
 --------------------
 
