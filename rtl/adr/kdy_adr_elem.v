@@ -326,20 +326,21 @@ module kdy_adr_elem (
   wire c_fault = (c_look & look_fault) | (walk_back & walk_fault);
   wire c_ok = c_look & look_pass & c_whole;
 
-  // Join the checked segment to the held request when both lie in one line and one row of a
-  // pitched access, and place their line bytes with one offset. Such segments never share a
-  // byte, and one line lies in one page. Reversed elements need no beat compare, because two
-  // beats of one line differ in offset by 32 per beat. The held request waits on a candidate
-  // that is still looking up or walking, without its lookup result, which keeps the micro-TLB
-  // out of the emit stage; a candidate that faults costs one cycle.
+  // Join the checked segment to the held request when both lie in one line and one row, and
+  // place their line bytes with one offset. Such segments never share a byte, and one line lies
+  // in one page. Reversed elements need no beat compare, because two beats of one line differ in
+  // offset by 32 per beat. The held request waits on a candidate that is still looking up or
+  // walking, without its lookup result, which keeps the micro-TLB out of the emit stage; a
+  // candidate that faults costs one cycle.
   wire c_checking = c_look | (c_state_q == CS_WREQ) | (c_state_q == CS_WRSP);
-  wire c_joins = c_checking & e_valid_q & (c_va_q[63:6] == e_vline_q) & (c_dst_q == e_dst_q) &
-      (~row_space | (c_row_q == e_row_q));
+  wire c_joins = c_checking & e_valid_q & (c_va_q[63:6] == e_vline_q) & (c_dst_q == e_dst_q) & (c_row_q == e_row_q);
   wire c_merge = c_ok & c_joins;
 
-  // Let the held request go when the output is free and nothing joins it
+  // Let the held request go when a candidate does not join it, or when the walk has ended. It
+  // waits across inactive elements, so segments that a masked gap separates still merge.
   wire o_free = ~o_valid_q | req_ready_i;
-  wire e_leave = e_valid_q & o_free & ~c_joins;
+  wire walk_empty = ~g_run_q & ~r_valid_q & ~x_valid_q & (c_state_q == CS_IDLE);
+  wire e_leave = e_valid_q & o_free & ~c_joins & ((c_state_q != CS_IDLE) | walk_empty);
   wire e_free = ~e_valid_q | e_leave;
   wire c_first = c_ok & ~c_joins & e_free;
   wire c_second = c_next & e_free;
@@ -371,8 +372,7 @@ module kdy_adr_elem (
   end
 
   // Mark the last request of the walk as last, or close with an empty request when the walk
-  // ended on inactive elements or with a fault
-  wire walk_empty = ~g_run_q & ~r_valid_q & ~x_valid_q & (c_state_q == CS_IDLE);
+  // had no active segment or ended with a fault
   wire e_final = e_leave & walk_empty & ~fault_q;
   wire e_close = e_open_q & walk_empty & ~e_valid_q & o_free;
 
@@ -582,7 +582,7 @@ module kdy_adr_elem (
       c_line_cross_q <= x_line_end[6];
       c_elem_q       <= x_elem_q;
       c_dst_q        <= x_pos_q - {{(KDY_DOFF_W - 6) {1'b0}}, x_image_off};
-      c_row_q        <= x_pos_q[KDY_DOFF_W-1:7];
+      c_row_q        <= row_space ? x_pos_q[KDY_DOFF_W-1:7] : x_pos_q[ROW_W+3:4];
     end else if (c_look & look_pass & ~c_whole) begin
       c_page_q <= c_page_q + 1'b1;
     end

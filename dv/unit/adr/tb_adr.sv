@@ -166,7 +166,6 @@ module tb_adr;
   logic        cur_store;
   logic        cur_element;
   logic        cur_indexed;
-  logic        cur_gapless;
   logic [2:0]  exp_pitch;
   logic        exp_rev;
 
@@ -482,7 +481,7 @@ module tb_adr;
           req.dst_off = 11'(pos + b - int'(va[5:0] ^ flip));
           req.pitch   = 3'(pitch - 1);
           req.rev     = rev;
-          req.row     = 4'(pos / 128);
+          req.row     = 4'((pitch == 1) ? pos / 16 : pos / 128);
           req.beat    = va[5:4];
         end
         req.be[va[5:0]] = 1'b1;
@@ -490,7 +489,7 @@ module tb_adr;
       exp_q.push_back(req);
     end
     for (int k = 1; k < exp_q.size(); k++) begin
-      if (pitch > 1 && exp_q[k].vline == exp_q[k-1].vline && exp_q[k].row != exp_q[k-1].row) n_row_split++;
+      if (exp_q[k].vline == exp_q[k-1].vline && exp_q[k].row != exp_q[k-1].row) n_row_split++;
     end
     if (!exp_fault && exp_q.size() != 0) begin
       exp_q[exp_q.size()-1].last = 1'b1;
@@ -506,7 +505,7 @@ module tb_adr;
   // Tell whether a piece may join the request that starts with another
   function automatic logic joins(input req_t head, input req_t piece);
     return piece.be != 0 && piece.vline == head.vline && piece.dst_off == head.dst_off
-           && (head.pitch == 0 || piece.row == head.row) && (!head.rev || piece.beat == head.beat)
+           && piece.row == head.row && (!head.rev || piece.beat == head.beat)
            && (piece.be & head.be) == 0;
   endfunction
 
@@ -645,30 +644,16 @@ module tb_adr;
         if (exp_q.size() == 0) $fatal(1, "request beyond the expected list");
         exp = exp_q.pop_front();
 
-        // Join the following pieces that the merge rule allows: every one of them when the walk
-        // has no gaps, otherwise those that the request carries
+        // Join every following piece that the merge rule allows
         if (cur_element && exp.be != 0) begin
           req_t head;
           head = exp;
-          while (exp_q.size() != 0 && joins(head, exp_q[0])
-                 && (cur_gapless || (exp_q[0].be & ~req_be) == 0)) begin
+          while (exp_q.size() != 0 && joins(head, exp_q[0])) begin
             exp.be   = exp.be | exp_q[0].be;
             head.be  = exp.be;
             exp.last = exp_q[0].last;
             void'(exp_q.pop_front());
             n_merged++;
-          end
-        end
-
-        // Accept the end of a masked or indexed walk on its last piece or on an empty request
-        // after it; a fault always ends with the empty request
-        if (cur_element && !cur_gapless && !exp_fault && exp.be != 0 && req_be == exp.be) begin
-          if (!exp.last && req_last && exp_q.size() == 1 && exp_q[0].be == 0) begin
-            exp.last = 1'b1;
-            void'(exp_q.pop_front());
-          end else if (exp.last && !req_last) begin
-            exp.last = 1'b0;
-            exp_q.push_front('{pitch: exp_pitch, rev: exp_rev, last: 1'b1, default: '0});
           end
         end
         if (req_pitch != exp_pitch || req_rev != exp_rev) begin
@@ -985,7 +970,6 @@ module tb_adr;
     cur_store   = store;
     cur_element = element;
     cur_indexed = indexed;
-    cur_gapless = element && !cur_masked && !indexed;
     cur_id      = 4'($urandom);
     if (element)
       model_element(mode, store, eew_bytes, fields, stride, vstart, vl, cur_masked, cur_v0, base, xlate,
