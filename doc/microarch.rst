@@ -1331,19 +1331,19 @@ The stride test takes bits 6 to 0 of the stride shifted right by the EEW,
 and compares bits 63 to 7 with zero, so no divider is needed.
 
 A checked segment joins the held request instead of taking the stage when
-it lies in the held request's virtual line, in the same row when ``p`` is
-above 1, and has the same ``dst_off``. Segments with one ``dst_off`` never
-share a byte. A reversed access needs no beat compare, because elements of
-two beats of one line differ in ``dst_off`` by 32 per beat. The held request
-waits while a candidate looks up its page or walks, and leaves as soon as
-the output register is free and no candidate joins it. An unmasked strided
-or unit-stride walk therefore merges every segment that the rule allows,
-while a gap in a masked or indexed walk sends what has been merged so far.
+it lies in the held request's virtual line and row, and has the same
+``dst_off``. A row is segments ``j`` x E to ``(j + 1)`` x E - 1 in every
+layout, so a linear request never spans two destination EGs. Segments with
+one ``dst_off`` never share a byte. A reversed access needs no beat compare,
+because elements of two beats of one line differ in ``dst_off`` by 32 per
+beat. The held request waits while a candidate looks up its page or walks,
+and while the walk steps over inactive segments. It leaves when a candidate
+does not join it or when the walk has ended, so every merge that the rule
+allows is made, across masked gaps and index waits too.
 
-The last request of the walk carries ``last``. A walk that ends on inactive
-elements closes with an empty request when the held request has already
-left, and a walk that ends with a fault always closes with one, after the
-held request. The ports of the unit-stride path serve both modes, and the
+The last request of the walk carries ``last``. A walk without an active
+segment, or one that ends with a fault, closes with an empty request, after
+the held request. The ports of the unit-stride path serve both modes, and the
 micro-TLB and walker port are shared.
 
 Load and store units record their hazards when they accept a request, so a

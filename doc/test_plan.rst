@@ -115,16 +115,13 @@ segments into half of its random instructions. Its strides include zero,
 one element, minus one element, the pitched strides of nf to 8 elements,
 page-sized and random ones, and its index patterns include contiguous
 segments. Its reference builds one piece per segment and line, with the
-line, byte enables, ``dst_off``, pitch and reversal flag of the line request
-contract, and the checker joins consecutive pieces that the merge rule
-allows (one virtual line, one ``dst_off``, one row when pitched, one beat
-when reversed). For an unmasked strided or unit-stride walk, which has no
-gaps, it requires every such join and ``last`` on the final piece. Otherwise
-it accepts a request that joins some of them, and the end of the
-instruction on the last piece or on an empty request after it. A fault
-always ends with an empty request. Every field of a segment is checked
-before any piece of it, so a fault at a later field sends nothing of that
-segment.
+line, byte enables, ``dst_off``, pitch and reversal flag of a line request
+(Keady-VPU microarchitecture, Memory path). The checker joins every run of
+consecutive pieces that the merge rule allows (one virtual line, one row,
+one ``dst_off``, one beat when reversed), across masked gaps too, and
+``last`` must be on the final piece. A fault always ends with an empty
+request. Every field of a segment is checked before any piece of it, so a
+fault at a later field sends nothing of that segment.
 
 Directed runs measure the outcome latency of an aligned vle32.v at m8,
 vlseg4e16.v (32 segments), vlseg3e8.v (85 segments, two of them crossing a
