@@ -1428,7 +1428,9 @@ one element, which brings the next field into place. The select of each
 output byte depends only on the pitch and the EEW of the instruction, so an
 output byte chooses from at most 23 image bytes, and the decode is shared by
 its eight bits. A field costs one AND-OR level of 23 inputs after the image
-flops, and the move costs a four-way multiplexer per image bit.
+flops, and the move costs a four-way multiplexer per image bit. The pitch
+and EEW are copied into registers at the start of each row, so the
+instruction queue read stays off the select and move paths.
 
 The image takes no transfer while it is being written out, so a row costs
 its transfers plus nf cycles. A second 128-byte image, filled while the
@@ -1441,9 +1443,9 @@ because the address check issues one segment per cycle, so a row of
 16 / EEW segments takes 16 / EEW cycles to request and hides the write-out
 whenever 2 x nf is at most 16 / EEW. That covers every EEW 8 segment load
 and EEW 16 loads of up to four fields. Wider elements with three or more
-fields run at about half the rate that a second image would give. The top-level test ``row_rate`` (``make test``)
-measured, from the first to the last EG write of each load, against the
-fixed 24-cycle memory:
+fields run at about half the rate that a second image would give. The
+top-level test ``row_rate`` (``make test``) measured, from the first to the
+last EG write of each load, against the fixed 24-cycle memory:
 
 .. list-table::
    :header-rows: 1
