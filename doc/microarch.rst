@@ -1247,9 +1247,17 @@ permissions) and emits the line requests of each page one per cycle:
      - physical line address (bits 39 to 6)
    * - ``adr_req_be`` (64)
      - active bytes in the line
-   * - ``adr_req_dst_off`` (9)
-     - destination byte offset of line byte 0, modulo 512, so line byte
-       ``b`` goes to group byte ``(dst_off + b) mod 512``
+   * - ``adr_req_dst_off`` (11)
+     - destination position of image byte 0, modulo 2048, so image byte
+       ``x`` goes to position ``(dst_off + x) mod 2048``
+   * - ``adr_req_pitch`` (3)
+     - ``p - 1``, where ``p`` (1 to 8) is the element pitch of the
+       destination layout in units of the data EEW, the same for every
+       request of one instruction
+   * - ``adr_req_rev``
+     - the request lies in one aligned 16-byte beat, and its image is that
+       beat with its EEW-sized chunks exchanged end for end (only with
+       ``p`` = 1 and nf = 1)
    * - ``adr_req_last``
      - the last request of the instruction
 
@@ -1277,13 +1285,13 @@ Address check details:
   combinationally on the target's request ready.
 
 Element mode. Strided, indexed and segment accesses (every addressing mode
-with nf above 1) are walked by ``kdy_adr_elem`` one element per cycle, in
+with nf above 1) are walked by ``kdy_adr_elem`` one segment per cycle, in
 five registered stages:
 
-* The walk steps through elements 0 to vl - 1 and passes on the active
+* The walk steps through segments 0 to vl - 1 and passes on the active
   ones (from vstart, v0 bit set when masked). A strided or unit-stride
   segment address is kept in an accumulator that adds the stride every
-  element, so a restart from vstart walks the skipped elements at one per
+  segment, so a restart from vstart walks the skipped segments at one per
   cycle. An indexed address is the base plus the index element, taken from
   a two-EG queue that reads the index group in order through read port 4
   and check port 9, from the EG of vstart on. Index source progress is
@@ -1296,21 +1304,51 @@ five registered stages:
   with the walker on a miss, and checks alignment and permissions in the
   order of the unit-stride path. When the segment crosses a page, it then
   checks the next page, so a crossing segment takes two cycles.
-* The emit stage sends one request per field, with the field's bytes
-  enabled and ``dst_off`` placing them at element ``i`` of field ``f``.
-  With nf = 1 it coalesces. An element that passes the check while the
-  stage holds an element of the same virtual line with the same
-  ``dst_off`` (a stride of EEW, or indices stepping by EEW) is merged into
-  the held request instead of taking the stage. The held request leaves as
-  soon as the output register is free and no merge happens in that cycle,
-  so a line coalesces while its elements arrive one per cycle and a gap in
-  the walk sends what has been merged so far. Elements with one
-  ``dst_off`` never share a byte, and a line lies in one page.
+* The emit stage sends one request per segment and line, so a segment
+  (nf x EEW contiguous bytes) is one request, or two when it crosses a
+  line. The second piece follows in the next cycle.
 
-The last field of the walk carries ``last``. A walk that ends on inactive
-elements, or with a fault, closes with an empty request. The ports of the
-unit-stride path serve both modes, and the micro-TLB and walker port are
-shared.
+Each request places its bytes in the destination layout of the load and
+store units. With a pitch ``p`` of 1 the layout is linear, and element
+``i`` lies at ``i`` x EEW. With ``p`` above 1 the layout is row space:
+segment ``i = r x E + k``, where ``E`` = 16 / EEW, starts at
+``r`` x 128 + ``k`` x ``p`` x EEW, and its field ``f`` follows at ``f`` x
+EEW. The walk keeps ``k`` x ``p`` x EEW in a column register that adds
+``p`` x EEW per segment and restarts at every row, so no multiplier is
+needed. The pitch is chosen once, when the instruction is accepted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Pitch ``p``
+   * - unit-stride segment
+     - nf
+   * - strided, stride ``q`` x EEW with ``q`` from nf to 8 and at least 2
+     - ``q``
+   * - any other strided, and indexed
+     - nf
+   * - strided, nf = 1, stride -EEW
+     - 1, with ``adr_req_rev`` set
+
+The stride test takes bits 6 to 0 of the stride shifted right by the EEW,
+and compares bits 63 to 7 with zero, so no divider is needed.
+
+A checked segment joins the held request instead of taking the stage when
+it lies in the held request's virtual line and row, and has the same
+``dst_off``. A row is segments ``j`` x E to ``(j + 1)`` x E - 1 in every
+layout, so a linear request never spans two destination EGs. Segments with
+one ``dst_off`` never share a byte. A reversed access needs no beat compare,
+because elements of two beats of one line differ in ``dst_off`` by 32 per
+beat. The held request waits while a candidate looks up its page or walks,
+and while the walk steps over inactive segments. It leaves when a candidate
+does not join it or when the walk has ended, so every merge that the rule
+allows is made, across masked gaps and index waits too.
+
+The last request of the walk carries ``last``. A walk without an active
+segment, or one that ends with a fault, closes with an empty request, after
+the held request. The ports of the unit-stride path serve both modes, and the
+micro-TLB and walker port are shared.
 
 Load and store units record their hazards when they accept a request, so a
 request never waits for a younger one:
@@ -1361,13 +1399,107 @@ in the cycle its head entry frees, and the request takes that entry. A
 request with no enabled byte needs no entry and is accepted when the LRQ is
 full.
 
-Indexed loads use SEW as their element width. Segment loads go through the
-deinterleave buffer, one assembly EG per field. Returned fields of row
-``j`` (EG ``j`` of each field) merge into their field's EG. When a field of
-a later row arrives, or the last data of the instruction is in, row ``j`` is
-written field by field, one EG per cycle, so EG ``j`` of every field is
-written before EG ``j+1`` of any field. The load reports a row as written
-once its last field is written, so a consumer of any field chains.
+Indexed loads use SEW as their element width. The instruction's pitch
+(``adr_req_pitch``, taken from its requests) decides how returned bytes
+reach the register file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Placement
+     - Write order
+   * - linear (pitch 1)
+     - the two assembly EGs, as above
+     - ascending EGs of the group
+   * - row (pitch 2 to 8)
+     - the row image, at bits 6 to 0 of the position; bits 10 to 7 give
+       the row
+     - EG ``r`` of field 0, 1 up to nf - 1, then row ``r + 1``
+
+The row image (``kdy_ldu_row``) is a 128-byte register with one enable per
+byte. A returned transfer merges into the one or two 16-byte slices that it
+covers. When data of a later row arrives, or the last data of the
+instruction is in, the row is written field by field, one EG per cycle, so
+EG ``j`` of every field is written before EG ``j+1`` of any field. A row
+with no data is written with every byte enable low. The load reports a row
+as written once its last field is written, so a consumer of any field
+chains.
+
+The image always presents field 0, whose element ``k`` is the image element
+at ``(k x p) << eew``. After each field is written the image moves down by
+one element, which brings the next field into place. The select of each
+output byte depends only on the pitch and the EEW of the instruction, so an
+output byte chooses from at most 23 image bytes, and the decode is shared by
+its eight bits. A field costs one AND-OR level of 23 inputs after the image
+flops, and the move costs a four-way multiplexer per image bit. The pitch
+and EEW are copied into registers at the start of each row, so the
+instruction queue read stays off the select and move paths.
+
+The image takes no transfer while it is being written out, so a row costs
+its transfers plus nf cycles. A second 128-byte image, filled while the
+first drains, would hide the nf cycles. It is left out. Its 1,152 flops
+alone take 347 µm², which is 9 % of the load unit's 3,853 µm² (both from
+``make synth-unit UNIT=kdy_ldu_row UNIT_FILES=rtl/ldu/ldu.f
+UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=3000`` and the same for ``kdy_ldu``
+with ``rtl/lsu/lsu.f``), in each of the eight units. Little is lost,
+because the address check issues one segment per cycle, so a row of
+16 / EEW segments takes 16 / EEW cycles to request and hides the write-out
+whenever 2 x nf is at most 16 / EEW. That covers every EEW 8 segment load
+and EEW 16 loads of up to four fields. Wider elements with three or more
+fields run at about half the rate that a second image would give. The
+top-level test ``row_rate`` (``make test``) measured, from the first to the
+last EG write of each load, against the fixed 24-cycle memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - EG writes
+     - Cycles
+     - EG per cycle
+   * - vlseg3e8, LMUL 2
+     - 12
+     - 56
+     - 0.21
+   * - vlseg2e8, LMUL 4
+     - 16
+     - 103
+     - 0.16
+   * - vlseg4e16, LMUL 2
+     - 16
+     - 31
+     - 0.52
+   * - vlseg4e32, LMUL 2
+     - 16
+     - 31
+     - 0.52
+   * - vlseg2e32, LMUL 4
+     - 16
+     - 37
+     - 0.43
+   * - vlseg8e64, LMUL 1
+     - 16
+     - 25
+     - 0.64
+   * - vlse32, stride 16, LMUL 4
+     - 8
+     - 49
+     - 0.16
+
+The address check's one segment per cycle holds the EEW 8 loads,
+vlseg4e16 and vlseg2e32. The row write-out holds vlseg4e32 and vlseg8e64,
+and the pitched strided load is held by its element-sized bursts, one per
+element.
+
+A reversed request (``adr_req_rev``, pitch 1) lies in one 16-byte beat.
+Each of its returned transfers has its data and lanes exchanged end for end
+in EEW-sized chunks (byte ``b`` takes byte ``b`` XOR 15, 14, 12 or 8 for EEW
+8 to 64) before the rotation. Its lowest address holds its highest
+position, so its transfers reach the assembly from the upper of its two
+EGs down. Each of them therefore names the lower EG whenever the request
+places any byte there, a flag found at acceptance, so that the lower EG is
+not written before the rest of the request is in.
 
 The youngest store-table and LRQ entries are found from the generation bits
 (``kdy_lsu_gen_tail`` and ``kdy_lsu_youngest``, shared by both units), which
@@ -1379,21 +1511,60 @@ byte enable low.
 
 Store unit. ``kdy_stu`` holds the four-entry instruction queue and the
 16-entry store table, allocated in order at request acceptance and freed in
-order on B. It reads the data EGs of each entry through read port 3 and
-check port 6, builds the line's beats, and issues one AW burst over the
-beats that carry an active byte, with strobes on exactly the active bytes.
-It also holds the query port.
+order on B. A gather stage takes one entry at a time, reads its data EGs
+through read port 3 and check port 6, and builds the line's beats in a
+64-byte line buffer. The emit stage then issues one AW burst over the beats
+that carry an active byte, with strobes on exactly the active bytes. The
+unit also holds the query port.
+
+The instruction's pitch (``adr_req_pitch``) decides how an entry is
+gathered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - EGs read
+     - Line buffer
+   * - linear (pitch 1)
+     - the EGs of the register group that hold the entry's bytes, in
+       ascending order
+     - each returned EG is rotated by ``dst_off`` bits 3 to 0 into one or
+       two beats
+   * - row (pitch 2 to 8)
+     - EG ``r`` of every field, from field nf - 1 down to field 0, where
+       ``r`` is bits 10 to 7 of the position of the entry's first byte
+     - the row image is built, then each 16-byte slice of it that the entry
+       covers is rotated in as a linear EG would be, one slice per cycle
+
+The row image (``kdy_stu_row``) is a 128-byte register. Each field EG is
+spread with the field-0 pattern (element ``k`` at byte ``(k x p) << eew``)
+while the fields already inserted move up by one element, so after field 0
+field ``f`` element ``k`` sits at ``((k x p + f) << eew)``. The spread
+depends only on p and the EEW, which are fixed for an instruction, so every
+image byte selects from at most five field bytes and no field-indexed
+crossbar is needed. Every entry rebuilds its row, even when the previous
+entry lay in the same row. A row entry takes nf read grants, one cycle for
+the last insert, and one cycle per slice (at most five).
+
+A reversed request (``adr_req_rev``) lies in one 16-byte beat. Its entry is
+gathered as a linear one in image order, and its W beat has its
+EEW-sized chunks exchanged end for end on the way out. Strobes stay in
+memory order. The first and last image bytes of every request are found
+at acceptance and kept in the table, so the gather stage does not search
+the byte enables. For a reversed request they are the mirrors of its last
+and first bytes.
 
 The store unit offers AW and W together, and its request ready is low
-while the table is full. Segment stores read their fields out of order and
-report no source progress, so their data group is released by
-``stu_done``. Each store-table entry and each LRQ entry also keeps its line
-minus one (``ldu_lrq_prev``), so that a query crossing into the next line
-is compared without an adder on the query address. Store source progress is reported in the cycle
-after each read grant. A line's last EG counts as unread, because the next
-line may read it again. The query hit also counts a request with active
-bytes that is offered in the query cycle, load or store, and ignores
-``qry_store``.
+while the table is full. Segment stores and row entries read their fields
+out of order and report no source progress, so their data group is
+released by ``stu_done``. Each store-table entry and each LRQ entry also
+keeps its line minus one (``ldu_lrq_prev``), so that a query crossing into
+the next line is compared without an adder on the query address. Store
+source progress is reported in the cycle after each read grant. A line's
+last EG counts as unread, because the next line may read it again. The
+query hit also counts a request with active bytes that is offered in the
+query cycle, load or store, and ignores ``qry_store``.
 
 AXI master. ``kdy_axi`` gives each AR burst the next free reorder-buffer
 slot (its AXI ID) and writes each R beat into row ``4 x slot + beat``. It
