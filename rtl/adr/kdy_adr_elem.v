@@ -326,14 +326,16 @@ module kdy_adr_elem (
   wire c_fault = (c_look & look_fault) | (walk_back & walk_fault);
   wire c_ok = c_look & look_pass & c_whole;
 
-  // Join the checked segment to the held request when both lie in one line and one row, and
-  // place their line bytes with one offset. Such segments never share a byte, and one line lies
-  // in one page. Reversed elements need no beat compare, because two beats of one line differ in
-  // offset by 32 per beat. The held request waits on a candidate that is still looking up or
-  // walking, without its lookup result, which keeps the micro-TLB out of the emit stage; a
-  // candidate that faults costs one cycle.
+  // Join the checked segment to the held request when both lie in one line and place their line
+  // bytes with one offset. Pitched and reversed requests also stay within one row, and reversed
+  // ones then need no beat compare, because two beats of one line differ in offset by 32 per
+  // beat. Segments with one offset never share a byte, and one line lies in one page. The held
+  // request waits on a candidate that is still looking up or walking, without its lookup result,
+  // which keeps the micro-TLB out of the emit stage; a candidate that faults costs one cycle.
   wire c_checking = c_look | (c_state_q == CS_WREQ) | (c_state_q == CS_WRSP);
-  wire c_joins = c_checking & e_valid_q & (c_va_q[63:6] == e_vline_q) & (c_dst_q == e_dst_q) & (c_row_q == e_row_q);
+  wire row_limit = row_space | rev_q;
+  wire c_joins = c_checking & e_valid_q & (c_va_q[63:6] == e_vline_q) & (c_dst_q == e_dst_q) &
+      (~row_limit | (c_row_q == e_row_q));
   wire c_merge = c_ok & c_joins;
 
   // Let the held request go when a candidate does not join it, or when the walk has ended. It

@@ -489,7 +489,7 @@ module tb_adr;
       exp_q.push_back(req);
     end
     for (int k = 1; k < exp_q.size(); k++) begin
-      if (exp_q[k].vline == exp_q[k-1].vline && exp_q[k].row != exp_q[k-1].row) n_row_split++;
+      if ((pitch > 1 || rev) && exp_q[k].vline == exp_q[k-1].vline && exp_q[k].row != exp_q[k-1].row) n_row_split++;
     end
     if (!exp_fault && exp_q.size() != 0) begin
       exp_q[exp_q.size()-1].last = 1'b1;
@@ -505,7 +505,7 @@ module tb_adr;
   // Tell whether a piece may join the request that starts with another
   function automatic logic joins(input req_t head, input req_t piece);
     return piece.be != 0 && piece.vline == head.vline && piece.dst_off == head.dst_off
-           && piece.row == head.row && (!head.rev || piece.beat == head.beat)
+           && (head.pitch == 0 && !head.rev || piece.row == head.row) && (!head.rev || piece.beat == head.beat)
            && (piece.be & head.be) == 0;
   endfunction
 
