@@ -1331,10 +1331,12 @@ The stride test takes bits 6 to 0 of the stride shifted right by the EEW,
 and compares bits 63 to 7 with zero, so no divider is needed.
 
 A checked segment joins the held request instead of taking the stage when
-it lies in the held request's virtual line and row, and has the same
-``dst_off``. A row is segments ``j`` x E to ``(j + 1)`` x E - 1 in every
-layout, so a linear request never spans two destination EGs. Segments with
-one ``dst_off`` never share a byte. A reversed access needs no beat compare,
+it lies in the held request's virtual line and has the same ``dst_off``.
+Pitched and reversed segments must also lie in the held request's row (row
+``j`` is segments ``j`` x E to ``(j + 1)`` x E - 1), so a reversed request
+never spans two destination EGs. Linear segments merge across rows, which
+keeps a stride of one element at one request per line. Segments with one
+``dst_off`` never share a byte. A reversed access needs no beat compare,
 because elements of two beats of one line differ in ``dst_off`` by 32 per
 beat. The held request waits while a candidate looks up its page or walks,
 and while the walk steps over inactive segments. It leaves when a candidate

@@ -117,8 +117,9 @@ page-sized and random ones, and its index patterns include contiguous
 segments. Its reference builds one piece per segment and line, with the
 line, byte enables, ``dst_off``, pitch and reversal flag of a line request
 (Keady-VPU microarchitecture, Memory path). The checker joins every run of
-consecutive pieces that the merge rule allows (one virtual line, one row,
-one ``dst_off``, one beat when reversed), across masked gaps too, and
+consecutive pieces that the merge rule allows (one virtual line, one
+``dst_off``, one row when pitched or reversed, one beat when reversed),
+across masked gaps too, and
 ``last`` must be on the final piece. A fault always ends with an empty
 request. Every field of a segment is checked before any piece of it, so a
 fault at a later field sends nothing of that segment.
