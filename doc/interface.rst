@@ -572,8 +572,7 @@ Active segments (elements, when nf is 1) are coalesced into line requests.
 A row ``j`` of the access holds segments ``j`` x 16 / EEW up to
 ``(j + 1)`` x 16 / EEW - 1, the segments whose fields lie in EG ``j`` of
 each field group. Segments are merged into one request when they lie in
-the same 64-byte line and the same row, and their placement matches one
-of these patterns:
+the same 64-byte line and their placement matches one of these patterns:
 
 .. list-table::
    :header-rows: 1
@@ -581,14 +580,19 @@ of these patterns:
    * - Access
      - Merged when
    * - unit-stride segment
-     - always (a pitch of nf x EEW)
-   * - strided, stride ``p`` x EEW with ``p`` from nf to 8
-     - always (a pitch of ``p`` x EEW)
+     - they also lie in one row (a pitch of nf x EEW)
+   * - strided, stride ``p`` x EEW with ``p`` from nf to 8 and above 1
+     - they also lie in one row (a pitch of ``p`` x EEW)
+   * - strided, nf = 1, stride EEW
+     - always
    * - strided, nf = 1, stride -EEW
-     - they also lie in one aligned 16-byte beat
-   * - indexed
-     - each index equals the first merged segment's index plus nf x EEW
-       times their distance in elements
+     - they also lie in one row and in one aligned 16-byte beat
+   * - indexed, nf = 1
+     - each index equals the first merged element's index plus EEW times
+       their distance in elements
+   * - indexed, nf above 1
+     - they also lie in one row, and each index equals the first merged
+       segment's index plus nf x EEW times their distance in elements
    * - any other stride, including zero
      - never
 
@@ -598,8 +602,7 @@ A segment that crosses a line is split at the line, and each piece merges
 with the segments of its own line by the same rules. Because a row ends a
 request, a unit-stride segment access whose base is not 16-byte aligned
 reads the beat that holds a row boundary with transfers of the data EEW,
-and writes it in two beats with complementary strobes. The same holds for
-a strided access with a stride of EEW, whose rows are single EGs.
+and writes it in two beats with complementary strobes.
 
 A segment that is not merged with another is still one request, or two
 when it crosses a line. A request is read like a unit-stride line. Its

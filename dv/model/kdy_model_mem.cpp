@@ -42,9 +42,9 @@ struct RunStart {
   uint64_t row = 0;
 };
 
-bool joins(Merge merge, const RunStart& first, uint64_t element, uint64_t va, uint64_t row,
-           uint64_t segment_bytes) {
-  if (row != first.row) return false;
+bool joins(Merge merge, bool row_limit, const RunStart& first, uint64_t element, uint64_t va,
+           uint64_t row, uint64_t segment_bytes) {
+  if (row_limit && row != first.row) return false;
   switch (merge) {
     case Merge::Pitch: return true;
     case Merge::Descending: return va / kEgBytes == first.va / kEgBytes;
@@ -55,8 +55,8 @@ bool joins(Merge merge, const RunStart& first, uint64_t element, uint64_t va, ui
 
 // Number the line requests of an access in issue order. The accesses hold
 // whole segments in element order, fields in order.
-void assign_requests(std::vector<MemAccess>& accesses, Merge merge, unsigned fields,
-                     unsigned data_bytes) {
+void assign_requests(std::vector<MemAccess>& accesses, Merge merge, bool row_limit,
+                     unsigned fields, unsigned data_bytes) {
   if (accesses.empty()) return;
 
   // Give a plain unit-stride access one request per line
@@ -88,7 +88,7 @@ void assign_requests(std::vector<MemAccess>& accesses, Merge merge, unsigned fie
     bool crosses = (va + segment_bytes - 1) / kLineBytes != first_line;
 
     // Extend the run or start another
-    if (first_segment || !joins(merge, run, element, va, row, segment_bytes)) {
+    if (first_segment || !joins(merge, row_limit, run, element, va, row, segment_bytes)) {
       run = {element, va, row};
       ++run_count;
     }
@@ -105,7 +105,7 @@ void assign_requests(std::vector<MemAccess>& accesses, Merge merge, unsigned fie
 
     // Keep a segment that crosses a line out of every merge
     bool merged = alone_open && !crosses && first_line == alone.va / kLineBytes &&
-                  joins(merge, alone, element, va, row, segment_bytes);
+                  joins(merge, row_limit, alone, element, va, row, segment_bytes);
     if (start > 0 && !merged) ++request_alone;
     if (!merged) alone = {element, va, row};
     alone_open = !crosses;
@@ -354,21 +354,27 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
   vstart_ = out.rsp.kind == RSP_TRAP ? fault_at : 0;
 
   // Pick the merge rule of the coalescing table
+  // Rows bound every merge except the linear ones (a stride of EEW, or
+  // indices stepping by EEW, with nf = 1)
   Merge merge = Merge::Never;
+  bool row_limit = a.fields > 1;
   if (a.mode == Mode::Indexed) {
     merge = Merge::Indexed;
   } else if (a.mode == Mode::Strided) {
     int64_t step = rs2_field(insn) ? stride : 0;
     int64_t size = int64_t(a.data_bytes);
     int64_t pitch = step > 0 && step % size == 0 ? step / size : 0;
-    if (pitch >= int64_t(a.fields) && pitch <= 8)
+    if (pitch >= int64_t(a.fields) && pitch <= 8) {
       merge = Merge::Pitch;
-    else if (a.fields == 1 && step == -size)
+      row_limit = pitch > 1;
+    } else if (a.fields == 1 && step == -size) {
       merge = Merge::Descending;
+      row_limit = true;
+    }
   } else {
     merge = a.fields > 1 ? Merge::Pitch : Merge::Line;
   }
-  assign_requests(out.accesses, merge, a.fields, a.data_bytes);
+  assign_requests(out.accesses, merge, row_limit, a.fields, a.data_bytes);
   if (store) return out;
 
   // Keep every field's original body: EGs past a fault or trim are still
