@@ -112,9 +112,9 @@ module kdy_dsp (
   reg                     iss_cfg_q;
   reg                     iss_csr_q;
   reg                     iss_sfence_q;
+  reg                     iss_scalar_res_q;
+  reg                     iss_whole_move_q;
   reg  [             2:0] iss_pipe_q;
-  reg                     iss_load_q;
-  reg                     iss_store_q;
   reg  [   KDY_ISS_W-1:0] iss_bus_q;
   reg  [    KDY_VL_W-1:0] iss_whole_evl_q;
   reg                     iss_cfg_vill_q;
@@ -228,6 +228,10 @@ module kdy_dsp (
   wire [ 8:0] dec_whole_evl;
   wire        dec_csr_write;
   wire        dec_vstart_zero;
+  wire        dec_fp_red;
+  wire        dec_scalar_res;
+  wire        dec_late;
+  wire        dec_whole_move;
 
   kdy_dsp_dec u_dec (
       .dec_insn_i       (head_insn),
@@ -264,7 +268,11 @@ module kdy_dsp (
       .dec_mem_st_o     (dec_mem_st),
       .dec_whole_evl_o  (dec_whole_evl),
       .dec_csr_write_o  (dec_csr_write),
-      .dec_vstart_zero_o(dec_vstart_zero)
+      .dec_vstart_zero_o(dec_vstart_zero),
+      .dec_fp_red_o     (dec_fp_red),
+      .dec_scalar_res_o (dec_scalar_res),
+      .dec_late_o       (dec_late),
+      .dec_whole_move_o (dec_whole_move)
   );
 
   // Check legality against the effective vtype and size the groups
@@ -373,6 +381,8 @@ module kdy_dsp (
     dec_bus[KDY_ISS_MXR] = dq_head[Q_MXR];
     dec_bus[KDY_ISS_XLATE] = dq_head[Q_XLATE];
     dec_bus[KDY_ISS_ASID+:KDY_ASID_W] = dq_head[Q_ASID+:KDY_ASID_W];
+    dec_bus[KDY_ISS_RSP_LATE] = dec_late;
+    dec_bus[KDY_ISS_FP_RED] = dec_fp_red;
     dec_bus[KDY_ISS_INSN+:32] = head_insn;
   end
 
@@ -385,9 +395,9 @@ module kdy_dsp (
       iss_cfg_q <= 1'b0;
       iss_csr_q <= 1'b0;
       iss_sfence_q <= 1'b0;
+      iss_scalar_res_q <= 1'b0;
+      iss_whole_move_q <= 1'b0;
       iss_pipe_q <= KDY_PIPE_NONE;
-      iss_load_q <= 1'b0;
-      iss_store_q <= 1'b0;
     end else if (kill_i) begin
       iss_valid_q <= 1'b0;
     end else if (iss_load) begin
@@ -397,9 +407,9 @@ module kdy_dsp (
       iss_cfg_q <= dec_cfg;
       iss_csr_q <= dec_csr;
       iss_sfence_q <= dec_sfence;
+      iss_scalar_res_q <= dec_scalar_res;
+      iss_whole_move_q <= dec_whole_move;
       iss_pipe_q <= dec_pipe;
-      iss_load_q <= is_vmem(head_insn[6:0], head_insn[14:12], KDY_OPC_LOAD_FP);
-      iss_store_q <= is_vmem(head_insn[6:0], head_insn[14:12], KDY_OPC_STORE_FP);
     end else if (iss_fire) begin
       iss_valid_q <= 1'b0;
     end
@@ -425,9 +435,6 @@ module kdy_dsp (
   wire iss_is_mem = (iss_pipe_q == KDY_PIPE_LDU) || (iss_pipe_q == KDY_PIPE_STU);
   wire [KDY_VL_W-1:0] mask_evl = (arch_vl + 9'd7) >> 3;
   reg [KDY_VL_W-1:0] iss_evl;
-  wire iss_whole_move = (iss_pipe_q == KDY_PIPE_PRM) &&
-                        (iss_bus_q[KDY_ISS_INSN+12+:3] == KDY_F3_OPIVI) &&
-                        (iss_bus_q[KDY_ISS_INSN+26+:6] == KDY_F6_VMVNR);
   wire [KDY_VL_W-1:0] move_evl = ({6'd0, iss_bus_q[KDY_ISS_INSN+15+:3]} + 9'd1) <<
                                  (3'd5 - {1'b0, iss_bus_q[KDY_ISS_SEW+:2]});
 
@@ -435,7 +442,7 @@ module kdy_dsp (
     iss_evl = arch_vl;
     if (iss_is_mem && iss_mem_mode == KDY_MEM_WHOLE) iss_evl = iss_whole_evl_q;
     if (iss_is_mem && iss_mem_mode == KDY_MEM_MASK) iss_evl = mask_evl;
-    if (iss_whole_move) iss_evl = move_evl;
+    if (iss_whole_move_q) iss_evl = move_evl;
   end
 
   wire iss_body_empty = ({1'b0, arch_vstart} >= iss_evl);
@@ -444,25 +451,8 @@ module kdy_dsp (
   // reads the live vstart, which a CSR write just ahead can still change.
   wire iss_illegal = iss_illegal_q || (iss_vstart_zero_q && (arch_vstart != {KDY_VSTART_W{1'b0}}));
 
-  // Classify late responses from the instruction word
-  wire [5:0] iss_funct6 = iss_bus_q[KDY_ISS_INSN+26+:6];
-  wire [2:0] iss_funct3 = iss_bus_q[KDY_ISS_INSN+12+:3];
-  wire iss_opi = (iss_funct3 == KDY_F3_OPIVV) || (iss_funct3 == KDY_F3_OPIVX) ||
-                 (iss_funct3 == KDY_F3_OPIVI);
-  wire iss_opf = (iss_funct3 == KDY_F3_OPFVV) || (iss_funct3 == KDY_F3_OPFVF);
-  wire iss_sat = (iss_pipe_q == KDY_PIPE_ALU) && iss_opi &&
-                 ((iss_funct6[5:2] == 4'b1000) || (iss_funct6 == KDY_F6_VSMUL) ||
-                  (iss_funct6 == KDY_F6_VNCLIPU) || (iss_funct6 == KDY_F6_VNCLIP));
-  wire iss_scalar_res = (iss_pipe_q == KDY_PIPE_PRM) && (iss_funct6 == 6'b010000) &&
-                        ((iss_funct3 == KDY_F3_OPMVV) || (iss_funct3 == KDY_F3_OPFVV));
-  wire iss_fp_red = (iss_pipe_q == KDY_PIPE_PRM) && (iss_funct3 == KDY_F3_OPFVV) &&
-                    ((iss_funct6[5:3] == 3'b000) || (iss_funct6[5:2] == 4'b1100)) &&
-                    iss_funct6[0];
-  wire iss_late = iss_sat || iss_scalar_res || iss_fp_red || (iss_pipe_q == KDY_PIPE_FPU) ||
-                  ((iss_pipe_q == KDY_PIPE_PRM) && iss_opf);
-
   // A scalar result is read even from an empty body
-  wire [2:0] iss_pipe = (iss_illegal || (iss_body_empty && !iss_scalar_res)) ? KDY_PIPE_NONE :
+  wire [2:0] iss_pipe = (iss_illegal || (iss_body_empty && !iss_scalar_res_q)) ? KDY_PIPE_NONE :
                         iss_pipe_q;
   wire iss_csr = !iss_illegal && iss_csr_q;
   wire iss_sfence = !iss_illegal && iss_sfence_q;
@@ -499,8 +489,6 @@ module kdy_dsp (
     dsp_iss_bus_o[KDY_ISS_VSTART+:KDY_VSTART_W] = arch_vstart;
     dsp_iss_bus_o[KDY_ISS_VXRM+:2] = arch_vxrm;
     dsp_iss_bus_o[KDY_ISS_MEM_EVL+:KDY_VL_W] = iss_evl;
-    dsp_iss_bus_o[KDY_ISS_RSP_LATE] = iss_late;
-    dsp_iss_bus_o[KDY_ISS_FP_RED] = iss_fp_red;
   end
 
   // Build the issue-time response
@@ -516,7 +504,7 @@ module kdy_dsp (
     end else if (iss_csr_q) begin
       dsp_iss_rsp_kind_o = KDY_RSP_SCALAR;
       dsp_iss_rsp_data_o = csr_rdata;
-    end else if (iss_scalar_res) begin
+    end else if (iss_scalar_res_q) begin
       dsp_iss_rsp_kind_o = KDY_RSP_SCALAR;
     end
   end
@@ -579,10 +567,10 @@ module kdy_dsp (
   end
 
   // Report pending memory instructions, sfence and idle
-  assign dsp_pend_ld_o = (dsp_accept && push_load) || dq_any_load || (iss_valid_q && iss_load_q) ||
-                         (xlt_busy_q && xlt_load_q);
-  assign dsp_pend_st_o = (dsp_accept && push_store) || dq_any_store ||
-                         (iss_valid_q && iss_store_q) || (xlt_busy_q && !xlt_load_q);
+  wire iss_ld = iss_valid_q && (iss_pipe_q == KDY_PIPE_LDU);
+  wire iss_st = iss_valid_q && (iss_pipe_q == KDY_PIPE_STU);
+  assign dsp_pend_ld_o = (dsp_accept && push_load) || dq_any_load || iss_ld || (xlt_busy_q && xlt_load_q);
+  assign dsp_pend_st_o = (dsp_accept && push_store) || dq_any_store || iss_st || (xlt_busy_q && !xlt_load_q);
   assign dsp_sfence_o = iss_fire && iss_sfence;
   assign dsp_idle_o = dq_empty && !iss_valid_q && !xlt_busy_q;
 

@@ -52,19 +52,7 @@ module kdy_dsp_chk (
   `include "kdy_cfg.vh"
   `include "kdy_isa.vh"
   `include "kdy_uop.vh"
-
-  // Operand shapes, as kdy_dsp_dec encodes them
-  localparam [2:0] K_NONE = 3'd0;
-  localparam [2:0] K_WIDE = 3'd2;
-  localparam [2:0] K_MASK = 3'd3;
-  localparam [2:0] K_ELEM = 3'd4;
-  localparam [2:0] K_EXT = 3'd5;
-  localparam [2:0] K_MEM = 3'd6;
-  localparam [2:0] K_WHOLE = 3'd7;
-
-  // FP operand widths, as kdy_dsp_dec encodes them
-  localparam [1:0] FPW_WIDE = 2'd1;
-  localparam [1:0] FPW_BOTH = 2'd2;
+  `include "kdy_dsp.vh"
 
   // Register count of a group, from EMUL biased by 3
   function [3:0] group_regs;
@@ -173,31 +161,31 @@ module kdy_dsp_chk (
       emul = lmul;
       eew  = {1'b0, sew} + 3'd1;
       case (kind)
-        K_WIDE: begin
+        KDY_DSP_SHAPE_WIDE: begin
           emul = lmul + 4'd1;
           eew  = {1'b0, sew} + 3'd2;
           bad  = (lmul == 4'd6);
         end
-        K_MASK: begin
+        KDY_DSP_SHAPE_MASK: begin
           emul = 4'd3;
           eew  = 3'd0;
         end
-        K_ELEM: begin
+        KDY_DSP_SHAPE_ELEM: begin
           emul = 4'd3;
           eew  = {1'b0, sew} + (wide ? 3'd2 : 3'd1);
         end
-        K_EXT: begin
+        KDY_DSP_SHAPE_EXT: begin
           emul = lmul - {2'b00, aux};
           eew  = {1'b0, sew} + 3'd1 - {1'b0, aux};
           bad  = (lmul < {2'b00, aux}) || (sew < aux);
         end
-        K_MEM: begin
+        KDY_DSP_SHAPE_MEM: begin
           scaled = {1'b0, lmul} + {3'b000, aux};
           emul = scaled[3:0] - {2'b00, sew};
           eew = {1'b0, aux} + 3'd1;
           bad = (scaled < {3'b000, sew}) || (scaled > {3'b000, sew} + 5'd6);
         end
-        K_WHOLE: begin
+        KDY_DSP_SHAPE_WHOLE: begin
           emul = {2'b00, aux} + 4'd3;
           eew  = 3'd1;
         end
@@ -232,9 +220,9 @@ module kdy_dsp_chk (
   end
 
   // Check alignment and register range
-  wire vd_used = (chk_vd_kind_i != K_NONE);
-  wire vs1_used = (chk_vs1_kind_i != K_NONE);
-  wire vs2_used = (chk_vs2_kind_i != K_NONE);
+  wire vd_used = (chk_vd_kind_i != KDY_DSP_SHAPE_NONE);
+  wire vs1_used = (chk_vs1_kind_i != KDY_DSP_SHAPE_NONE);
+  wire vs2_used = (chk_vs2_kind_i != KDY_DSP_SHAPE_NONE);
   wire vd_misaligned = vd_used && ((vd & ({1'b0, vd_regs} - 5'd1)) != 5'd0);
   wire vs1_misaligned = vs1_used && ((vs1 & ({1'b0, vs1_regs} - 5'd1)) != 5'd0);
   wire vs2_misaligned = vs2_used && ((vs2 & ({1'b0, vs2_regs} - 5'd1)) != 5'd0);
@@ -244,14 +232,14 @@ module kdy_dsp_chk (
                    vs2_misaligned || seg_bad || (chk_wide_i && sew_log == 2'd3);
 
   // Check destination overlap with each source and with the v0 mask
-  wire ovl_skip = !chk_vd_dst_i || !vd_used || (chk_vd_kind_i == K_ELEM);
-  wire vs1_ovl_bad = vs1_used && (chk_vs1_kind_i != K_ELEM) && overlap_bad(
+  wire ovl_skip = !chk_vd_dst_i || !vd_used || (chk_vd_kind_i == KDY_DSP_SHAPE_ELEM);
+  wire vs1_ovl_bad = vs1_used && (chk_vs1_kind_i != KDY_DSP_SHAPE_ELEM) && overlap_bad(
       vd, vd_span, vd_eew, vs1, vs1_regs, vs1_eew, vs1_emul, chk_forbid_vs1_i
   );
-  wire vs2_ovl_bad = vs2_used && (chk_vs2_kind_i != K_ELEM) && overlap_bad(
+  wire vs2_ovl_bad = vs2_used && (chk_vs2_kind_i != KDY_DSP_SHAPE_ELEM) && overlap_bad(
       vd, vd_span, vd_eew, vs2, vs2_regs, vs2_eew, vs2_emul, chk_forbid_vs2_i
   );
-  wire v0_ovl_bad = !vm && (vd == 5'd0) && (chk_vd_kind_i != K_MASK || chk_forbid_v0_i);
+  wire v0_ovl_bad = !vm && (vd == 5'd0) && (chk_vd_kind_i != KDY_DSP_SHAPE_MASK || chk_forbid_v0_i);
   wire overlap_fail = !ovl_skip && (vs1_ovl_bad || vs2_ovl_bad || v0_ovl_bad);
 
   // Check that no register is read at two EEWs. Store data and the multiply-add
@@ -272,9 +260,9 @@ module kdy_dsp_chk (
   reg fp_bad;
   always @* begin
     case (chk_fp_width_i)
-      FPW_WIDE: fp_bad = (sew_log != 2'd1) && (sew_log != 2'd2);
-      FPW_BOTH: fp_bad = (sew_log != 2'd2);
-      default:  fp_bad = (sew_log != 2'd2) && (sew_log != 2'd3);
+      KDY_DSP_FP_WIDE: fp_bad = (sew_log != 2'd1) && (sew_log != 2'd2);
+      KDY_DSP_FP_BOTH: fp_bad = (sew_log != 2'd2);
+      default: fp_bad = (sew_log != 2'd2) && (sew_log != 2'd3);
     endcase
     if (chk_frm_i[2] && chk_frm_i[1:0] != 2'b00) fp_bad = 1'b1;
   end
@@ -311,13 +299,13 @@ module kdy_dsp_chk (
   assign chk_dst_v_o = chk_vd_dst_i && vd_used;
   // Cover every field of a segment access, each field in whole registers
   wire [4:0] vd_egs = segment ? {vd_span[3:0], 1'b0} : group_egs(vd_emul);
-  assign chk_dst_cnt_o = (chk_vd_kind_i == K_MASK) ? mask_egs : vd_egs;
-  assign chk_dst_mask_o = (chk_vd_kind_i == K_MASK);
+  assign chk_dst_cnt_o = (chk_vd_kind_i == KDY_DSP_SHAPE_MASK) ? mask_egs : vd_egs;
+  assign chk_dst_mask_o = (chk_vd_kind_i == KDY_DSP_SHAPE_MASK);
   assign chk_s1_v_o = vs1_used;
-  assign chk_s1_cnt_o = (chk_vs1_kind_i == K_MASK) ? mask_egs : group_egs(vs1_emul);
+  assign chk_s1_cnt_o = (chk_vs1_kind_i == KDY_DSP_SHAPE_MASK) ? mask_egs : group_egs(vs1_emul);
   assign chk_s2_v_o = vs2_used;
-  assign chk_s2_cnt_o = (chk_vs2_kind_i == K_MASK) ? mask_egs : group_egs(vs2_emul);
-  assign chk_s3_v_o = vd_used && (!chk_vd_dst_i || chk_vd_kind_i == K_MASK || chk_vd_src_i);
+  assign chk_s2_cnt_o = (chk_vs2_kind_i == KDY_DSP_SHAPE_MASK) ? mask_egs : group_egs(vs2_emul);
+  assign chk_s3_v_o = vd_used && (!chk_vd_dst_i || chk_vd_kind_i == KDY_DSP_SHAPE_MASK || chk_vd_src_i);
   assign chk_s3_cnt_o = chk_dst_cnt_o;
 
   // Drive the vset and CSR results
