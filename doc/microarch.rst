@@ -70,6 +70,40 @@ Dispatch details:
   an empty body never reaches the address check.
 * vlm.v and vsm.v use EMUL 1 (two EGs) for their register group.
 
+The decoder is built from two modules. ``kdy_dsp_dec_opv`` decodes the
+funct6 tables of the OPI, OPM and OPF formats into the instruction class, the
+integer operation and the operand shapes. ``kdy_dsp_dec`` decodes
+configuration, memory and system instructions over that result, maps the
+class to a pipe and derives the memory fields. The class, shape and FP width
+codes are kept in ``kdy_dsp.vh``, which the legality check also includes.
+
+Each class is decoded once, in the decoder. The issue stage registers the
+class flags below with the rest of the decode result, so nothing after the
+issue register decodes the instruction word again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder output
+     - Set for
+     - Used by
+   * - ``dec_late``
+     - every OPF instruction, the scalar results below, and the fixed-point
+       instructions that can set vxsat (vsaddu, vsadd, vssubu, vssub, vsmul,
+       vnclipu, vnclip)
+     - the sequencer, as ``KDY_ISS_RSP_LATE``
+   * - ``dec_fp_red``
+     - the OPFVV reductions (vfredusum, vfredosum, vfredmin, vfredmax,
+       vfwredusum, vfwredosum)
+     - the sequencer, as ``KDY_ISS_FP_RED``
+   * - ``dec_scalar_res``
+     - vmv.x.s, vcpop.m, vfirst.m and vfmv.f.s
+     - the issue stage, which gives these a scalar response and sends them to
+       the pipe even with an empty body
+   * - ``dec_whole_move``
+     - vmv1r.v, vmv2r.v, vmv4r.v and vmv8r.v
+     - the issue stage, which sets the element count from the register count
+
 The sequencer (``kdy_seq``) allocates a response-queue slot for every
 issued instruction and an in-flight entry (ID with wrap bit, ``seq_iss_id``)
 for every instruction with a pipe. It routes the fire to the pipe as
