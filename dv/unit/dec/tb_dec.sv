@@ -121,6 +121,10 @@ module tb_dec;
   logic        vd_src;
   logic        vd_acc;
   logic        vstart_zero;
+  logic        fp_red;
+  logic        scalar_res;
+  logic        late;
+  logic        whole_move;
 
   // Legality check ports
   logic [1:0]  vt_sew;
@@ -162,7 +166,11 @@ module tb_dec;
       .dec_csr_write_o (csr_write),
       .dec_vd_src_o    (vd_src),
       .dec_vd_acc_o    (vd_acc),
-      .dec_vstart_zero_o(vstart_zero)
+      .dec_vstart_zero_o(vstart_zero),
+      .dec_fp_red_o    (fp_red),
+      .dec_scalar_res_o(scalar_res),
+      .dec_late_o      (late),
+      .dec_whole_move_o(whole_move)
   );
 
   kdy_dsp_chk chk (
@@ -988,6 +996,41 @@ module tb_dec;
     end
   endtask
 
+  // Name the scalar-result instructions: vmv.x.s, vcpop.m, vfirst.m and vfmv.f.s
+  function automatic bit scalar_res_of(input [31:0] word);
+    return (word[6:0] == KDY_OPC_OP_V) && (word[31:26] == 6'b010000) &&
+           ((word[14:12] == 3'b010) || (word[14:12] == 3'b001));
+  endfunction
+
+  // Name the FP reductions: vfred(u,o)sum, vfredmin, vfredmax and vfwred(u,o)sum
+  function automatic bit fp_red_of(input [31:0] word);
+    if (word[6:0] != KDY_OPC_OP_V || word[14:12] != 3'b001) return 1'b0;
+    case (word[31:26])
+      6'b000001, 6'b000011, 6'b000101, 6'b000111, 6'b110001, 6'b110011: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Name the whole-register moves, vmv<nr>r.v
+  function automatic bit whole_move_of(input [31:0] word);
+    return (word[6:0] == KDY_OPC_OP_V) && (word[14:12] == 3'b011) && (word[31:26] == 6'b100111);
+  endfunction
+
+  // Name the late responses: every OPF instruction, the scalar results, and the
+  // fixed-point instructions that can set vxsat
+  function automatic bit late_of(input [31:0] word);
+    bit opi = (word[14:12] == 3'b000) || (word[14:12] == 3'b011) || (word[14:12] == 3'b100);
+    bit opf = (word[14:12] == 3'b001) || (word[14:12] == 3'b101);
+    bit sat;
+    if (word[6:0] != KDY_OPC_OP_V) return 1'b0;
+    case (word[31:26])
+      6'b100000, 6'b100001, 6'b100010, 6'b100011, 6'b101110, 6'b101111: sat = opi;
+      6'b100111: sat = opi && (word[14:12] != 3'b011);
+      default: sat = 1'b0;
+    endcase
+    return opf || sat || scalar_res_of(word);
+  endfunction
+
   // Apply one word and compare every output that applies
   task automatic apply(input [31:0] word);
     insn = word;
@@ -1014,6 +1057,10 @@ module tb_dec;
     check_field("sfence", sfence, exp.group == GRP_SFENCE);
     check_field("segment", segment, exp.segment);
     check_field("vtype_dep", vtype_dep, exp.vtype_dep);
+    check_field("fp_red", fp_red, fp_red_of(word));
+    check_field("scalar_res", scalar_res, scalar_res_of(word));
+    check_field("late", late, late_of(word));
+    check_field("whole_move", whole_move, whole_move_of(word));
 
     // Operand shapes
     check_field("vd_kind", vd_kind, exp.vd_kind);
