@@ -10,7 +10,9 @@ Every unit runs on ``clk_i`` and resets asynchronously on ``rst_ni`` low.
 Widths and encodings come from three include files in ``rtl/include``:
 ``kdy_cfg.vh`` (sizes), ``kdy_isa.vh`` (RVV 1.0 encodings and CSR numbers) and
 ``kdy_uop.vh`` (pipes, operations, the issue bus layout and port indices).
-They hold localparams only and are included inside each module body.
+The FP pipe, the permute pipe and the dispatch decoder add encodings of their
+own in ``kdy_fpu.vh``, ``kdy_prm.vh`` and ``kdy_dsp.vh``. These files hold
+localparams only and are included inside each module body.
 
 Element groups
 --------------
