@@ -10,7 +10,9 @@ Every unit runs on ``clk_i`` and resets asynchronously on ``rst_ni`` low.
 Widths and encodings come from three include files in ``rtl/include``:
 ``kdy_cfg.vh`` (sizes), ``kdy_isa.vh`` (RVV 1.0 encodings and CSR numbers) and
 ``kdy_uop.vh`` (pipes, operations, the issue bus layout and port indices).
-They hold localparams only and are included inside each module body.
+The FP pipe, the permute pipe and the dispatch decoder add encodings of their
+own in ``kdy_fpu.vh``, ``kdy_prm.vh`` and ``kdy_dsp.vh``. These files hold
+localparams only and are included inside each module body.
 
 Element groups
 --------------
@@ -69,6 +71,40 @@ Dispatch details:
 * Kill does not clear the translation-busy flag. A memory instruction with
   an empty body never reaches the address check.
 * vlm.v and vsm.v use EMUL 1 (two EGs) for their register group.
+
+The decoder is built from two modules. ``kdy_dsp_dec_opv`` decodes the
+funct6 tables of the OPI, OPM and OPF formats into the instruction class, the
+integer operation and the operand shapes. ``kdy_dsp_dec`` decodes
+configuration, memory and system instructions over that result, maps the
+class to a pipe and derives the memory fields. The class, shape and FP width
+codes are kept in ``kdy_dsp.vh``, which the legality check also includes.
+
+Each class is decoded once, in the decoder. The issue stage registers the
+class flags below with the rest of the decode result, so nothing after the
+issue register decodes the instruction word again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder output
+     - Set for
+     - Used by
+   * - ``dec_late``
+     - every OPF instruction, the scalar results below, and the fixed-point
+       instructions that can set vxsat (vsaddu, vsadd, vssubu, vssub, vsmul,
+       vnclipu, vnclip)
+     - the sequencer, as ``KDY_ISS_RSP_LATE``
+   * - ``dec_fp_red``
+     - the OPFVV reductions (vfredusum, vfredosum, vfredmin, vfredmax,
+       vfwredusum, vfwredosum)
+     - the sequencer, as ``KDY_ISS_FP_RED``
+   * - ``dec_scalar_res``
+     - vmv.x.s, vcpop.m, vfirst.m and vfmv.f.s
+     - the issue stage, which gives these a scalar response and sends them to
+       the pipe even with an empty body
+   * - ``dec_whole_move``
+     - vmv1r.v, vmv2r.v, vmv4r.v and vmv8r.v
+     - the issue stage, which sets the element count from the register count
 
 The sequencer (``kdy_seq``) allocates a response-queue slot for every
 issued instruction and an in-flight entry (ID with wrap bit, ``seq_iss_id``)
