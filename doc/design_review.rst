@@ -190,3 +190,67 @@ Ordering models
        entry is gone and is never set again.
      - the message model (``make model``), ``ordering_wrap``,
        ``ordering_wrap_xlate``
+
+Coalescing review
+-----------------
+
+The change to segment-per-cycle checking and line-request coalescing (row
+space, pitch and reversed beats between the address check and the load and
+store units) was reviewed before its units were merged, from the
+requirements, the architecture, the request plan and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - ``vlse32.v`` at e32 m1, vl = 8, base ``0x80001004``, stride 4: the
+       plan merged the whole line while the specification's table bounded
+       every merge by a row, so the model and the design would have issued
+       different reads.
+     - medium
+     - The specification bounds linear merges (a stride of EEW, indices
+       stepping by EEW) by the line only, and pitched, reversed and indexed
+       segment merges by the row as well. The model follows the same table.
+     - ``stride_coalesce``, ``stride_pitch``, ``index_pitch`` and the bus
+       shape check of the coalescing tests
+   * - C2
+     - Masked ``vlse32.v`` with stride -4, base ``0x80001004``, v0 =
+       ``0xF7``: a reversed request read at ascending addresses delivered
+       its upper EG before its lower one, and the load unit retired the
+       lower EG early.
+     - high
+     - Reversed requests stay within one row, so their image never spans
+       two destination EGs, and the load unit keeps every transfer of such
+       a request on its lower EG.
+     - ``stride_descending``, ``stride_negative``, ``coalesce_errors``
+   * - C3
+     - ``vlseg3e8.v`` at e8 m1, vl = 32, base ``0x80001000``: the
+       specification did not say how segment 21, which crosses the line,
+       merges.
+     - low
+     - A segment that crosses a line is split at the line, and each piece
+       merges by the rules of its own line.
+     - ``segment_coalesce``, ``segment_page``
+   * - C4
+     - Unaligned unit-stride segment bases split the beat at every row
+       boundary into element transfers, and one row image serialises the
+       fill and the field writes.
+     - low (performance)
+     - Stated in the specification. A second row image was weighed
+       (about 350 µm² in each of the eight units) and not built.
+     - ``segment_rate``, ``row_rate`` (measured, no required figure)
+   * - C5
+     - A load request's row must come from its first enabled position, not
+       from bits 10 to 7 of its offset, and bytes of a partly active beat
+       that are not enabled must not enter the row image.
+     - high
+     - The load unit places returned bytes by their own positions and
+       merges only enabled bytes.
+     - ``segment_coalesce``, ``random_coalesce_*``, the row image testbench
+       (``dv/unit/ldu_row``)
