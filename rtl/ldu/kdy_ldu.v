@@ -138,21 +138,23 @@ module kdy_ldu (
   reg [2:0] iq_nf_q[0:IQ_DEPTH-1];
   reg [1:0] iq_fshift_q[0:IQ_DEPTH-1];
 
-  // Decode the issue bus, taking SEW as the data width of indexed loads
+  // Decode the issue bus
   wire [2:0] iss_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
   wire [2:0] iss_nf = dsp_iss_bus_i[KDY_ISS_MEM_NF+:3];
-  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
-  wire [2:0] iss_lmul = dsp_iss_bus_i[KDY_ISS_LMUL+:3];
-  wire iss_index = (iss_mode == KDY_MEM_IDX_UNO) || (iss_mode == KDY_MEM_IDX_ORD);
-  wire [1:0] iss_eew = iss_index ? iss_sew : dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
-  wire iss_seg = (iss_nf != 3'd0) && (iss_mode != KDY_MEM_WHOLE);
-  wire iss_elem = iss_seg || iss_index || (iss_mode == KDY_MEM_STRIDE);
+  wire iss_index;
+  wire iss_seg;
+  wire [1:0] iss_eew;
+  wire [1:0] iss_fshift;
 
-  // Size one segment field in EGs, EMUL carried as log2 + 3
-  wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
-  wire [3:0] iss_emul_bias = iss_lmul_bias + {2'd0, iss_eew} - {2'd0, iss_sew};
-  wire [3:0] iss_data_bias = iss_index ? iss_lmul_bias : iss_emul_bias;
-  wire [3:0] iss_fshift = (iss_data_bias > 4'd3) ? iss_data_bias - 4'd3 : 4'd0;
+  kdy_lsu_shape u_shape (
+      .dsp_iss_bus_i (dsp_iss_bus_i),
+      .shape_index_o (iss_index),
+      .shape_seg_o   (iss_seg),
+      .shape_eew_o   (iss_eew),
+      .shape_fshift_o(iss_fshift)
+  );
+
+  wire iss_elem = iss_seg || iss_index || (iss_mode == KDY_MEM_STRIDE);
   // Take the body end from MEM_EVL for whole-register and mask loads only
   wire iss_evl_sel = (iss_mode == KDY_MEM_WHOLE) || (iss_mode == KDY_MEM_MASK);
   wire [8:0]  iss_evl = iss_evl_sel ? dsp_iss_bus_i[KDY_ISS_MEM_EVL+:9] : dsp_iss_bus_i[KDY_ISS_VL+:9];
@@ -743,7 +745,7 @@ module kdy_ldu (
       iq_priv_q[iq_tail_q]  <= dsp_iss_bus_i[KDY_ISS_PRIV+:2] != KDY_PRIV_U;
       iq_elem_q[iq_tail_q]  <= iss_elem;
       iq_nf_q[iq_tail_q]    <= iss_nf;
-      iq_fshift_q[iq_tail_q] <= iss_fshift[1:0];
+      iq_fshift_q[iq_tail_q] <= iss_fshift;
     end
 
     // Take the pitch from every request, all of one instruction carry the same
@@ -853,7 +855,7 @@ module kdy_ldu (
   // Requests arrive in instruction order, so the request ID is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_start_byte, iss_end_byte,
-                     rd_lanes[31:16], rd_twice[127:0], iss_fshift[3:2], iss_seg};
+                     rd_lanes[31:16], rd_twice[127:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

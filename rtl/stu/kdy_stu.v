@@ -181,22 +181,23 @@ module kdy_stu (
   reg [5:0] iq_top_q[0:IQ_DEPTH-1];
   reg [KDY_PITCH_W-1:0] iq_pitch_q[0:IQ_DEPTH-1];
 
-  // Decode the issue bus, taking SEW as the data width of indexed stores
-  wire [2:0] iss_mode = dsp_iss_bus_i[KDY_ISS_MEM_MODE+:3];
+  // Decode the issue bus
   wire [2:0] iss_nf = dsp_iss_bus_i[KDY_ISS_MEM_NF+:3];
-  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
-  wire [2:0] iss_lmul = dsp_iss_bus_i[KDY_ISS_LMUL+:3];
   wire [5:0] iss_base = dsp_iss_bus_i[KDY_ISS_S3_BASE+:6];
-  wire iss_index = (iss_mode == KDY_MEM_IDX_UNO) || (iss_mode == KDY_MEM_IDX_ORD);
-  wire [1:0] iss_eew = iss_index ? iss_sew : dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2];
-  wire iss_seg = (iss_nf != 3'd0) && (iss_mode != KDY_MEM_WHOLE);
+  wire iss_index;
+  wire iss_seg;
+  wire [1:0] iss_eew;
+  wire [1:0] iss_fshift;
 
-  // Size one field in EGs, EMUL carried as log2 + 3
-  wire [3:0] iss_lmul_bias = iss_lmul[2] ? {1'b0, iss_lmul} - 4'd5 : {1'b0, iss_lmul} + 4'd3;
-  wire [3:0] iss_emul_bias = iss_lmul_bias + {2'd0, iss_eew} - {2'd0, iss_sew};
-  wire [3:0] iss_data_bias = iss_index ? iss_lmul_bias : iss_emul_bias;
-  wire [3:0] iss_fshift = (iss_data_bias > 4'd3) ? iss_data_bias - 4'd3 : 4'd0;
-  wire [5:0] iss_top = iss_base + ({3'd0, iss_nf} << (iss_fshift[1:0] + 2'd1));
+  kdy_lsu_shape u_shape (
+      .dsp_iss_bus_i (dsp_iss_bus_i),
+      .shape_index_o (iss_index),
+      .shape_seg_o   (iss_seg),
+      .shape_eew_o   (iss_eew),
+      .shape_fshift_o(iss_fshift)
+  );
+
+  wire [5:0] iss_top = iss_base + ({3'd0, iss_nf} << (iss_fshift + 2'd1));
 
   wire iss_fire = seq_stu_valid_i & ~iq_valid_q[iq_tail_q];
 
@@ -609,7 +610,7 @@ module kdy_stu (
       iq_seg_q[iq_tail_q] <= iss_seg;
       iq_eew_q[iq_tail_q] <= iss_eew;
       iq_nf_q[iq_tail_q] <= iss_nf;
-      iq_fshift_q[iq_tail_q] <= iss_fshift[1:0];
+      iq_fshift_q[iq_tail_q] <= iss_fshift;
       iq_top_q[iq_tail_q] <= iss_top;
     end
 
@@ -688,8 +689,8 @@ module kdy_stu (
   // Requests arrive in instruction order, so the request ID is not needed.
   // Loads and stores query with the same rule.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, qry_store_i, gat_first_byte[3:0],
-                     gat_final_byte[3:0], rd_twice[255:128], qry_end[5:0], iss_fshift[3:2],
+  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_index, qry_store_i, gat_first_byte[3:0],
+                     gat_final_byte[3:0], rd_twice[255:128], qry_end[5:0],
                      load_first_pos[3:0], load_final_pos[3:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
