@@ -81,6 +81,21 @@ module kdy_dsp_chk (
     end
   endfunction
 
+  // Two groups that share a register
+  function groups_meet;
+    input [4:0] a_base;
+    input [6:0] a_regs;
+    input [4:0] b_base;
+    input [3:0] b_regs;
+    reg [6:0] a_end;
+    reg [6:0] b_end;
+    begin
+      a_end = {2'b00, a_base} + a_regs;
+      b_end = {2'b00, b_base} + {3'b000, b_regs};
+      groups_meet = ({2'b00, a_base} < b_end) && ({2'b00, b_base} < a_end);
+    end
+  endfunction
+
   // Overlap rule of RVV 1.0 section 5.2
   function overlap_bad;
     input [4:0] dst_base;
@@ -93,12 +108,10 @@ module kdy_dsp_chk (
     input forbid;
     reg [6:0] dst_end;
     reg [6:0] src_end;
-    reg overlap;
     begin
       dst_end = {2'b00, dst_base} + dst_regs;
       src_end = {2'b00, src_base} + {3'b000, src_regs};
-      overlap = ({2'b00, dst_base} < src_end) && ({2'b00, src_base} < dst_end);
-      if (!overlap) overlap_bad = 1'b0;
+      if (!groups_meet(dst_base, dst_regs, src_base, src_regs)) overlap_bad = 1'b0;
       else if (forbid) overlap_bad = 1'b1;
       else if (dst_eew == src_eew) overlap_bad = 1'b0;
       else if (dst_eew < src_eew) overlap_bad = (dst_base != src_base);
@@ -114,12 +127,8 @@ module kdy_dsp_chk (
     input [4:0] b_base;
     input [3:0] b_regs;
     input [2:0] b_eew;
-    reg [6:0] a_end;
-    reg [6:0] b_end;
     begin
-      a_end = {2'b00, a_base} + a_regs;
-      b_end = {2'b00, b_base} + {3'b000, b_regs};
-      eew_clash = ({2'b00, a_base} < b_end) && ({2'b00, b_base} < a_end) && (a_eew != b_eew);
+      eew_clash = groups_meet(a_base, a_regs, b_base, b_regs) && (a_eew != b_eew);
     end
   endfunction
 
