@@ -522,8 +522,8 @@ hit, or when a cover point is missed. ``dv/tb/README.rst`` says how lines
 and branches are counted and where the exclusions are kept.
 
 The last run, on the list and seeds of ``dv/tb/tests.txt`` and the six
-unit testbenches, hit 99.8% of the lines (5,568 of 5,581) and took 99.5% of
-the branches (3,033 of 3,048), and it hit all 48 cover points
+unit testbenches, hit 99.8% of the lines (5,565 of 5,578) and took 99.5% of
+the branches (3,025 of 3,040), and it hit all 48 cover points
 (``make coverage``). Every unit folder with coverage points is at 96% or
 more of both. ``fp_estimate`` was added for the reciprocal estimate table
 entries and the square root of infinity that the rest of the list left
