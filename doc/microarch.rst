@@ -1144,7 +1144,7 @@ bounds and the v0 check, and instantiates the rest of the pipe:
      - element masks, slide and index data, vcompress packing, and the
        gather request and element stages
    * - ``kdy_prm_red``
-     - integer reduction accumulator and fold
+     - integer reduction mask register, prepare stage, accumulator and fold
    * - ``kdy_prm_simd``
      - element-wise combine of the integer reductions
    * - ``kdy_prm_mask``
@@ -1230,12 +1230,21 @@ mask writes each of those EGs with every byte enable low.
 
 Reductions. Integer reductions first load vs1[0] into element 0 of a
 128-bit accumulator whose other elements hold the operation's identity.
-Each vs2 EG then has its inactive elements replaced by the identity (the
-widening sums pair-add adjacent elements into double-width slots in the
-same stage) and is combined with the accumulator element by element in the
-next cycle (``kdy_prm_simd``). After the last EG the accumulator is folded
-in halves down to one element and written to element 0 of vd. No stage
-holds more than one 64-bit add or compare. FP reductions walk the active
+Each vs2 EG then passes three stages. The mask stage registers the EG's
+element-active mask (body bounds and v0) in the cycle in which v0 is
+checked, one cycle ahead of the data, and for the first EG in the same
+cycle as the vs1 load. The prepare stage pops the EG, replaces its inactive
+elements by the identity (the widening sums pair-add adjacent elements into
+double-width slots) and registers it. The accumulate stage combines it
+with the accumulator element by element (``kdy_prm_simd``). The mask stage
+holds one mask and advances only when the prepare stage takes it, so the
+walk still moves one EG per cycle and the first write comes no later than
+before. After the last EG the accumulator is folded in halves down to one
+element and written to element 0 of vd. The accumulator's second operand is
+always the prepare register, which takes the upper half of the next
+accumulator value after the last EG and after each fold. This keeps the
+fold select behind the adder rather than in front of it. No stage holds
+more than one 64-bit add or compare. FP reductions walk the active
 elements in element order and send one request per element to the FP
 lanes (``prm_fpu_req_*``), starting from vs1[0], so the unordered sums use
 exactly the order of the ordered ones. The flags of every response are

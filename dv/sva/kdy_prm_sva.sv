@@ -32,7 +32,13 @@ module kdy_prm_sva (
     input logic [  1:0] fpu_req_op,
     input logic [ 63:0] fpu_req_a,
     input logic [ 63:0] fpu_req_b,
-    input logic         fpu_rsp_valid
+    input logic         fpu_rsp_valid,
+    input logic         red_init,
+    input logic         red_mask,
+    input logic         red_mask_valid,
+    input logic         red_step,
+    input logic         red_fold,
+    input logic         red_busy
 );
 
   localparam logic [2:0] PH_AGE = 3'd1;
@@ -99,6 +105,17 @@ module kdy_prm_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_rsp_valid |-> x_phase == PH_FWAIT);
   a_fpu_after_age :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_req_valid |-> x_phase != PH_AGE);
+
+  // Each integer reduction step consumes exactly the mask taken ahead of it
+  a_red_mask_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) red_mask |-> !red_mask_valid || red_step);
+  a_red_step_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) red_step |-> red_mask_valid);
+  a_red_init_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) red_init |-> !red_busy);
+  a_red_fold_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) red_fold |-> !red_mask_valid && !red_busy);
+
   a_turn_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_turn |-> x_phase != 3'd0);
 
@@ -136,5 +153,11 @@ bind kdy_prm kdy_prm_sva u_prm_sva (
     .fpu_req_op    (prm_fpu_req_op_o),
     .fpu_req_a     (prm_fpu_req_a_o),
     .fpu_req_b     (prm_fpu_req_b_o),
-    .fpu_rsp_valid (fpu_prm_rsp_valid_i)
+    .fpu_rsp_valid (fpu_prm_rsp_valid_i),
+    .red_init      (red_init),
+    .red_mask      (red_mask),
+    .red_mask_valid(red_mask_valid),
+    .red_step      (red_step),
+    .red_fold      (red_fold),
+    .red_busy      (red_busy)
 );

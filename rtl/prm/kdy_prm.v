@@ -326,6 +326,8 @@ module kdy_prm (
   wire red_busy;
   wire [DATA_W-1:0] red_acc;
   wire red_init;
+  wire red_mask;
+  wire red_mask_valid;
   wire red_step;
   wire red_fold;
   wire [1:0] red_width = x_sew_q + {1'b0, x_wide_q};
@@ -340,10 +342,12 @@ module kdy_prm (
       .signed_i     (x_sub_q[0]),
       .init_i       (red_init),
       .init_data_i  (b_head),
+      .mask_i       (red_mask),
+      .mask_active_i(eg_active),
       .step_i       (red_step),
       .step_data_i  (a_head),
-      .step_active_i(eg_active),
       .fold_i       (red_fold),
+      .mask_valid_o (red_mask_valid),
       .busy_o       (red_busy),
       .acc_o        (red_acc)
   );
@@ -518,6 +522,7 @@ module kdy_prm (
       .mask_count_i(mask_count),
       .mask_found_i(mask_found),
       .mask_first_i(mask_first),
+      .red_mask_valid_i(red_mask_valid),
       .red_busy_i(red_busy),
       .red_acc_i(red_acc),
       .fpu_req_ready_i(fpu_prm_req_ready_i),
@@ -542,6 +547,7 @@ module kdy_prm (
       .pop_b_o(b_pop),
       .pop_c_o(c_pop),
       .red_init_o(red_init),
+      .red_mask_o(red_mask),
       .red_step_o(red_step),
       .red_fold_o(red_fold),
       .push_o(push),

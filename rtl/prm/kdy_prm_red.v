@@ -9,10 +9,12 @@ module kdy_prm_red (
     signed_i,
     init_i,
     init_data_i,
+    mask_i,
+    mask_active_i,
     step_i,
     step_data_i,
-    step_active_i,
     fold_i,
+    mask_valid_o,
     busy_o,
     acc_o
 );
@@ -30,10 +32,12 @@ module kdy_prm_red (
   input wire signed_i;
   input wire init_i;
   input wire [KDY_DLEN-1:0] init_data_i;
+  input wire mask_i;
+  input wire [KDY_EG_BYTES-1:0] mask_active_i;
   input wire step_i;
   input wire [KDY_DLEN-1:0] step_data_i;
-  input wire [KDY_EG_BYTES-1:0] step_active_i;
   input wire fold_i;
+  output wire mask_valid_o;
   output wire busy_o;
   output wire [KDY_DLEN-1:0] acc_o;
 
@@ -65,13 +69,34 @@ module kdy_prm_red (
     end
   endfunction
 
+  // Take the element-active mask of each source EG one cycle ahead of its
+  // data, which keeps the v0 select and the bound compares off the pair sum
+  reg m_valid_q;
+  reg [BYTES-1:0] m_active_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+    end else if (mask_i) begin
+      m_valid_q <= 1'b1;
+    end else if (step_i) begin
+      m_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (mask_i) begin
+      m_active_q <= mask_active_i;
+    end
+  end
+
   // Replace inactive elements by the neutral element
   reg [KDY_DLEN-1:0] step_masked;
   reg [BYTES-1:0] byte_active;
 
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
-      byte_active[j] = step_active_i[j[3:0]>>sew_i];
+      byte_active[j] = m_active_q[j[3:0]>>sew_i];
     end
     step_masked = identity(wide_i ? KDY_PRM_RED_SUM : op_i, sew_i);
     for (j = 0; j < BYTES; j = j + 1) begin
@@ -122,48 +147,39 @@ module kdy_prm_red (
       .res_o  (pair_sum)
   );
 
-  // Prepared EG, one stage ahead of the accumulator
+  // Accumulate element-wise, then fold the halves together. The B operand is
+  // always p_data_q, which takes the prepared EG on a step and otherwise the
+  // next accumulator shifted for the coming fold. The fold select thus sits
+  // behind the adder, where its data arrives last, and not in front of it.
   reg p_valid_q;
   reg [KDY_DLEN-1:0] p_data_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p_valid_q <= 1'b0;
-    end else begin
-      p_valid_q <= step_i;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (step_i) begin
-      p_data_q <= wide_i ? pair_sum : step_masked;
-    end
-  end
-
-  // Accumulate element-wise, then fold the halves together. The operand
-  // select is kept one-hot in a register, because a decoded select on the
-  // accumulator's own shifts misses the cycle.
   reg [KDY_DLEN-1:0] acc_q;
-  reg [4:0] b_sel_q;
   reg [3:0] fold_at_q;
   wire [KDY_DLEN-1:0] acc_next;
   wire [3:0] fold_at_next = init_i ? 4'b0001 : (fold_i ? {fold_at_q[2:0], 1'b0} : fold_at_q);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      p_valid_q <= 1'b0;
       fold_at_q <= 4'b0001;
-      b_sel_q   <= 5'b00000;
     end else begin
+      p_valid_q <= step_i;
       fold_at_q <= fold_at_next;
-      b_sel_q   <= {fold_at_next & {4{~step_i}}, step_i};
     end
   end
 
-  wire [KDY_DLEN-1:0] fold_data = ({KDY_DLEN{b_sel_q[0]}} & p_data_q) |
-                                  ({KDY_DLEN{b_sel_q[1]}} & (acc_q >> 64)) |
-                                  ({KDY_DLEN{b_sel_q[2]}} & (acc_q >> 32)) |
-                                  ({KDY_DLEN{b_sel_q[3]}} & (acc_q >> 16)) |
-                                  ({KDY_DLEN{b_sel_q[4]}} & (acc_q >> 8));
+  wire [KDY_DLEN-1:0] fold_data = ({KDY_DLEN{fold_at_next[0]}} & (acc_next >> 64)) |
+                                  ({KDY_DLEN{fold_at_next[1]}} & (acc_next >> 32)) |
+                                  ({KDY_DLEN{fold_at_next[2]}} & (acc_next >> 16)) |
+                                  ({KDY_DLEN{fold_at_next[3]}} & (acc_next >> 8));
+
+  always @(posedge clk_i) begin
+    if (step_i) begin
+      p_data_q <= wide_i ? pair_sum : step_masked;
+    end else if (p_valid_q || fold_i) begin
+      p_data_q <= fold_data;
+    end
+  end
 
   // Hold the accumulator controls from the scalar load on, which keeps the
   // operation select off the accumulate path
@@ -181,7 +197,7 @@ module kdy_prm_red (
       .op_i   (acc_op_q),
       .width_i(acc_width_q),
       .a_i    (acc_q),
-      .b_i    (fold_data),
+      .b_i    (p_data_q),
       .res_o  (acc_next)
   );
 
@@ -205,7 +221,8 @@ module kdy_prm_red (
     end
   end
 
+  assign mask_valid_o = m_valid_q;
   assign busy_o = p_valid_q;
-  assign acc_o  = acc_q;
+  assign acc_o = acc_q;
 
 endmodule

@@ -58,6 +58,7 @@ module kdy_prm_step (
     mask_count_i,
     mask_found_i,
     mask_first_i,
+    red_mask_valid_i,
     red_busy_i,
     red_acc_i,
     fpu_req_ready_i,
@@ -82,6 +83,7 @@ module kdy_prm_step (
     pop_b_o,
     pop_c_o,
     red_init_o,
+    red_mask_o,
     red_step_o,
     red_fold_o,
     push_o,
@@ -168,6 +170,7 @@ module kdy_prm_step (
   input wire [7:0] mask_count_i;
   input wire mask_found_i;
   input wire [6:0] mask_first_i;
+  input wire red_mask_valid_i;
   input wire red_busy_i;
   input wire [DATA_W-1:0] red_acc_i;
   input wire fpu_req_ready_i;
@@ -192,6 +195,7 @@ module kdy_prm_step (
   output wire pop_b_o;
   output wire pop_c_o;
   output wire red_init_o;
+  output wire red_mask_o;
   output wire red_step_o;
   output wire red_fold_o;
   output wire push_o;
@@ -309,6 +313,7 @@ module kdy_prm_step (
   reg pop_b;
   reg pop_c;
   reg red_init_r;
+  reg red_mask_r;
   reg red_step_r;
   reg red_fold_r;
   reg fred_req;
@@ -327,6 +332,7 @@ module kdy_prm_step (
     pop_b = 1'b0;
     pop_c = 1'b0;
     red_init_r = 1'b0;
+    red_mask_r = 1'b0;
     red_step_r = 1'b0;
     red_fold_r = 1'b0;
     fred_req = 1'b0;
@@ -387,12 +393,16 @@ module kdy_prm_step (
             x_turn = x_go;
           end
           KDY_PRM_RED: begin
+            // Take each EG's active mask a cycle ahead of its data, already
+            // alongside the scalar load
+            red_mask_r = v0_ok_i & ~(red_mask_valid_i & (x_src_q == x_a_last_q)) &
+                         (~red_mask_valid_i | (~x_first_q & a_valid));
             if (x_first_q) begin
               x_go = b_valid;
               pop_b = x_go;
               red_init_r = x_go;
             end else begin
-              x_go = a_valid & v0_ok_i;
+              x_go = a_valid & red_mask_valid_i;
               pop_a = x_go;
               red_step_r = x_go;
               if (x_go && x_src_q == x_a_last_q) x_phase_next = PH_FOLD;
@@ -583,11 +593,12 @@ module kdy_prm_step (
   assign window_o = x_window_q;
   assign asm_data_o = asm_data_q;
   assign asm_be_o = asm_be_q;
-  assign base_step_o = red_kind_i ? pop_a : x_d_step;
+  assign base_step_o = (kind_i == KDY_PRM_RED) ? red_mask_r : red_kind_i ? pop_a : x_d_step;
   assign pop_a_o = pop_a;
   assign pop_b_o = pop_b;
   assign pop_c_o = pop_c;
   assign red_init_o = red_init_r;
+  assign red_mask_o = red_mask_r;
   assign red_step_o = red_step_r;
   assign red_fold_o = red_fold_r;
   assign push_o = push;
