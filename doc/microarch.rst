@@ -1124,8 +1124,10 @@ slides the EG offset and byte shift. The execute stage copies these controls
 into its own registers when it enters the queue slot, which costs one cycle
 per instruction.
 
-``kdy_prm`` keeps the execute stage's instruction controls, the element
-bounds and the v0 check, and instantiates the rest of the pipe:
+``kdy_prm`` connects the queue, the execute stage and the write register to
+the pipe's ports. ``kdy_prm_exec`` holds the execute stage's instruction
+controls, the element bounds and the v0 check, and instantiates the step
+control and the datapaths below it:
 
 .. list-table::
    :header-rows: 1
@@ -1136,6 +1138,9 @@ bounds and the v0 check, and instantiates the rest of the pipe:
      - issue decode into the kind, the body bounds and the source walks
    * - ``kdy_prm_opq``
      - the pipe queue and the three operand fetch paths
+   * - ``kdy_prm_exec``
+     - the execute stage: instruction controls, element bounds, the v0
+       check, and the step, element, mask and reduction modules
    * - ``kdy_prm_step``
      - the execute phase, the step control, the walk counters, the
        gather and vcompress assembly register, the slide window and the FP

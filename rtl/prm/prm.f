@@ -6,4 +6,5 @@ rtl/prm/kdy_prm_opq.v
 rtl/prm/kdy_prm_step.v
 rtl/prm/kdy_prm_wb.v
 rtl/prm/kdy_prm_elem.v
+rtl/prm/kdy_prm_exec.v
 rtl/prm/kdy_prm.v
