@@ -34,44 +34,73 @@ module kdy_prm_simd (
     end
   end
 
-  // Add or subtract with a spacer bit below each byte that cuts, injects or
-  // passes the carry. The lanes add apart, because no element spans them,
-  // and the spacer at the upper lane's start takes the lower lane's carry.
-  localparam LANE_W = 9 * BYTES / 2;
+  // Add or subtract each byte for both carries in, then pick each byte's
+  // carry in from a prefix over the lower bytes of its element, which keeps
+  // the carry path to one byte adder and three select levels
   wire do_sub = (op_i != KDY_PRM_RED_SUM);
-  reg [9*BYTES-1:0] add_x;
-  reg [9*BYTES-1:0] add_y;
-  reg [9*BYTES:0] add_sum;
-  reg [LANE_W:0] add_lo;
-  reg [LANE_W:0] add_hi;
+  wire op_signed = (op_i == KDY_PRM_RED_MIN) | (op_i == KDY_PRM_RED_MAX);
+  reg [KDY_DLEN-1:0] b_add;
+  reg [KDY_DLEN-1:0] sum_c0;
+  reg [KDY_DLEN-1:0] sum_c1;
+  reg [8:0] byte_c0;
+  reg [8:0] byte_c1;
+  reg [BYTES-1:0] span_c0;
+  reg [BYTES-1:0] span_c1;
+  reg [BYTES-1:0] next_c0;
+  reg [BYTES-1:0] next_c1;
+  reg [BYTES-1:0] carry_out;
+  reg [BYTES-1:0] carry_in;
+  integer level;
+  reg [3:0] low;
 
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
-      add_x[9*j]      = byte_start[j] ? do_sub : 1'b1;
-      add_y[9*j]      = byte_start[j] ? do_sub : 1'b0;
-      add_x[9*j+1+:8] = a_i[8*j+:8];
-      add_y[9*j+1+:8] = do_sub ? ~b_i[8*j+:8] : b_i[8*j+:8];
+      b_add[8*j+:8] = do_sub ? ~b_i[8*j+:8] : b_i[8*j+:8];
+      byte_c0 = {1'b0, a_i[8*j+:8]} + {1'b0, b_add[8*j+:8]};
+      byte_c1 = {1'b0, a_i[8*j+:8]} + {1'b0, b_add[8*j+:8]} + 9'd1;
+      sum_c0[8*j+:8] = byte_c0[7:0];
+      sum_c1[8*j+:8] = byte_c1[7:0];
+      span_c0[j] = byte_c0[8];
+      span_c1[j] = byte_c1[8];
     end
-    add_lo  = {1'b0, add_x[0+:LANE_W]} + {1'b0, add_y[0+:LANE_W]};
-    add_hi  = {1'b0, add_x[LANE_W+:LANE_W]} + {1'b0, add_y[LANE_W+:LANE_W]};
-    add_sum = {add_hi[LANE_W:1], add_lo};
+
+    // Extend each byte's carry out down to its element start, one level per
+    // doubling of the span
+    for (level = 0; level < 3; level = level + 1) begin
+      next_c0 = span_c0;
+      next_c1 = span_c1;
+      for (j = 0; j < BYTES; j = j + 1) begin
+        low = (j[3:0] & ~((4'd2 << level) - 4'd1)) | ((4'd1 << level) - 4'd1);
+        if (((j & (1 << level)) != 0) && (width_i > level[1:0])) begin
+          next_c0[j] = span_c0[low] ? span_c1[j] : span_c0[j];
+          next_c1[j] = span_c1[low] ? span_c1[j] : span_c0[j];
+        end
+      end
+      span_c0 = next_c0;
+      span_c1 = next_c1;
+    end
+
+    for (j = 0; j < BYTES; j = j + 1) begin
+      carry_out[j] = do_sub ? span_c1[j] : span_c0[j];
+    end
+    carry_in[0] = do_sub;
+    for (j = 1; j < BYTES; j = j + 1) begin
+      carry_in[j] = byte_start[j] ? do_sub : carry_out[j-1];
+    end
   end
 
   // Compare each element from the carry out of its top byte
-  wire op_signed = (op_i == KDY_PRM_RED_MIN) | (op_i == KDY_PRM_RED_MAX);
   reg [BYTES-1:0] top_ge;
   reg [BYTES-1:0] byte_ge;
   reg [3:0] top_idx;
-  reg carry;
   reg sign_a;
   reg sign_b;
 
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
-      carry = add_sum[9*j+9];
       sign_a = a_i[8*j+7];
       sign_b = b_i[8*j+7];
-      top_ge[j] = (op_signed && (sign_a != sign_b)) ? sign_b : carry;
+      top_ge[j] = (op_signed && (sign_a != sign_b)) ? sign_b : carry_out[j];
     end
     for (j = 0; j < BYTES; j = j + 1) begin
       top_idx = j[3:0] | elem_mask;
@@ -86,7 +115,7 @@ module kdy_prm_simd (
 
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
-      sum_byte = add_sum[9*j+1+:8];
+      sum_byte = carry_in[j] ? sum_c1[8*j+:8] : sum_c0[8*j+:8];
       a_byte   = a_i[8*j+:8];
       b_byte   = b_i[8*j+:8];
       case (op_i)
@@ -99,10 +128,5 @@ module kdy_prm_simd (
       endcase
     end
   end
-
-  // The upper lane's spacer sum repeats the lower lane's carry out
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, add_hi[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
