@@ -84,23 +84,47 @@ module kdy_prm_red (
     end
   end
 
+  // Expand the mask to bytes before it is registered
+  reg [BYTES-1:0] byte_active;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      byte_active[j] = mask_active_i[j[3:0]>>sew_i];
+    end
+  end
+
   always @(posedge clk_i) begin
     if (mask_i) begin
-      m_active_q <= mask_active_i;
+      m_active_q <= byte_active;
+    end
+  end
+
+  // Hold the operation controls from the scalar load on, which keeps the
+  // wide decodes of the shared execute registers off the prepare and
+  // accumulate paths
+  reg [2:0] acc_op_q;
+  reg [1:0] acc_width_q;
+  reg [1:0] p_sew_q;
+  reg p_wide_q;
+  reg p_signed_q;
+
+  always @(posedge clk_i) begin
+    if (init_i) begin
+      acc_op_q    <= acc_op;
+      acc_width_q <= acc_width;
+      p_sew_q     <= sew_i;
+      p_wide_q    <= wide_i;
+      p_signed_q  <= signed_i;
     end
   end
 
   // Replace inactive elements by the neutral element
   reg [KDY_DLEN-1:0] step_masked;
-  reg [BYTES-1:0] byte_active;
 
   always @* begin
+    step_masked = identity(acc_op_q, p_sew_q);
     for (j = 0; j < BYTES; j = j + 1) begin
-      byte_active[j] = m_active_q[j[3:0]>>sew_i];
-    end
-    step_masked = identity(wide_i ? KDY_PRM_RED_SUM : op_i, sew_i);
-    for (j = 0; j < BYTES; j = j + 1) begin
-      if (byte_active[j]) step_masked[8*j+:8] = step_data_i[8*j+:8];
+      if (m_active_q[j]) step_masked[8*j+:8] = step_data_i[8*j+:8];
     end
   end
 
@@ -113,23 +137,23 @@ module kdy_prm_red (
   always @* begin
     even_wide = {KDY_DLEN{1'b0}};
     odd_wide  = {KDY_DLEN{1'b0}};
-    case (sew_i)
+    case (p_sew_q)
       2'd0: begin
         for (j = 0; j < 8; j = j + 1) begin
-          even_wide[16*j+:16] = {{8{signed_i & step_masked[16*j+7]}}, step_masked[16*j+:8]};
-          odd_wide[16*j+:16]  = {{8{signed_i & step_masked[16*j+15]}}, step_masked[16*j+8+:8]};
+          even_wide[16*j+:16] = {{8{p_signed_q & step_masked[16*j+7]}}, step_masked[16*j+:8]};
+          odd_wide[16*j+:16]  = {{8{p_signed_q & step_masked[16*j+15]}}, step_masked[16*j+8+:8]};
         end
       end
       2'd1: begin
         for (j = 0; j < 4; j = j + 1) begin
-          even_wide[32*j+:32] = {{16{signed_i & step_masked[32*j+15]}}, step_masked[32*j+:16]};
-          odd_wide[32*j+:32]  = {{16{signed_i & step_masked[32*j+31]}}, step_masked[32*j+16+:16]};
+          even_wide[32*j+:32] = {{16{p_signed_q & step_masked[32*j+15]}}, step_masked[32*j+:16]};
+          odd_wide[32*j+:32]  = {{16{p_signed_q & step_masked[32*j+31]}}, step_masked[32*j+16+:16]};
         end
       end
       default: begin
         for (j = 0; j < 2; j = j + 1) begin
-          even_elem = {{32{signed_i & step_masked[64*j+31]}}, step_masked[64*j+:32]};
-          odd_elem = {{32{signed_i & step_masked[64*j+63]}}, step_masked[64*j+32+:32]};
+          even_elem = {{32{p_signed_q & step_masked[64*j+31]}}, step_masked[64*j+:32]};
+          odd_elem = {{32{p_signed_q & step_masked[64*j+63]}}, step_masked[64*j+32+:32]};
           even_wide[64*j+:64] = even_elem;
           odd_wide[64*j+:64] = odd_elem;
         end
@@ -141,7 +165,7 @@ module kdy_prm_red (
 
   kdy_prm_simd u_pair (
       .op_i   (KDY_PRM_RED_SUM),
-      .width_i(acc_width),
+      .width_i(acc_width_q),
       .a_i    (even_wide),
       .b_i    (odd_wide),
       .res_o  (pair_sum)
@@ -175,21 +199,9 @@ module kdy_prm_red (
 
   always @(posedge clk_i) begin
     if (step_i) begin
-      p_data_q <= wide_i ? pair_sum : step_masked;
+      p_data_q <= p_wide_q ? pair_sum : step_masked;
     end else if (p_valid_q || fold_i) begin
       p_data_q <= fold_data;
-    end
-  end
-
-  // Hold the accumulator controls from the scalar load on, which keeps the
-  // operation select off the accumulate path
-  reg [2:0] acc_op_q;
-  reg [1:0] acc_width_q;
-
-  always @(posedge clk_i) begin
-    if (init_i) begin
-      acc_op_q    <= acc_op;
-      acc_width_q <= acc_width;
     end
   end
 
