@@ -47,14 +47,26 @@ module kdy_prm_mask (
   wire [KDY_VL_W-1:0] eg_base = {1'b0, eg_i, 7'd0};
   wire [KDY_VL_W-1:0] lo_off = (lo_i > eg_base) ? lo_i - eg_base : 9'd0;
   wire [KDY_VL_W-1:0] hi_off = (hi_i > eg_base) ? hi_i - eg_base : 9'd0;
-  wire [KDY_DLEN-1:0] lo_therm = lo_off[8:7] != 2'b00 ? {KDY_DLEN{1'b0}} : ~((128'd1 << lo_off[6:0]) - 128'd1);
-  wire [KDY_DLEN-1:0] hi_therm = hi_off[8:7] != 2'b00 ? {KDY_DLEN{1'b1}} : ((128'd1 << hi_off[6:0]) - 128'd1);
+  reg [KDY_DLEN-1:0] lo_therm;
+  reg [KDY_DLEN-1:0] hi_therm;
+
+  // Compare each bit index with the offsets in two parts, which the bits
+  // share, and not through a decoded shift less one
+  always @* begin
+    for (k = 0; k < KDY_DLEN; k = k + 1) begin
+      lo_therm[k] = (lo_off[8:7] == 2'b00) & ((lo_off[6:4] < k[6:4]) |
+                                              ((lo_off[6:4] == k[6:4]) & (lo_off[3:0] <= k[3:0])));
+      hi_therm[k] = (hi_off[8:7] != 2'b00) | (hi_off[6:4] > k[6:4]) |
+                    ((hi_off[6:4] == k[6:4]) & (hi_off[3:0] > k[3:0]));
+    end
+  end
+
   wire [KDY_DLEN-1:0] body = lo_therm & hi_therm;
   wire [KDY_DLEN-1:0] active = body & (vm_i ? {KDY_DLEN{1'b1}} : v0_i);
   wire [KDY_DLEN-1:0] src = a_i & active;
 
   // Mask logic, operand order vs2 op vs1
-  reg [KDY_DLEN-1:0] logic_res;
+  reg  [KDY_DLEN-1:0] logic_res;
 
   always @* begin
     case (sub_i)
