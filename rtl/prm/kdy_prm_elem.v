@@ -10,7 +10,6 @@ module kdy_prm_elem (
     scalar_i,
     hi_i,
     vlmax_i,
-    zero_from_i,
     slup_i,
     need_b_i,
     s2_base_i,
@@ -99,7 +98,6 @@ module kdy_prm_elem (
   input wire [63:0] scalar_i;
   input wire [VL_W-1:0] hi_i;
   input wire [VL_W-1:0] vlmax_i;
-  input wire [VL_W-1:0] zero_from_i;
   input wire slup_i;
   input wire need_b_i;
   input wire [EG_W-1:0] s2_base_i;
@@ -247,11 +245,14 @@ module kdy_prm_elem (
     end
   endfunction
 
-  // Slide data
+  // Slide data. Each byte's element is compared through the bounds relative
+  // to the EG base, which keeps an adder off the write data.
   wire [2*DATA_W-1:0] slide_pair = {slide_hi_i, window_i};
   wire [2*DATA_W-1:0] slide_all = slide_pair >> {slide_bytes_i, 3'd0};
+  wire base_zero = (base_i == {VL_W{1'b0}});
+  wire signed [VL_W:0] last_rel = hi_rel - $signed({{VL_W{1'b0}}, 1'b1});
   reg [DATA_W-1:0] slide_data;
-  reg [VL_W-1:0] byte_elem;
+  reg signed [VL_W:0] byte_off;
   reg [3:0] byte_idx4;
   reg [2:0] scalar_pick;
   integer b;
@@ -260,11 +261,11 @@ module kdy_prm_elem (
     slide_data = slide_all[0+:DATA_W];
     for (b = 0; b < BYTES; b = b + 1) begin
       byte_idx4   = b[3:0];
-      byte_elem   = base_i + {5'd0, byte_idx4 >> sew_i};
+      byte_off    = $signed({6'd0, byte_idx4 >> sew_i});
       scalar_pick = byte_idx4[2:0] & byte_mask[2:0];
-      if ((kind_i == KDY_PRM_SLDN) && (byte_elem >= zero_from_i)) slide_data[8*b+:8] = 8'd0;
-      if (sub_i[0] && (((kind_i == KDY_PRM_SLDN) && (byte_elem == hi_i - 1'b1)) ||
-                         ((kind_i == KDY_PRM_SLUP) && (byte_elem == 9'd0)))) begin
+      if ((kind_i == KDY_PRM_SLDN) && (byte_off >= from_rel)) slide_data[8*b+:8] = 8'd0;
+      if (sub_i[0] && (((kind_i == KDY_PRM_SLDN) && (byte_off == last_rel)) ||
+                         ((kind_i == KDY_PRM_SLUP) && base_zero && (byte_off == {(VL_W + 1) {1'b0}})))) begin
         slide_data[8*b+:8] = scalar_i[8*scalar_pick+:8];
       end
     end
@@ -287,16 +288,33 @@ module kdy_prm_elem (
   reg [4:0] iota_run;
   reg [DATA_W-1:0] count_data;
   reg [VL_W-1:0] count_val;
+  reg [5*16-1:0] iota_sum;
+  reg [5*16-1:0] iota_next;
+  integer span;
+  integer low;
 
+  // Count the set bits up to each element with a prefix of four levels, each
+  // upper half of a block adding the last count of its lower half
   always @* begin
-    iota_run = 5'd0;
     for (elem = 0; elem < 16; elem = elem + 1) begin
-      iota_val[elem] = count_i + {4'd0, iota_run};
-      iota_run = iota_run + {4'd0, iota_bits[elem]};
+      iota_sum[5*elem+:5] = {4'd0, iota_bits[elem]};
+    end
+    for (span = 1; span < 16; span = span * 2) begin
+      iota_next = iota_sum;
+      for (elem = 0; elem < 16; elem = elem + 1) begin
+        low = (elem & ~(2 * span - 1)) + span - 1;
+        if ((elem & span) != 0) iota_next[5*elem+:5] = iota_sum[5*elem+:5] + iota_sum[5*low+:5];
+      end
+      iota_sum = iota_next;
+    end
+    iota_run = iota_sum[5*15+:5];
+    iota_val[0] = count_i;
+    for (elem = 1; elem < 16; elem = elem + 1) begin
+      iota_val[elem] = count_i + {4'd0, iota_sum[5*(elem-1)+:5]};
     end
     for (b = 0; b < BYTES; b = b + 1) begin
       count_byte = b[3:0];
-      count_val = (kind_i == KDY_PRM_VID) ? base_i + {5'd0, count_byte >> sew_i} :
+      count_val = (kind_i == KDY_PRM_VID) ? base_i | {5'd0, count_byte >> sew_i} :
                   iota_val[count_byte>>sew_i];
       case (count_byte & byte_mask)
         4'd0: count_data[8*b+:8] = count_val[7:0];

@@ -196,7 +196,6 @@ module kdy_prm_exec (
   reg [VL_W-1:0] x_lo_q;
   reg [VL_W-1:0] x_hi_q;
   reg [VL_W-1:0] x_vlmax_q;
-  reg [VL_W-1:0] x_zero_from_q;
   reg [4:0] x_slide_bytes_q;
   reg [EG_W-1:0] x_dst_base_q;
   reg [EG_W-1:0] x_s2_base_q;
@@ -347,7 +346,6 @@ module kdy_prm_exec (
       .scalar_i(x_scalar_q),
       .hi_i(x_hi_q),
       .vlmax_i(x_vlmax_q),
-      .zero_from_i(x_zero_from_q),
       .slup_i(x_slup_q),
       .need_b_i(x_need_b),
       .s2_base_i(x_s2_base_q),
@@ -558,7 +556,6 @@ module kdy_prm_exec (
       x_lo_q <= pq_lo_i;
       x_hi_q <= pq_hi_i;
       x_vlmax_q <= pq_vlmax_i;
-      x_zero_from_q <= pq_zero_from_i;
       x_slide_bytes_q <= slot_slide_bytes;
       x_dst_base_q <= pq_dst_base_i;
       x_s2_base_q <= pq_s2_base_i;
