@@ -1248,8 +1248,11 @@ before. After the last EG the accumulator is folded in halves down to one
 element and written to element 0 of vd. The accumulator's second operand is
 always the prepare register, which takes the upper half of the next
 accumulator value after the last EG and after each fold. This keeps the
-fold select behind the adder rather than in front of it. No stage holds
-more than one 64-bit add or compare. FP reductions walk the active
+fold select behind the adder rather than in front of it. The adder of
+``kdy_prm_simd`` sums every byte for both carries in and takes each byte's
+carry from a three-level prefix over the lower bytes of its element, so no
+carry ripples across more than one byte. No stage holds more than one
+64-bit add or compare. FP reductions walk the active
 elements in element order and send one request per element to the FP
 lanes (``prm_fpu_req_*``), starting from vs1[0], so the unordered sums use
 exactly the order of the ordered ones. The flags of every response are
