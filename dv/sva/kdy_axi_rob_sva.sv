@@ -5,10 +5,10 @@ module kdy_axi_rob_sva #(
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
-    input logic                     m_axi_arvalid_i,
-    input logic                     m_axi_arready_i,
-    input logic [              3:0] m_axi_arid_i,
-    input logic [              7:0] m_axi_arlen_i,
+    input logic                     ar_valid_i,
+    input logic                     ar_ready_i,
+    input logic [              3:0] ar_id_i,
+    input logic [              1:0] ar_len_i,
     input logic [              3:0] m_axi_rid_i,
     input logic                     m_axi_rlast_i,
     input logic                     m_axi_rvalid_i,
@@ -23,11 +23,8 @@ module kdy_axi_rob_sva #(
     input logic [  $clog2(Slots):0] open_count_i,
     input logic [              1:0] release_beat_i,
     input logic [        Slots-1:0] slot_done_i,
-    input logic [              1:0] slot_beat_i    [Slots],
-    input logic [              1:0] slot_len_i     [Slots],
-    input logic                     ar_valid_i,
-    input logic [$clog2(Slots)-1:0] ar_id_i,
-    input logic [              1:0] ar_len_i,
+    input logic [              1:0] slot_beat_i   [Slots],
+    input logic [              1:0] slot_len_i    [Slots],
     input logic                     ram_rd_en_i,
     input logic                     land_valid_i,
     input logic                     land_last_i,
@@ -48,10 +45,10 @@ module kdy_axi_rob_sva #(
   logic [SlotW-1:0] r_slot;
   logic             r_in_range;
 
-  assign ar_fire    = m_axi_arvalid_i && m_axi_arready_i;
+  assign ar_fire    = ar_valid_i && ar_ready_i;
   assign r_fire     = m_axi_rvalid_i && m_axi_rready_i;
   assign rd_fire    = axi_rd_valid_i && ldu_rd_ready_i;
-  assign ar_slot    = m_axi_arid_i[SlotW-1:0];
+  assign ar_slot    = ar_id_i[SlotW-1:0];
   assign r_slot     = m_axi_rid_i[SlotW-1:0];
   assign r_in_range = 32'(m_axi_rid_i) < Slots;
 
@@ -74,7 +71,7 @@ module kdy_axi_rob_sva #(
       end
       if (ar_fire) begin
         slot_out[ar_slot] <= 1'b1;
-        slot_len[ar_slot] <= m_axi_arlen_i[1:0];
+        slot_len[ar_slot] <= ar_len_i;
         slot_rcv[ar_slot] <= '0;
       end
     end
@@ -133,9 +130,6 @@ module kdy_axi_rob_sva #(
       slot_used[i] = slot_count_i == CountW'(Slots) || {1'b0, age} < slot_count_i;
       if (!slot_used[i]) begin
         slot_ok[i] = !slot_out[i] && slot_beat_i[i] == 2'd0 && !slot_done_i[i];
-      end else if (ar_valid_i && ar_id_i == SlotW'(i)) begin
-        slot_ok[i] = !slot_out[i] && slot_beat_i[i] == 2'd0 && !slot_done_i[i] &&
-            ar_len_i == slot_len_i[i];
       end else if (slot_done_i[i]) begin
         slot_ok[i] = !slot_out[i] && slot_beat_i[i] == 2'd0;
       end else begin
@@ -168,11 +162,6 @@ module kdy_axi_rob_sva #(
        slot_count_i <= CountW'(Slots) && open_count_i <= CountW'(Slots) &&
        open_count_i == slot_count_i + CountW'(land_last_i) + CountW'(lasts_out)))
   else $error("slot pointers disagree with the slot counts");
-
-  a_ar_youngest :
-  assert property (@(posedge clk_i) !rst_ni || !ar_valid_i ||
-      (slot_count_i != '0 && ar_id_i == alloc_ptr_i - 1'b1))
-  else $error("pending AR is not the youngest slot");
 
   a_slots :
   assert property (@(posedge clk_i) !rst_ni || &slot_ok)
@@ -211,6 +200,10 @@ module kdy_axi_rob_sva #(
   m_reset_first :
   assume property (@(posedge clk_i) started || !rst_ni);
 
+  // Take a burst only while a slot is free, as the AR buffer's ready does
+  m_ar_room :
+  assume property (@(posedge clk_i) !rst_ni || !ar_ready_i || open_count_i != CountW'(Slots));
+
   // Return only owed beats, with RLAST on the last one
   m_r_owed :
   assume property (@(posedge clk_i) !rst_ni || !r_fire || (r_in_range && slot_out[r_slot]));
@@ -219,6 +212,12 @@ module kdy_axi_rob_sva #(
   assume property (@(posedge clk_i) !rst_ni || !r_fire ||
       m_axi_rlast_i == (slot_rcv[r_slot] == slot_len[r_slot]));
 `else
+  // Check that the AR buffer takes a burst only while a slot is free
+  a_ar_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_ready_i |-> open_count_i != CountW'(Slots))
+  else $error("AR buffer ready with every slot open");
+
   // Check that the subordinate returns only owed beats, with RLAST on the last one
   a_r_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> r_in_range && slot_out[r_slot])
@@ -235,36 +234,33 @@ endmodule
 bind kdy_axi_rob kdy_axi_rob_sva #(
     .Slots(SLOTS)
 ) u_kdy_axi_rob_sva (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .m_axi_arvalid_i(m_axi_arvalid_o),
-    .m_axi_arready_i(m_axi_arready_i),
-    .m_axi_arid_i   (m_axi_arid_o),
-    .m_axi_arlen_i  (m_axi_arlen_o),
-    .m_axi_rid_i    (m_axi_rid_i),
-    .m_axi_rlast_i  (m_axi_rlast_i),
-    .m_axi_rvalid_i (m_axi_rvalid_i),
-    .m_axi_rready_i (m_axi_rready_i),
-    .axi_rd_valid_i (axi_rd_valid_o),
-    .axi_rd_last_i  (axi_rd_last_o),
-    .ldu_rd_ready_i (ldu_rd_ready_i),
-    .rob_idle_i     (rob_idle_o),
-    .alloc_ptr_i    (alloc_ptr_q),
-    .release_ptr_i  (release_ptr_q),
-    .slot_count_i   (slot_count_q),
-    .open_count_i   (open_count_q),
-    .release_beat_i (release_beat_q),
-    .slot_done_i    (slot_done_q),
-    .slot_beat_i    (slot_beat_q),
-    .slot_len_i     (slot_len_q),
-    .ar_valid_i     (ar_valid_q),
-    .ar_id_i        (ar_id_q),
-    .ar_len_i       (ar_len_q),
-    .ram_rd_en_i    (ram_rd_en),
-    .land_valid_i   (land_valid_q),
-    .land_last_i    (land_last_q),
-    .out_count_i    (out_count_q),
-    .out_rd_ptr_i   (out_rd_ptr_q),
-    .out_wr_ptr_i   (out_wr_ptr_q),
-    .out_last_i     (out_last_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ar_valid_i    (ldu_ar_valid_i),
+    .ar_ready_i    (ar_ready_i),
+    .ar_id_i       (rob_ar_id_o),
+    .ar_len_i      (ldu_ar_len_i),
+    .m_axi_rid_i   (m_axi_rid_i),
+    .m_axi_rlast_i (m_axi_rlast_i),
+    .m_axi_rvalid_i(m_axi_rvalid_i),
+    .m_axi_rready_i(m_axi_rready_i),
+    .axi_rd_valid_i(axi_rd_valid_o),
+    .axi_rd_last_i (axi_rd_last_o),
+    .ldu_rd_ready_i(ldu_rd_ready_i),
+    .rob_idle_i    (rob_idle_o),
+    .alloc_ptr_i   (alloc_ptr_q),
+    .release_ptr_i (release_ptr_q),
+    .slot_count_i  (slot_count_q),
+    .open_count_i  (open_count_q),
+    .release_beat_i(release_beat_q),
+    .slot_done_i   (slot_done_q),
+    .slot_beat_i   (slot_beat_q),
+    .slot_len_i    (slot_len_q),
+    .ram_rd_en_i   (ram_rd_en),
+    .land_valid_i  (land_valid_q),
+    .land_last_i   (land_last_q),
+    .out_count_i   (out_count_q),
+    .out_rd_ptr_i  (out_rd_ptr_q),
+    .out_wr_ptr_i  (out_wr_ptr_q),
+    .out_last_i    (out_last_q)
 );

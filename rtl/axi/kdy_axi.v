@@ -138,47 +138,60 @@ module kdy_axi (
 
   output wire axi_idle_o;
 
-  reg                 active_q;
-  wire                rob_err_valid;
-  wire [KDY_PA_W-1:0] rob_err_addr;
-  wire                wr_err_valid;
-  wire [KDY_PA_W-1:0] wr_err_addr;
-  wire                rob_idle;
-  wire                wr_idle;
-  wire                berr_idle;
+  localparam AR_W = KDY_AXI_ID_W + KDY_PA_W + 2 + 3 + 3;
+  localparam AXI_BURST_INCR = 2'b01;
+  localparam AXI_CACHE_NORMAL = 4'b0011;
 
-  // Hold the request readies low until the first edge after reset
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  wire [KDY_AXI_ID_W-1:0] rob_ar_id;
+  wire                    rob_ar_open;
+  wire [        AR_W-1:0] ar_out;
+  wire [             1:0] ar_out_len;
+  wire                    ar_out_load;
+  wire                    ar_skid_empty;
+  wire                    rob_err_valid;
+  wire [    KDY_PA_W-1:0] rob_err_addr;
+  wire                    wr_err_valid;
+  wire [    KDY_PA_W-1:0] wr_err_addr;
+  wire                    rob_idle;
+  wire                    wr_idle;
+  wire                    berr_idle;
+
+  // Pass each burst to AR through the skid buffer, with its slot as ID
+  kdy_axi_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_open_i   (rob_ar_open),
+      .in_valid_i  (ldu_ar_valid_i),
+      .in_ready_o  (axi_ar_ready_o),
+      .in_data_i   ({rob_ar_id, ldu_ar_addr_i, ldu_ar_len_i, ldu_ar_size_i, ldu_ar_prot_i}),
+      .out_gate_i  (1'b1),
+      .out_valid_o (m_axi_arvalid_o),
+      .out_ready_i (m_axi_arready_i),
+      .out_data_o  (ar_out),
+      .out_load_o  (ar_out_load),
+      .skid_empty_o(ar_skid_empty)
+  );
+
+  assign {m_axi_arid_o, m_axi_araddr_o, ar_out_len, m_axi_arsize_o, m_axi_arprot_o} = ar_out;
+  assign m_axi_arlen_o = {6'd0, ar_out_len};
+  assign m_axi_arburst_o = AXI_BURST_INCR;
+  assign m_axi_arcache_o = AXI_CACHE_NORMAL;
 
   kdy_axi_rob u_rob (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .active_i       (active_q),
       .ldu_ar_valid_i (ldu_ar_valid_i),
-      .axi_ar_ready_o (axi_ar_ready_o),
+      .ar_ready_i     (axi_ar_ready_o),
       .ldu_ar_addr_i  (ldu_ar_addr_i),
-      .ldu_ar_size_i  (ldu_ar_size_i),
       .ldu_ar_len_i   (ldu_ar_len_i),
-      .ldu_ar_prot_i  (ldu_ar_prot_i),
+      .rob_ar_id_o    (rob_ar_id),
+      .rob_ar_open_o  (rob_ar_open),
       .axi_rd_valid_o (axi_rd_valid_o),
       .axi_rd_data_o  (axi_rd_data_o),
       .axi_rd_last_o  (axi_rd_last_o),
       .ldu_rd_ready_i (ldu_rd_ready_i),
-      .m_axi_arid_o   (m_axi_arid_o),
-      .m_axi_araddr_o (m_axi_araddr_o),
-      .m_axi_arlen_o  (m_axi_arlen_o),
-      .m_axi_arsize_o (m_axi_arsize_o),
-      .m_axi_arburst_o(m_axi_arburst_o),
-      .m_axi_arcache_o(m_axi_arcache_o),
-      .m_axi_arprot_o (m_axi_arprot_o),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
       .m_axi_rid_i    (m_axi_rid_i),
       .m_axi_rdata_i  (m_axi_rdata_i),
       .m_axi_rresp_i  (m_axi_rresp_i),
@@ -193,7 +206,6 @@ module kdy_axi (
   kdy_axi_wr u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .active_i       (active_q),
       .stu_aw_valid_i (stu_aw_valid_i),
       .axi_aw_ready_o (axi_aw_ready_o),
       .stu_aw_addr_i  (stu_aw_addr_i),
@@ -242,9 +254,10 @@ module kdy_axi (
       .berr_idle_o    (berr_idle)
   );
 
-  // The B ID is not checked because every write uses ID 0.
+  // The B ID is not checked because every write uses ID 0. A burst in the AR
+  // buffer already holds its slot, so idle needs no state of the buffer.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [KDY_AXI_ID_W-1:0] unused_bid = m_axi_bid_i;
+  wire unused_ok = &{1'b0, m_axi_bid_i, ar_out_load, ar_skid_empty};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign axi_idle_o = rob_idle & wr_idle & berr_idle;

@@ -3,26 +3,16 @@
 module kdy_axi_rob (
     clk_i,
     rst_ni,
-    active_i,
     ldu_ar_valid_i,
-    axi_ar_ready_o,
+    ar_ready_i,
     ldu_ar_addr_i,
-    ldu_ar_size_i,
     ldu_ar_len_i,
-    ldu_ar_prot_i,
+    rob_ar_id_o,
+    rob_ar_open_o,
     axi_rd_valid_o,
     axi_rd_data_o,
     axi_rd_last_o,
     ldu_rd_ready_i,
-    m_axi_arid_o,
-    m_axi_araddr_o,
-    m_axi_arlen_o,
-    m_axi_arsize_o,
-    m_axi_arburst_o,
-    m_axi_arcache_o,
-    m_axi_arprot_o,
-    m_axi_arvalid_o,
-    m_axi_arready_i,
     m_axi_rid_i,
     m_axi_rdata_i,
     m_axi_rresp_i,
@@ -44,32 +34,20 @@ module kdy_axi_rob (
 
   input wire clk_i;
   input wire rst_ni;
-  input wire active_i;
 
-  // Load unit requests
+  // Load unit requests, taken by the AR buffer
   input wire ldu_ar_valid_i;
-  output wire axi_ar_ready_o;
+  input wire ar_ready_i;
   input wire [KDY_PA_W-1:0] ldu_ar_addr_i;
-  input wire [2:0] ldu_ar_size_i;
   input wire [1:0] ldu_ar_len_i;
-  input wire [2:0] ldu_ar_prot_i;
+  output wire [KDY_AXI_ID_W-1:0] rob_ar_id_o;
+  output wire rob_ar_open_o;
 
   // Released transfers
   output wire axi_rd_valid_o;
   output wire [KDY_AXI_DATA_W-1:0] axi_rd_data_o;
   output wire axi_rd_last_o;
   input wire ldu_rd_ready_i;
-
-  // AXI read address
-  output wire [KDY_AXI_ID_W-1:0] m_axi_arid_o;
-  output wire [KDY_PA_W-1:0] m_axi_araddr_o;
-  output wire [7:0] m_axi_arlen_o;
-  output wire [2:0] m_axi_arsize_o;
-  output wire [1:0] m_axi_arburst_o;
-  output wire [3:0] m_axi_arcache_o;
-  output wire [2:0] m_axi_arprot_o;
-  output wire m_axi_arvalid_o;
-  input wire m_axi_arready_i;
 
   // AXI read data
   input wire [KDY_AXI_ID_W-1:0] m_axi_rid_i;
@@ -91,8 +69,6 @@ module kdy_axi_rob (
   localparam ROW_W = SLOT_W + BEAT_W;
   localparam COUNT_W = SLOT_W + 1;
   localparam OUT_DEPTH = 2;
-  localparam AXI_BURST_INCR = 2'b01;
-  localparam AXI_CACHE_NORMAL = 4'b0011;
   localparam AXI_RESP_SLVERR = 2'b10;
   localparam AXI_RESP_DECERR = 2'b11;
   localparam [COUNT_W-1:0] SLOTS_FULL = SLOTS;
@@ -110,14 +86,6 @@ module kdy_axi_rob (
   reg  [      KDY_PA_W-1:0] slot_addr_q    [    0:SLOTS-1];
   reg  [        BEAT_W-1:0] release_beat_q;
 
-  // AR register
-  reg                       ar_valid_q;
-  reg  [        SLOT_W-1:0] ar_id_q;
-  reg  [      KDY_PA_W-1:0] ar_addr_q;
-  reg  [        BEAT_W-1:0] ar_len_q;
-  reg  [               2:0] ar_size_q;
-  reg  [               2:0] ar_prot_q;
-
   // Release pipeline
   reg                       land_valid_q;
   reg                       land_last_q;
@@ -127,9 +95,8 @@ module kdy_axi_rob (
   reg                       out_rd_ptr_q;
   reg  [               1:0] out_count_q;
 
-  wire                      slot_free;
   wire                      ar_accept;
-  wire                      ar_sent;
+  wire [       COUNT_W-1:0] open_count_d;
   wire                      r_fire;
   wire [        SLOT_W-1:0] r_slot;
   wire [        BEAT_W-1:0] r_beat;
@@ -143,72 +110,48 @@ module kdy_axi_rob (
   wire [         ROW_W-1:0] ram_rd_addr;
   wire [KDY_AXI_DATA_W-1:0] ram_rd_data;
 
-  // Accept a request while a slot is free
+  // Allocate the next slot to each burst that the AR buffer takes
+  assign ar_accept     = ldu_ar_valid_i & ar_ready_i;
+
+  // Open the AR buffer for the next cycle while a slot will be free there.
   // Keep a slot busy until the load unit takes its last transfer, because the
   // load unit holds one entry per slot and up to three released transfers can
   // still wait in the RAM read and the output queue.
-  assign slot_free      = open_count_q != SLOTS_FULL;
-  assign axi_ar_ready_o = active_i & slot_free & (~ar_valid_q | m_axi_arready_i);
-  assign ar_accept      = ldu_ar_valid_i & axi_ar_ready_o;
-  assign ar_sent        = ar_valid_q & m_axi_arready_i;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_accept) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_sent) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (ar_accept) begin
-      ar_id_q   <= alloc_ptr_q;
-      ar_addr_q <= ldu_ar_addr_i;
-      ar_len_q  <= ldu_ar_len_i;
-      ar_size_q <= ldu_ar_size_i;
-      ar_prot_q <= ldu_ar_prot_i;
-    end
-  end
-
-  assign m_axi_arvalid_o = ar_valid_q;
-  assign m_axi_araddr_o  = ar_addr_q;
-  assign m_axi_arlen_o   = {{(8 - BEAT_W) {1'b0}}, ar_len_q};
-  assign m_axi_arsize_o  = ar_size_q;
-  assign m_axi_arburst_o = AXI_BURST_INCR;
-  assign m_axi_arcache_o = AXI_CACHE_NORMAL;
-  assign m_axi_arprot_o  = ar_prot_q;
+  assign rob_ar_open_o = open_count_d != SLOTS_FULL;
 
   // Widen the slot number to the AXI ID
   generate
     if (SLOT_W < KDY_AXI_ID_W) begin : g_arid_pad
-      assign m_axi_arid_o = {{(KDY_AXI_ID_W - SLOT_W) {1'b0}}, ar_id_q};
+      assign rob_ar_id_o = {{(KDY_AXI_ID_W - SLOT_W) {1'b0}}, alloc_ptr_q};
     end else begin : g_arid_full
-      assign m_axi_arid_o = ar_id_q;
+      assign rob_ar_id_o = alloc_ptr_q;
     end
   endgenerate
 
   // Store each R beat in its slot row
-  assign r_fire          = m_axi_rvalid_i & m_axi_rready_i;
-  assign r_slot          = m_axi_rid_i[SLOT_W-1:0];
-  assign r_beat          = slot_beat_q[r_slot];
-  assign ram_wr_addr     = {r_slot, r_beat};
-  assign r_error         = (m_axi_rresp_i == AXI_RESP_SLVERR) | (m_axi_rresp_i == AXI_RESP_DECERR);
+  assign r_fire = m_axi_rvalid_i & m_axi_rready_i;
+  assign r_slot = m_axi_rid_i[SLOT_W-1:0];
+  assign r_beat = slot_beat_q[r_slot];
+  assign ram_wr_addr = {r_slot, r_beat};
+  assign r_error = (m_axi_rresp_i == AXI_RESP_SLVERR) | (m_axi_rresp_i == AXI_RESP_DECERR);
 
   assign rob_err_valid_o = r_fire & r_error;
-  assign rob_err_addr_o  = slot_addr_q[r_slot];
+  assign rob_err_addr_o = slot_addr_q[r_slot];
 
   // Release the oldest slot once complete
-  assign head_done       = (slot_count_q != {COUNT_W{1'b0}}) & slot_done_q[release_ptr_q];
-  assign release_last    = release_beat_q == slot_len_q[release_ptr_q];
-  assign ram_rd_addr     = {release_ptr_q, release_beat_q};
+  assign head_done = (slot_count_q != {COUNT_W{1'b0}}) & slot_done_q[release_ptr_q];
+  assign release_last = release_beat_q == slot_len_q[release_ptr_q];
+  assign ram_rd_addr = {release_ptr_q, release_beat_q};
 
   // The read enable looks at this cycle's pop, because a one-cycle RAM with a
   // two-entry output queue only keeps one transfer per cycle that way.
-  assign out_pop         = (out_count_q != 2'd0) & ldu_rd_ready_i;
-  assign out_room        = ({1'b0, out_count_q} + {2'b00, land_valid_q}) <= {2'b00, out_pop} + 3'd1;
-  assign ram_rd_en       = head_done & out_room;
+  assign out_pop = (out_count_q != 2'd0) & ldu_rd_ready_i;
+  assign out_room = ({1'b0, out_count_q} + {2'b00, land_valid_q}) <= {2'b00, out_pop} + 3'd1;
+  assign ram_rd_en = head_done & out_room;
+
+  // Count bursts open towards the load unit
+  assign open_count_d = open_count_q + {{(COUNT_W-1){1'b0}}, ar_accept}
+                        - {{(COUNT_W-1){1'b0}}, out_pop & axi_rd_last_o};
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,8 +174,7 @@ module kdy_axi_rob (
       end
       slot_count_q <= slot_count_q + {{(COUNT_W-1){1'b0}}, ar_accept}
                       - {{(COUNT_W-1){1'b0}}, ram_rd_en & release_last};
-      open_count_q <= open_count_q + {{(COUNT_W-1){1'b0}}, ar_accept}
-                      - {{(COUNT_W-1){1'b0}}, out_pop & axi_rd_last_o};
+      open_count_q <= open_count_d;
     end
   end
 

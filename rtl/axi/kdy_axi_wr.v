@@ -3,7 +3,6 @@
 module kdy_axi_wr (
     clk_i,
     rst_ni,
-    active_i,
     stu_aw_valid_i,
     axi_aw_ready_o,
     stu_aw_addr_i,
@@ -44,7 +43,6 @@ module kdy_axi_wr (
 
   input wire clk_i;
   input wire rst_ni;
-  input wire active_i;
 
   // Store unit bursts
   input wire stu_aw_valid_i;
@@ -98,94 +96,86 @@ module kdy_axi_wr (
   localparam AXI_RESP_SLVERR = 2'b10;
   localparam AXI_RESP_DECERR = 2'b11;
 
+  localparam AW_W = KDY_PA_W + LEN_W + 3;
+  localparam W_W = KDY_AXI_DATA_W + KDY_AXI_STRB_W + 1;
+
   // Outstanding writes
-  reg  [       COUNT_W-1:0] write_count_q;
-  reg  [       COUNT_W-1:0] w_burst_count_q;
-  reg  [         PTR_W-1:0] addr_wr_ptr_q;
-  reg  [         PTR_W-1:0] addr_rd_ptr_q;
-  reg  [      KDY_PA_W-1:0] write_addr_q    [0:KDY_WR_OUTSTANDING-1];
+  reg  [ COUNT_W-1:0] write_count_q;
+  reg  [ COUNT_W-1:0] aw_lead_q;
+  reg  [   PTR_W-1:0] addr_wr_ptr_q;
+  reg  [   PTR_W-1:0] addr_rd_ptr_q;
+  reg  [KDY_PA_W-1:0] write_addr_q  [0:KDY_WR_OUTSTANDING-1];
 
-  // AW register
-  reg                       aw_valid_q;
-  reg  [      KDY_PA_W-1:0] aw_addr_q;
-  reg  [         LEN_W-1:0] aw_len_q;
-  reg  [               2:0] aw_prot_q;
-
-  // W register
-  reg                       w_valid_q;
-  reg  [KDY_AXI_DATA_W-1:0] w_data_q;
-  reg  [KDY_AXI_STRB_W-1:0] w_strb_q;
-  reg                       w_last_q;
-
-  wire                      aw_accept;
-  wire                      aw_sent;
-  wire                      w_accept;
-  wire                      w_sent;
-  wire                      w_allowed;
-  wire                      b_fire;
-  wire                      b_error;
+  wire [ COUNT_W-1:0] write_count_d;
+  wire                aw_accept;
+  wire                aw_open;
+  wire [    AW_W-1:0] aw_out;
+  wire [   LEN_W-1:0] aw_out_len;
+  wire                aw_out_load;
+  wire                aw_skid_empty;
+  wire                w_open;
+  wire                w_out_valid;
+  wire                w_out_load;
+  wire                w_skid_empty;
+  wire                w_last_sent;
+  wire                b_fire;
+  wire                b_error;
 
   // Accept a burst below the outstanding limit
-  assign axi_aw_ready_o = active_i & (write_count_q != WRITES_FULL)
-                          & (~aw_valid_q | m_axi_awready_i);
   assign aw_accept = stu_aw_valid_i & axi_aw_ready_o;
-  assign aw_sent = aw_valid_q & m_axi_awready_i;
+  assign write_count_d = write_count_q + {{(COUNT_W-1){1'b0}}, aw_accept}
+                         - {{(COUNT_W-1){1'b0}}, b_fire};
+  assign aw_open = write_count_d != WRITES_FULL;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_accept) begin
-      aw_valid_q <= 1'b1;
-    end else if (aw_sent) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
+  kdy_axi_skid #(
+      .WIDTH(AW_W)
+  ) u_aw_skid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_open_i   (aw_open),
+      .in_valid_i  (stu_aw_valid_i),
+      .in_ready_o  (axi_aw_ready_o),
+      .in_data_i   ({stu_aw_addr_i, stu_aw_len_i, stu_aw_prot_i}),
+      .out_gate_i  (1'b1),
+      .out_valid_o (m_axi_awvalid_o),
+      .out_ready_i (m_axi_awready_i),
+      .out_data_o  (aw_out),
+      .out_load_o  (aw_out_load),
+      .skid_empty_o(aw_skid_empty)
+  );
 
-  always @(posedge clk_i) begin
-    if (aw_accept) begin
-      aw_addr_q <= stu_aw_addr_i;
-      aw_len_q  <= stu_aw_len_i;
-      aw_prot_q <= stu_aw_prot_i;
-    end
-  end
-
-  assign m_axi_awvalid_o = aw_valid_q;
-  assign m_axi_awid_o    = {KDY_AXI_ID_W{1'b0}};
-  assign m_axi_awaddr_o  = aw_addr_q;
-  assign m_axi_awlen_o   = {{(8 - LEN_W) {1'b0}}, aw_len_q};
-  assign m_axi_awsize_o  = AXI_SIZE_16B;
+  assign {m_axi_awaddr_o, aw_out_len, m_axi_awprot_o} = aw_out;
+  assign m_axi_awid_o = {KDY_AXI_ID_W{1'b0}};
+  assign m_axi_awlen_o = {{(8 - LEN_W) {1'b0}}, aw_out_len};
+  assign m_axi_awsize_o = AXI_SIZE_16B;
   assign m_axi_awburst_o = AXI_BURST_INCR;
   assign m_axi_awcache_o = AXI_CACHE_NORMAL;
-  assign m_axi_awprot_o  = aw_prot_q;
 
-  // Accept write data only for bursts whose AW has been taken
-  assign w_allowed       = (w_burst_count_q != {COUNT_W{1'b0}}) | aw_accept;
-  assign axi_w_ready_o   = active_i & w_allowed & (~w_valid_q | m_axi_wready_i);
-  assign w_accept        = stu_w_valid_i & axi_w_ready_o;
-  assign w_sent          = w_valid_q & m_axi_wready_i;
+  // Show a W beat only with or after the AW of its burst. The store unit's
+  // write data is taken ahead of its AW when the W buffer has room, so that W
+  // ready does not wait for AW valid. A last beat in the output register no
+  // longer counts its burst, so the next burst waits for its own AW.
+  assign w_last_sent = w_out_valid & m_axi_wready_i & m_axi_wlast_o;
+  assign w_open = aw_out_load | (aw_lead_q > {{(COUNT_W - 1) {1'b0}}, w_out_valid & m_axi_wlast_o});
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-    end else if (w_accept) begin
-      w_valid_q <= 1'b1;
-    end else if (w_sent) begin
-      w_valid_q <= 1'b0;
-    end
-  end
+  kdy_axi_skid #(
+      .WIDTH(W_W)
+  ) u_w_skid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_open_i   (1'b1),
+      .in_valid_i  (stu_w_valid_i),
+      .in_ready_o  (axi_w_ready_o),
+      .in_data_i   ({stu_w_data_i, stu_w_strb_i, stu_w_last_i}),
+      .out_gate_i  (w_open),
+      .out_valid_o (w_out_valid),
+      .out_ready_i (m_axi_wready_i),
+      .out_data_o  ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}),
+      .out_load_o  (w_out_load),
+      .skid_empty_o(w_skid_empty)
+  );
 
-  always @(posedge clk_i) begin
-    if (w_accept) begin
-      w_data_q <= stu_w_data_i;
-      w_strb_q <= stu_w_strb_i;
-      w_last_q <= stu_w_last_i;
-    end
-  end
-
-  assign m_axi_wvalid_o = w_valid_q;
-  assign m_axi_wdata_o  = w_data_q;
-  assign m_axi_wstrb_o  = w_strb_q;
-  assign m_axi_wlast_o  = w_last_q;
+  assign m_axi_wvalid_o = w_out_valid;
 
   // Complete the oldest write on B
   assign b_fire         = m_axi_bvalid_i & m_axi_bready_i;
@@ -198,15 +188,14 @@ module kdy_axi_wr (
   // Count bursts and keep their addresses in issue order
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_count_q   <= {COUNT_W{1'b0}};
-      w_burst_count_q <= {COUNT_W{1'b0}};
-      addr_wr_ptr_q   <= {PTR_W{1'b0}};
-      addr_rd_ptr_q   <= {PTR_W{1'b0}};
+      write_count_q <= {COUNT_W{1'b0}};
+      aw_lead_q     <= {COUNT_W{1'b0}};
+      addr_wr_ptr_q <= {PTR_W{1'b0}};
+      addr_rd_ptr_q <= {PTR_W{1'b0}};
     end else begin
-      write_count_q <= write_count_q + {{(COUNT_W-1){1'b0}}, aw_accept}
-                       - {{(COUNT_W-1){1'b0}}, b_fire};
-      w_burst_count_q <= w_burst_count_q + {{(COUNT_W-1){1'b0}}, aw_accept}
-                         - {{(COUNT_W-1){1'b0}}, w_accept & stu_w_last_i};
+      write_count_q <= write_count_d;
+      aw_lead_q <= aw_lead_q + {{(COUNT_W-1){1'b0}}, aw_out_load}
+                   - {{(COUNT_W-1){1'b0}}, w_last_sent};
       if (aw_accept) begin
         addr_wr_ptr_q <= addr_wr_ptr_q + 1'b1;
       end
@@ -222,7 +211,12 @@ module kdy_axi_wr (
     end
   end
 
-  assign wr_idle_o = (write_count_q == {COUNT_W{1'b0}}) & ~aw_valid_q & ~w_valid_q
-                     & (w_burst_count_q == {COUNT_W{1'b0}});
+  // A burst in the AW buffer is counted from its acceptance, but write data
+  // can wait in the W buffer before its AW is taken.
+  assign wr_idle_o = (write_count_q == {COUNT_W{1'b0}}) & ~w_out_valid & w_skid_empty;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, aw_skid_empty, w_out_load};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
