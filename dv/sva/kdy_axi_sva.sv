@@ -205,6 +205,92 @@ module kdy_axi_sva (
     end
   end
 
+  // Follow each request channel through its skid buffer, from the unit's
+  // handshake to the AXI handshake
+  localparam int BUFFERED = 2;
+
+  logic [ 47:0] ar_queue      [4];
+  logic [  1:0] ar_queue_head;
+  logic [  1:0] ar_queue_tail;
+  logic [  2:0] ar_held;
+  logic [ 44:0] aw_queue      [4];
+  logic [  1:0] aw_queue_head;
+  logic [  1:0] aw_queue_tail;
+  logic [  2:0] aw_held;
+  logic [144:0] w_queue       [4];
+  logic [  1:0] w_queue_head;
+  logic [  1:0] w_queue_tail;
+  logic [  2:0] w_held;
+  int           aw_ahead;
+  logic         w_burst_shown;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_queue_head <= '0;
+      ar_queue_tail <= '0;
+      ar_held       <= '0;
+      aw_queue_head <= '0;
+      aw_queue_tail <= '0;
+      aw_held       <= '0;
+      w_queue_head  <= '0;
+      w_queue_tail  <= '0;
+      w_held        <= '0;
+      aw_ahead      <= 0;
+    end else begin
+      if (ldu_ar_fire) begin
+        ar_queue[ar_queue_tail] <= {ldu_ar_addr_i, ldu_ar_len_i, ldu_ar_size_i, ldu_ar_prot_i};
+        ar_queue_tail <= ar_queue_tail + 1'b1;
+      end
+      if (ar_fire) ar_queue_head <= ar_queue_head + 1'b1;
+      if (stu_aw_fire) begin
+        aw_queue[aw_queue_tail] <= {stu_aw_addr_i, stu_aw_len_i, stu_aw_prot_i};
+        aw_queue_tail <= aw_queue_tail + 1'b1;
+      end
+      if (aw_fire) aw_queue_head <= aw_queue_head + 1'b1;
+      if (stu_w_fire) begin
+        w_queue[w_queue_tail] <= {stu_w_data_i, stu_w_strb_i, stu_w_last_i};
+        w_queue_tail <= w_queue_tail + 1'b1;
+      end
+      if (w_fire) w_queue_head <= w_queue_head + 1'b1;
+      ar_held  <= ar_held + 3'(ldu_ar_fire) - 3'(ar_fire);
+      aw_held  <= aw_held + 3'(stu_aw_fire) - 3'(aw_fire);
+      w_held   <= w_held + 3'(stu_w_fire) - 3'(w_fire);
+      aw_ahead <= aw_ahead + int'(aw_fire) - int'(w_fire & m_axi_wlast_o);
+    end
+  end
+
+  // The AW of the oldest W burst is shown or already taken
+  assign w_burst_shown = aw_ahead + int'(m_axi_awvalid_o) > 0;
+
+  // Send every accepted request once, in order and unchanged
+  a_ar_buffer_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_fire |-> ar_held != 0 && {m_axi_araddr_o, m_axi_arlen_o[1:0], m_axi_arsize_o,
+      m_axi_arprot_o} == ar_queue[ar_queue_head]);
+  a_aw_buffer_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_fire |-> aw_held != 0
+      && {m_axi_awaddr_o, m_axi_awlen_o[1:0], m_axi_awprot_o} == aw_queue[aw_queue_head]);
+  a_w_buffer_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_fire |-> w_held != 0
+      && {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o} == w_queue[w_queue_head]);
+
+  // Hold at most two requests per channel, and show the oldest one
+  a_ar_buffer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_held <= 3'(BUFFERED) && (ar_held == 0 || m_axi_arvalid_o));
+  a_aw_buffer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_held <= 3'(BUFFERED) && (aw_held == 0 || m_axi_awvalid_o));
+  a_w_buffer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_held <= 3'(BUFFERED) && (w_held == 0 || !w_burst_shown || m_axi_wvalid_o));
+
+  // Show a W beat only with or after the AW of its burst
+  a_w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid_o |-> w_burst_shown);
+
   // Check handshakes hold valid and payload until ready
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -330,7 +416,7 @@ module kdy_axi_sva (
   a_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_idle_o |-> bursts_held == 0 && writes_held == 0 && r_reports_due == 0
-      && b_reports_due == 0);
+      && b_reports_due == 0 && ar_held == 0 && aw_held == 0 && w_held == 0);
 
   // Check that reset holds every valid and ready low
   a_reset_quiet :
