@@ -1618,8 +1618,8 @@ register per channel.
    * - Between load unit and AXI master
      - Meaning
    * - ``ldu_ar_valid``, ``axi_ar_ready``
-     - one burst, accepted when a slot is free and AR is taken. A slot
-       stays busy until the load unit takes the last transfer of its
+     - one burst, accepted when a slot is free and the AR buffer has room.
+       A slot stays busy until the load unit takes the last transfer of its
        burst, so at most 16 bursts are open between the two units
    * - ``ldu_ar_addr`` (40), ``ldu_ar_size`` (3), ``ldu_ar_len`` (2),
        ``ldu_ar_prot`` (3)
@@ -1638,15 +1638,39 @@ register per channel.
      - one write burst of 16-byte beats
    * - ``stu_w_valid``, ``axi_w_ready``, ``stu_w_data`` (128),
        ``stu_w_strb`` (16), ``stu_w_last``
-     - write data in burst order
+     - write data in burst order, which can be taken ahead of its AW
    * - ``axi_b_done``
      - the oldest outstanding write has its B
 
-AR, AW and W leave through one output register each. An error report goes
-out in the cycle after the error response, with the burst's start address.
-When both channels report together the read goes first, and after that the
-channels alternate. The readies towards the load and store units and RREADY
-and BREADY rise one cycle after reset ends. The reorder buffer never reads
+Each request channel (AR, AW and W) passes through a two-entry skid buffer
+(``kdy_axi_skid``). The AXI valid and payload come straight from the
+buffer's output register, and the ready towards the load or store unit is a
+register of its own, so no AXI input reaches either unit. When AXI has not
+taken the request in the output register, a newly accepted request waits in
+the second entry and the ready falls in the next cycle. The output register
+takes the waiting request in the cycle AXI takes its own, so both sides run
+at one transfer per cycle and a request reaches AXI in the cycle after it is
+accepted whenever AXI keeps up. Each ready is computed one cycle ahead, so
+the AR ready also falls while no slot will be free, and the AW ready while
+eight writes will be outstanding. The AR buffer carries the slot as the AXI
+ID. The buffers added 124 µm² to the AXI master, which has 998 µm² of
+cells besides the two RAM macros (``make synth-unit UNIT=kdy_axi
+UNIT_FILES="rtl/axi/axi.f rtl/ram/ram.f" UNIT_SDC=syn/kdy_unit.sdc
+UNIT_AREA=3000``). That run maps the RAM to its macros as the whole design
+does, so it ends on the check that a unit run has none.
+
+Write data is taken from the store unit whenever the W buffer has room, even
+before the AW of its burst has been accepted, so that W ready does not depend
+on AW valid. The W output register takes a beat only when the AW of its
+burst is in the AW output register or has already been taken, so W is never
+shown on AXI ahead of its AW. A count of the AWs shown minus the W bursts
+completed makes that test, and a last beat in the W output register no longer
+counts its burst.
+
+An error report goes out in the cycle after the error response, with the
+burst's start address. When both channels report together the read goes
+first, and after that the channels alternate. The readies towards the load
+and store units and RREADY and BREADY rise one cycle after reset ends. The reorder buffer never reads
 and writes one RAM row in the same cycle, which the RAM leaves undefined.
 
 Cross-unit views for hazards and the query port:
