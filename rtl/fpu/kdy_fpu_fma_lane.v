@@ -178,19 +178,35 @@ module kdy_fpu_fma_lane (
   wire inf_res = (inf_p | inf_c) & ~nan_res;
   wire inf_sign = inf_p ? sign_p : sign_c;
 
+  // Align the addend in the unpack stage, where the exponents are known
+  // The accumulator holds the product in bits PROD_W-1:0 and the addend from
+  // the top down. An addend that dwarfs the product stops at the top, two bits
+  // clear of the product, which then counts only as sticky weight. The sums
+  // without the leading-zero counts settle while the counts are formed.
+  wire signed [EXP_W-1:0] bias = dbl_i ? 13'sd1023 : 13'sd127;
+  wire signed [EXP_W-1:0] prod_exp = exp_a + exp_b + (SIG_W + 3);
+  wire signed [EXP_W-1:0] prod_gap = prod_exp - exp_c;
+  wire signed [EXP_W-1:0] prod_top = prod_exp + bias;
+  wire signed [EXP_W-1:0] addend_top = exp_c + bias;
+  wire [6:0] lead_sum = {1'b0, lead_a} + {1'b0, lead_b};
+  wire signed [EXP_W-1:0] lead_wide = $signed({{(EXP_W - 7) {1'b0}}, lead_sum});
+  wire signed [EXP_W-1:0] shift_raw = prod_gap - lead_wide;
+  wire c_at_top = ~zero_c & (zero_p | (shift_raw <= 0));
+  wire c_gone = zero_c | (~zero_p & (shift_raw >= ACC_W));
+  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
+                               c_at_top ? {SHIFT_W{1'b0}} : shift_raw[SHIFT_W-1:0];
+
+  // Take the exponent of the accumulator top bit, biased
+  wire signed [EXP_W-1:0] top_exp = c_at_top ? addend_top : prod_top - lead_wide;
+
   reg [SIG_W-1:0] up_sig_a_q;
   reg [SIG_W-1:0] up_sig_b_q;
   reg [SIG_W-1:0] up_sig_c_q;
-  reg signed [EXP_W-1:0] up_exp_a_q;
-  reg signed [EXP_W-1:0] up_exp_b_q;
-  reg signed [EXP_W-1:0] up_exp_c_q;
-  reg [5:0] up_lead_a_q;
-  reg [5:0] up_lead_b_q;
+  reg [SHIFT_W-1:0] up_shift_q;
+  reg signed [EXP_W-1:0] up_exp_q;
   reg up_sign_p_q;
   reg up_sign_c_q;
   reg up_sub_q;
-  reg up_zero_p_q;
-  reg up_zero_c_q;
   reg up_invalid_q;
   reg up_nan_q;
   reg up_inf_q;
@@ -203,16 +219,11 @@ module kdy_fpu_fma_lane (
       up_sig_a_q    <= sig_a;
       up_sig_b_q    <= sig_b;
       up_sig_c_q    <= sig_c;
-      up_exp_a_q    <= exp_a;
-      up_exp_b_q    <= exp_b;
-      up_exp_c_q    <= exp_c;
-      up_lead_a_q   <= lead_a;
-      up_lead_b_q   <= lead_b;
+      up_shift_q    <= c_shift;
+      up_exp_q      <= top_exp;
       up_sign_p_q   <= sign_p;
       up_sign_c_q   <= sign_c;
       up_sub_q      <= subtract;
-      up_zero_p_q   <= zero_p;
-      up_zero_c_q   <= zero_c;
       up_invalid_q  <= invalid;
       up_nan_q      <= nan_res;
       up_inf_q      <= inf_res;
@@ -225,31 +236,14 @@ module kdy_fpu_fma_lane (
   assign sig_a_o = up_sig_a_q;
   assign sig_b_o = up_sig_b_q;
 
-  // Place the addend against the product
-  // The accumulator holds the product in bits PROD_W-1:0 and the addend from
-  // the top down. An addend that dwarfs the product stops at the top, two bits
-  // clear of the product, which then counts only as sticky weight.
-  wire signed [EXP_W-1:0] lead_a_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_a_q});
-  wire signed [EXP_W-1:0] lead_b_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_b_q});
-  wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q - lead_a_wide - lead_b_wide + (SIG_W + 3);
-  wire signed [EXP_W-1:0] shift_raw = up_exp_a_q + up_exp_b_q - up_exp_c_q - lead_a_wide - lead_b_wide +
-                                      (SIG_W + 3);
-  wire c_at_top = ~up_zero_c_q & (up_zero_p_q | (shift_raw <= 0));
-  wire c_gone = up_zero_c_q | (~up_zero_p_q & (shift_raw >= ACC_W));
-  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
-                               c_at_top ? {SHIFT_W{1'b0}} : shift_raw[SHIFT_W-1:0];
-
+  // Shift the addend into place
   wire [ACC_W-1:0] c_wide = {up_sig_c_q, {(ACC_W - SIG_W) {1'b0}}};
-  wire [ACC_W-1:0] c_placed = c_wide >> c_shift;
+  wire [ACC_W-1:0] c_placed = c_wide >> up_shift_q;
 
   // Collect the addend bits shifted out below the product
-  wire [SHIFT_W-1:0] c_lost = (c_shift > 2 * SIG_W + 2) ? c_shift - (2 * SIG_W + 2) : {SHIFT_W{1'b0}};
+  wire [SHIFT_W-1:0] c_lost = (up_shift_q > 2 * SIG_W + 2) ? up_shift_q - (2 * SIG_W + 2) : {SHIFT_W{1'b0}};
   wire [SIG_W-1:0] c_lost_mask = ~({SIG_W{1'b1}} << c_lost);
   wire c_sticky = |(up_sig_c_q & c_lost_mask);
-
-  // Take the exponent of the accumulator top bit, biased
-  wire signed [EXP_W-1:0] bias = up_dbl_q ? 13'sd1023 : 13'sd127;
-  wire signed [EXP_W-1:0] top_exp = (c_at_top ? up_exp_c_q : top_p) + bias;
 
   // Merge the product rows with the addend
   wire [ACC_W-1:0] c_row = up_sub_q ? ~c_placed : c_placed;
@@ -276,7 +270,7 @@ module kdy_fpu_fma_lane (
       ml_sum_q      <= csa_sum;
       ml_carry_q    <= {csa_major, 1'b0};
       ml_sticky_q   <= c_sticky;
-      ml_exp_q      <= top_exp;
+      ml_exp_q      <= up_exp_q;
       ml_sign_p_q   <= up_sign_p_q;
       ml_sign_c_q   <= up_sign_c_q;
       ml_sub_q      <= up_sub_q;
@@ -294,24 +288,27 @@ module kdy_fpu_fma_lane (
   // least the addend. Otherwise the inverted sum_base is the addend minus the
   // product. Lost addend bits make the true difference a fraction below
   // sum_plus, so sum_base is kept and the fraction goes to sticky. The carry
-  // row has a free bit 0, which takes the increment of sum_plus.
-  wire [PROD_W+1:0] low_base = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q};
-  wire [PROD_W+1:0] low_plus = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q[PROD_W:1], 1'b1};
+  // row has a free bit 0, so sum_plus is the sum plus one.
+  wire [ACC_W:0] sum_base;
+  wire [ACC_W:0] sum_plus;
 
-  // Increment the addend-only top beside the low adders
-  // The carry row is zero above the product, so the top bits only take the
-  // carry out of the low part.
-  wire [ACC_W-PROD_W-2:0] high = ml_sum_q[ACC_W-1:PROD_W+1];
-  wire [ACC_W-PROD_W-1:0] high_inc = {1'b0, high} + 1'b1;
-  wire [ACC_W-1:0] sum_base = {
-    low_base[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_base[PROD_W:0]
-  };
-  wire [ACC_W-1:0] sum_plus = {
-    low_plus[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_plus[PROD_W:0]
-  };
-  wire p_ge_c = low_plus[PROD_W+1] & high_inc[ACC_W-PROD_W-1];
+  kdy_fpu_fma_add #(
+      .WIDTH(ACC_W)
+  ) u_add (
+      .a_i      (ml_sum_q),
+      .b_i      ({{(ACC_W - PROD_W - 1) {1'b0}}, ml_carry_q}),
+      .sum_o    (sum_base),
+      .sum_inc_o(sum_plus)
+  );
+
+  // Waive the carry out of sum_base, which the magnitude drops
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire base_carry = sum_base[ACC_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire p_ge_c = sum_plus[ACC_W];
   wire keep_base = ~ml_sub_q | ml_sticky_q;
-  wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus : ~sum_base;
+  wire [ACC_W-1:0] magnitude = keep_base ? sum_base[ACC_W-1:0] :
+                               p_ge_c ? sum_plus[ACC_W-1:0] : ~sum_base[ACC_W-1:0];
   wire sum_sign = (keep_base | p_ge_c) ? ml_sign_p_q : ml_sign_c_q;
   wire zero_sign = ml_sub_q ? (ml_rm_q == RM_RDN) : ml_sign_p_q;
 
@@ -479,8 +476,13 @@ module kdy_fpu_fma_lane (
   wire [10:0] exp_field = hidden ? nm_exp_q[10:0] : 11'd0;
   wire exp_over = hidden & (nm_exp_q >= (nm_dbl_q ? 13'sd2047 : 13'sd255));
   wire [62:0] unrounded = nm_dbl_q ? {exp_field, frac_wide} : {32'd0, exp_field[7:0], frac_wide[22:0]};
-  wire [62:0] rounded = unrounded + {62'd0, round_up};
-  wire overflow = exp_over | (nm_dbl_q ? (&rounded[62:52]) : (&rounded[30:23]));
+
+  // Increment beside the rounding decision, which only selects
+  wire [62:0] incremented = unrounded + 63'd1;
+  wire [62:0] rounded = round_up ? incremented : unrounded;
+  wire over_kept = nm_dbl_q ? (&unrounded[62:52]) : (&unrounded[30:23]);
+  wire over_incremented = nm_dbl_q ? (&incremented[62:52]) : (&incremented[30:23]);
+  wire overflow = exp_over | (round_up ? over_incremented : over_kept);
   wire tiny = ~hidden & ~(frac_ones & guard & round_up_wider);
   wire underflow = tiny & inexact;
 
