@@ -25,8 +25,6 @@ module kdy_fpu_div_unpack (
   output wire nan_o;
   output wire snan_o;
 
-  integer k;
-
   // Split the fields, with a binary32 operand already in binary64 positions
   wire [10:0] exp_field = value_i[62:52];
   wire [51:0] frac_top = value_i[51:0];
@@ -40,25 +38,24 @@ module kdy_fpu_div_unpack (
   assign nan_o  = exp_ones & ~frac_zero;
   assign snan_o = nan_o & ~frac_top[51];
 
-  // Normalize a subnormal fraction to a leading one at the top. The exponent
-  // is picked as a constant per leading-one position, so no subtraction
-  // follows the search.
-  reg [5:0] lead_zeros;
-  reg [EXP_W-1:0] sub_exp;
-  reg found;
+  // Normalize a subnormal fraction to a leading one at the top
+  // The count comes from a tree rather than a search down the fraction, and
+  // the subnormal exponent subtracts it from a constant of the format.
+  wire [5:0] lead_zeros;
+
+  kdy_fpu_fma_lzc #(
+      .WIDTH  (MANT_W),
+      .COUNT_W(6)
+  ) u_lzc (
+      .data_i ({1'b0, frac_top}),
+      .count_o(lead_zeros)
+  );
+
   wire [EXP_W-1:0] bias = dbl_i ? 13'd1023 : 13'd127;
+  wire [EXP_W-1:0] sub_base = dbl_i ? -13'sd1022 : -13'sd126;
+  wire [EXP_W-1:0] sub_exp = frac_zero ? {EXP_W{1'b0}} : sub_base - {7'd0, lead_zeros};
 
   always @* begin
-    lead_zeros = 6'd0;
-    sub_exp = {EXP_W{1'b0}};
-    found = 1'b0;
-    for (k = 51; k >= 0; k = k - 1) begin
-      if (!found && frac_top[k]) begin
-        lead_zeros = 6'd52 - k[5:0];
-        sub_exp = dbl_i ? (-13'sd1074 + k[12:0]) : (-13'sd178 + k[12:0]);
-        found = 1'b1;
-      end
-    end
     if (exp_zero) begin
       mant_o = {1'b0, frac_top} << lead_zeros;
       exp_o  = sub_exp;

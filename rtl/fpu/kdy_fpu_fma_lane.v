@@ -188,16 +188,53 @@ module kdy_fpu_fma_lane (
   wire signed [EXP_W-1:0] prod_gap = prod_exp - exp_c;
   wire signed [EXP_W-1:0] prod_top = prod_exp + bias;
   wire signed [EXP_W-1:0] addend_top = exp_c + bias;
-  wire [6:0] lead_sum = {1'b0, lead_a} + {1'b0, lead_b};
-  wire signed [EXP_W-1:0] lead_wide = $signed({{(EXP_W - 7) {1'b0}}, lead_sum});
-  wire signed [EXP_W-1:0] shift_raw = prod_gap - lead_wide;
+
+  // Subtract both counts with one carry-save level and a prefix adder
+  // x - la - lb is x + ~la + ~lb + 2. The free bit 0 of the carry row takes
+  // one of the two and the carry in of the adder takes the other.
+  wire [EXP_W-1:0] lead_a_inv = ~{{(EXP_W - 6) {1'b0}}, lead_a};
+  wire [EXP_W-1:0] lead_b_inv = ~{{(EXP_W - 6) {1'b0}}, lead_b};
+  wire [EXP_W-2:0] gap_major = (prod_gap[EXP_W-2:0] & lead_a_inv[EXP_W-2:0]) |
+      (prod_gap[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]) | (lead_a_inv[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]);
+  wire [EXP_W-2:0] top_major = (prod_top[EXP_W-2:0] & lead_a_inv[EXP_W-2:0]) |
+      (prod_top[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]) | (lead_a_inv[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]);
+  wire [EXP_W:0] gap_partial;
+  wire [EXP_W:0] gap_diff;
+  wire [EXP_W:0] top_partial;
+  wire [EXP_W:0] top_diff;
+
+  kdy_fpu_fma_add #(
+      .WIDTH(EXP_W)
+  ) u_gap_add (
+      .a_i      (prod_gap ^ lead_a_inv ^ lead_b_inv),
+      .b_i      ({gap_major, 1'b1}),
+      .sum_o    (gap_partial),
+      .sum_inc_o(gap_diff)
+  );
+
+  kdy_fpu_fma_add #(
+      .WIDTH(EXP_W)
+  ) u_top_add (
+      .a_i      (prod_top ^ lead_a_inv ^ lead_b_inv),
+      .b_i      ({top_major, 1'b1}),
+      .sum_o    (top_partial),
+      .sum_inc_o(top_diff)
+  );
+
+  // Waive the carries and the sums without carry in
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_sums = gap_partial[EXP_W] | gap_diff[EXP_W] | (|gap_partial) | (|top_partial) | top_diff[EXP_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Clamp the shift at the top and below the accumulator
+  wire signed [EXP_W-1:0] shift_raw = $signed(gap_diff[EXP_W-1:0]);
   wire c_at_top = ~zero_c & (zero_p | (shift_raw <= 0));
   wire c_gone = zero_c | (~zero_p & (shift_raw >= ACC_W));
   wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
                                c_at_top ? {SHIFT_W{1'b0}} : shift_raw[SHIFT_W-1:0];
 
   // Take the exponent of the accumulator top bit, biased
-  wire signed [EXP_W-1:0] top_exp = c_at_top ? addend_top : prod_top - lead_wide;
+  wire signed [EXP_W-1:0] top_exp = c_at_top ? addend_top : $signed(top_diff[EXP_W-1:0]);
 
   reg [SIG_W-1:0] up_sig_a_q;
   reg [SIG_W-1:0] up_sig_b_q;
@@ -283,32 +320,57 @@ module kdy_fpu_fma_lane (
     end
   end
 
-  // Add both ways and keep the magnitude
-  // With a subtracted addend, sum_plus carries out when the product is at
-  // least the addend. Otherwise the inverted sum_base is the addend minus the
-  // product. Lost addend bits make the true difference a fraction below
-  // sum_plus, so sum_base is kept and the fraction goes to sticky. The carry
-  // row has a free bit 0, so sum_plus is the sum plus one.
-  wire [ACC_W:0] sum_base;
-  wire [ACC_W:0] sum_plus;
+  // Add and take the magnitude bit by bit
+  // With a subtracted addend, sum plus one carries out when the product is at
+  // least the addend, and is then the magnitude. Otherwise the inverted sum
+  // is the addend minus the product. Lost addend bits make the true
+  // difference a fraction below sum plus one, so the sum is kept and the
+  // fraction goes to sticky. The carry row has a free bit 0, which takes the
+  // plus one.
+  //
+  // Each bit takes its choice from the group of the bits below it and the
+  // group from it up to the top, so the carry out never has to reach every
+  // bit of the magnitude.
+  wire [ACC_W-1:0] carry_row = {{(ACC_W - PROD_W - 1) {1'b0}}, ml_carry_q};
+  wire [ACC_W-1:0] bit_gen = ml_sum_q & carry_row;
+  wire [ACC_W-1:0] bit_prop = ml_sum_q ^ carry_row;
 
-  kdy_fpu_fma_add #(
-      .WIDTH(ACC_W)
-  ) u_add (
-      .a_i      (ml_sum_q),
-      .b_i      ({{(ACC_W - PROD_W - 1) {1'b0}}, ml_carry_q}),
-      .sum_o    (sum_base),
-      .sum_inc_o(sum_plus)
+  // Waive the groups that reach the top bit, which the suffix groups cover
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W-1:0] prefix_gen;
+  wire [ACC_W-1:0] prefix_prop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ACC_W-1:0] suffix_gen;
+  wire [ACC_W-1:0] suffix_prop;
+
+  kdy_fpu_fma_prefix #(
+      .WIDTH(ACC_W),
+      .DOWN (0)
+  ) u_low_groups (
+      .gen_i (bit_gen),
+      .prop_i(bit_prop),
+      .gen_o (prefix_gen),
+      .prop_o(prefix_prop)
   );
 
-  // Waive the carry out of sum_base, which the magnitude drops
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire base_carry = sum_base[ACC_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire p_ge_c = sum_plus[ACC_W];
+  kdy_fpu_fma_prefix #(
+      .WIDTH(ACC_W),
+      .DOWN (1)
+  ) u_high_groups (
+      .gen_i (bit_gen),
+      .prop_i(bit_prop),
+      .gen_o (suffix_gen),
+      .prop_o(suffix_prop)
+  );
+
+  wire [ACC_W-1:0] below_gen = {prefix_gen[ACC_W-2:0], 1'b0};
+  wire [ACC_W-1:0] below_prop = {prefix_prop[ACC_W-2:0], 1'b1};
+
+  wire p_ge_c = suffix_gen[0] | suffix_prop[0];
   wire keep_base = ~ml_sub_q | ml_sticky_q;
-  wire [ACC_W-1:0] magnitude = keep_base ? sum_base[ACC_W-1:0] :
-                               p_ge_c ? sum_plus[ACC_W-1:0] : ~sum_base[ACC_W-1:0];
+  wire [ACC_W-1:0] sub_flip = (below_gen & (suffix_gen | suffix_prop)) |
+                              (~below_gen & (~suffix_gen | below_prop));
+  wire [ACC_W-1:0] magnitude = bit_prop ^ (keep_base ? below_gen : sub_flip);
   wire sum_sign = (keep_base | p_ge_c) ? ml_sign_p_q : ml_sign_c_q;
   wire zero_sign = ml_sub_q ? (ml_rm_q == RM_RDN) : ml_sign_p_q;
 
@@ -374,27 +436,55 @@ module kdy_fpu_fma_lane (
   // Shift left to the top, or right into the subnormal range
   wire [ACC_W-1:0] norm_left = ad_mag_q << lead_zeros;
   wire [ACC_W-1:0] norm_right = ad_mag_q >> ad_right_amount_q;
-  wire right_sticky = ad_right_q & (|(ad_mag_q & ~({ACC_W{1'b1}} << ad_right_amount_q)));
+  // Waive the bits below the field, whose sticky comes from the masks below
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ACC_W-1:0] normalized = ad_right_q ? norm_right : norm_left;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [EXP_W-1:0] norm_exp = ad_right_q ? 13'sd1 : ad_exp_q - $signed(
       {{(EXP_W - SHIFT_W) {1'b0}}, lead_zeros}
   );
   wire mag_zero = ~|ad_mag_q;
 
   // Cut the rounding field at the precision of the format
+  wire wide_field = ad_dbl_q || SIG_W == 24;
   reg [FIELD_W-1:0] field;
-  reg field_sticky;
 
   always @* begin
-    if (ad_dbl_q || SIG_W == 24) begin
+    if (wide_field) begin
       field = normalized[ACC_W-1-:FIELD_W];
-      field_sticky = |normalized[ACC_W-FIELD_W-1:0];
     end else begin
       field = {FIELD_W{1'b0}};
       field[25:0] = normalized[ACC_W-1-:26];
-      field_sticky = |normalized[ACC_W-27:0];
     end
   end
+
+  // Gather sticky from the magnitude beside the shifters
+  // A left shift drops the bits more than a field below the leading one,
+  // which an OR scan from the top marks without waiting for the count. A
+  // right shift drops the bits below the field moved up by the shift.
+  localparam [ACC_W-1:0] BELOW_WIDE = {ACC_W{1'b1}} >> FIELD_W;
+  localparam [ACC_W-1:0] BELOW_NARROW = {ACC_W{1'b1}} >> 26;
+  wire [ACC_W-1:0] lead_seen;
+
+  // Waive the propagate outputs, constant ones in an OR scan
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W-1:0] scan_prop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kdy_fpu_fma_prefix #(
+      .WIDTH(ACC_W),
+      .DOWN (1)
+  ) u_scan (
+      .gen_i (ad_mag_q | bound_bit),
+      .prop_i({ACC_W{1'b1}}),
+      .gen_o (lead_seen),
+      .prop_o(scan_prop)
+  );
+
+  wire [ACC_W-1:0] left_lost = wide_field ? (lead_seen >> FIELD_W) : (lead_seen >> 26);
+  wire [ACC_W-1:0] below_field = wide_field ? BELOW_WIDE : BELOW_NARROW;
+  wire [ACC_W-1:0] right_lost = ~(~below_field << ad_right_amount_q);
+  wire field_sticky = |(ad_mag_q & (ad_right_q ? right_lost : left_lost));
 
   reg [FIELD_W-1:0] nm_field_q;
   reg nm_sticky_q;
@@ -412,7 +502,7 @@ module kdy_fpu_fma_lane (
   always @(posedge clk_i) begin
     if (stage_en_i[3]) begin
       nm_field_q     <= field;
-      nm_sticky_q    <= field_sticky | right_sticky | ad_sticky_q;
+      nm_sticky_q    <= field_sticky | ad_sticky_q;
       nm_exp_q       <= norm_exp;
       nm_sign_q      <= ad_sign_q;
       nm_zero_q      <= mag_zero;
@@ -478,8 +568,23 @@ module kdy_fpu_fma_lane (
   wire [62:0] unrounded = nm_dbl_q ? {exp_field, frac_wide} : {32'd0, exp_field[7:0], frac_wide[22:0]};
 
   // Increment beside the rounding decision, which only selects
-  wire [62:0] incremented = unrounded + 63'd1;
-  wire [62:0] rounded = round_up ? incremented : unrounded;
+  wire [63:0] kept;
+  wire [63:0] incremented;
+
+  kdy_fpu_fma_add #(
+      .WIDTH(63)
+  ) u_round_add (
+      .a_i      (unrounded),
+      .b_i      (63'd0),
+      .sum_o    (kept),
+      .sum_inc_o(incremented)
+  );
+
+  // Waive the copy of the unrounded value and the carry out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_round = (|kept) | incremented[63];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [62:0] rounded = round_up ? incremented[62:0] : unrounded;
   wire over_kept = nm_dbl_q ? (&unrounded[62:52]) : (&unrounded[30:23]);
   wire over_incremented = nm_dbl_q ? (&incremented[62:52]) : (&incremented[30:23]);
   wire overflow = exp_over | (round_up ? over_incremented : over_kept);
