@@ -186,61 +186,35 @@ module kdy_fpu_fma_lane (
   wire signed [EXP_W-1:0] bias = dbl_i ? 13'sd1023 : 13'sd127;
   wire signed [EXP_W-1:0] prod_exp = exp_a + exp_b + (SIG_W + 3);
   wire signed [EXP_W-1:0] prod_gap = prod_exp - exp_c;
+  wire signed [EXP_W-1:0] far_gap = prod_gap - ACC_W;
   wire signed [EXP_W-1:0] prod_top = prod_exp + bias;
   wire signed [EXP_W-1:0] addend_top = exp_c + bias;
-
-  // Subtract both counts with one carry-save level and a prefix adder
-  // x - la - lb is x + ~la + ~lb + 2. The free bit 0 of the carry row takes
-  // one of the two and the carry in of the adder takes the other.
-  wire [EXP_W-1:0] lead_a_inv = ~{{(EXP_W - 6) {1'b0}}, lead_a};
-  wire [EXP_W-1:0] lead_b_inv = ~{{(EXP_W - 6) {1'b0}}, lead_b};
-  wire [EXP_W-2:0] gap_major = (prod_gap[EXP_W-2:0] & lead_a_inv[EXP_W-2:0]) |
-      (prod_gap[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]) | (lead_a_inv[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]);
-  wire [EXP_W-2:0] top_major = (prod_top[EXP_W-2:0] & lead_a_inv[EXP_W-2:0]) |
-      (prod_top[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]) | (lead_a_inv[EXP_W-2:0] & lead_b_inv[EXP_W-2:0]);
-  wire [EXP_W:0] gap_partial;
-  wire [EXP_W:0] gap_diff;
-  wire [EXP_W:0] top_partial;
-  wire [EXP_W:0] top_diff;
-
-  kdy_fpu_fma_add #(
-      .WIDTH(EXP_W)
-  ) u_gap_add (
-      .a_i      (prod_gap ^ lead_a_inv ^ lead_b_inv),
-      .b_i      ({gap_major, 1'b1}),
-      .sum_o    (gap_partial),
-      .sum_inc_o(gap_diff)
-  );
-
-  kdy_fpu_fma_add #(
-      .WIDTH(EXP_W)
-  ) u_top_add (
-      .a_i      (prod_top ^ lead_a_inv ^ lead_b_inv),
-      .b_i      ({top_major, 1'b1}),
-      .sum_o    (top_partial),
-      .sum_inc_o(top_diff)
-  );
-
-  // Waive the carries and the sums without carry in
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_sums = gap_partial[EXP_W] | gap_diff[EXP_W] | (|gap_partial) | (|top_partial) | top_diff[EXP_W];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] lead_sum = {1'b0, lead_a} + {1'b0, lead_b};
 
   // Clamp the shift at the top and below the accumulator
-  wire signed [EXP_W-1:0] shift_raw = $signed(gap_diff[EXP_W-1:0]);
-  wire c_at_top = ~zero_c & (zero_p | (shift_raw <= 0));
-  wire c_gone = zero_c | (~zero_p & (shift_raw >= ACC_W));
-  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
-                               c_at_top ? {SHIFT_W{1'b0}} : shift_raw[SHIFT_W-1:0];
+  // The shift is prod_gap less lead_sum, and lead_sum is below 128. A gap
+  // outside 0 to 127 decides each clamp alone, so only seven bits of the gap
+  // meet the late count, and the shift itself needs only its low bits.
+  wire gap_near = ~prod_gap[EXP_W-1] & ~|prod_gap[EXP_W-2:7];
+  wire far_near = ~far_gap[EXP_W-1] & ~|far_gap[EXP_W-2:7];
+  wire shift_low = prod_gap[EXP_W-1] | (gap_near & (prod_gap[6:0] <= lead_sum));
+  wire shift_high = ~far_gap[EXP_W-1] & (~far_near | (far_gap[6:0] >= lead_sum));
+  wire c_at_top = ~zero_c & (zero_p | shift_low);
+  wire c_gone = zero_c | (~zero_p & shift_high);
+  wire [SHIFT_W-1:0] shift_raw = prod_gap[SHIFT_W-1:0] - {{(SHIFT_W - 7) {1'b0}}, lead_sum};
+  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] : c_at_top ? {SHIFT_W{1'b0}} : shift_raw;
 
   // Take the exponent of the accumulator top bit, biased
-  wire signed [EXP_W-1:0] top_exp = c_at_top ? addend_top : $signed(top_diff[EXP_W-1:0]);
+  // The count is subtracted in the next stage, off the unpack path.
+  wire signed [EXP_W-1:0] top_base = c_at_top ? addend_top : prod_top;
+  wire [6:0] top_lead = c_at_top ? 7'd0 : lead_sum;
 
   reg [SIG_W-1:0] up_sig_a_q;
   reg [SIG_W-1:0] up_sig_b_q;
   reg [SIG_W-1:0] up_sig_c_q;
   reg [SHIFT_W-1:0] up_shift_q;
   reg signed [EXP_W-1:0] up_exp_q;
+  reg [6:0] up_lead_q;
   reg up_sign_p_q;
   reg up_sign_c_q;
   reg up_sub_q;
@@ -257,7 +231,8 @@ module kdy_fpu_fma_lane (
       up_sig_b_q    <= sig_b;
       up_sig_c_q    <= sig_c;
       up_shift_q    <= c_shift;
-      up_exp_q      <= top_exp;
+      up_exp_q      <= top_base;
+      up_lead_q     <= top_lead;
       up_sign_p_q   <= sign_p;
       up_sign_c_q   <= sign_c;
       up_sub_q      <= subtract;
@@ -307,7 +282,7 @@ module kdy_fpu_fma_lane (
       ml_sum_q      <= csa_sum;
       ml_carry_q    <= {csa_major, 1'b0};
       ml_sticky_q   <= c_sticky;
-      ml_exp_q      <= up_exp_q;
+      ml_exp_q      <= up_exp_q - $signed({{(EXP_W - 7) {1'b0}}, up_lead_q});
       ml_sign_p_q   <= up_sign_p_q;
       ml_sign_c_q   <= up_sign_c_q;
       ml_sub_q      <= up_sub_q;
