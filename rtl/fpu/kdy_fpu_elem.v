@@ -206,8 +206,12 @@ module kdy_fpu_elem #(
   };
 
   // Select the operation
-  wire pick_a_min = ord_lt | (ord_eq & a_sign);
-  wire pick_a_max = ord_gt | (ord_eq & b_sign);
+  // Of two non-NaN operands, differing signs decide alone, and equal signs
+  // leave the magnitude order, flipped for negative values, as the last
+  // input of the pick. Equal operands may pick either side.
+  wire sign_differ = a_sign ^ b_sign;
+  wire pick_a_min = sign_differ ? a_sign : (mag_lt ^ a_sign);
+  wire pick_a_max = sign_differ ? b_sign : (mag_lt ^ ~a_sign);
 
   always @* begin
     elem_res_o   = elem_a_i;
