@@ -654,11 +654,12 @@ Measured figures
 
 ``make synth-unit UNIT=kdy_fpu UNIT_FILES=rtl/fpu/fpu_unit.f
 UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=12000`` synthesizes the pipe alone at
-the slow corner. It reports a cell area of about 10,300 um2 against the
+the slow corner. It reports a cell area of about 10,060 um2 against the
 architecture's FP budget of 12,000 um2. In ``make synth`` every path of the
-pipe's own logic meets 400 MHz with at least 78 ps of slack. The FMA lanes,
-the divider and the register-file read that the operand fetch requests
-still miss (see the README's known issues).
+pipe meets 400 MHz with at least 80 ps of slack, except in the FMA lanes.
+There the add stage (``ml_sum_q`` to ``ad_mag_q`` and ``ad_sign_q``) still
+misses by up to 113 ps on the netlist as written, and the normalize stage
+meets with about 11 ps (see the README's known issues).
 
 FP fused multiply-add
 ---------------------
@@ -767,39 +768,48 @@ Stages
      - Both formats are unpacked in parallel and the format selects the
        result. Subnormal significands of a and b are normalized with a
        leading-zero count, so every nonzero product has its top or next bit
-       set. The counts are kept beside the exponents instead of being
-       subtracted here. The addend is left as it is. Special operands (zero,
-       infinity, quiet and signaling NaN) are classified, and the NaN,
-       invalid and infinite outcomes are decided here. The substitute
-       operand of modes 1 and 2 is applied after the unpack.
+       set. The addend is left as it is. The alignment shift of the addend
+       is formed from the exponents and the counts and clamped at the top of
+       the accumulator and below its bottom. Because the counts settle after
+       the exponent sums, each clamp compares only seven bits of the
+       exponent gap with their sum, and the biased exponent of the
+       accumulator top takes the counts off in the next stage. Special
+       operands (zero, infinity, quiet and signaling NaN) are classified,
+       and the NaN, invalid and infinite outcomes are decided here. The
+       substitute operand of modes 1 and 2 is applied after the unpack.
    * - 2, multiply and align
      - ``ml_*``
      - The multiplier forms 53 partial-product rows and reduces them with
-       3:2 compressors to a sum row and a carry row. In parallel one
-       multi-operand add gives the alignment shift from the exponents and
-       the counts, the addend is shifted right into the accumulator and
+       3:2 compressors to a sum row and a carry row. In parallel the addend
+       is shifted right into the accumulator by the registered shift and
        complemented for an effective subtraction, and the bits shifted out
        below it are collected as sticky. One more 3:2 level merges the
-       addend with the product rows.
+       addend with the product rows. The exponent of the accumulator top
+       takes off the leading-zero counts.
    * - 3, add
      - ``ad_*``
-     - Two adders form sum and sum plus one of the merged rows up to the
-       top of the product, and an incrementer beside them handles the
-       addend bits above it. The stage keeps the magnitude and the sign of
-       the result, and computes the largest left shift that keeps the
-       exponent at or above the smallest normal.
+     - Two prefix trees over the whole accumulator give, for every bit, the
+       carry group of the bits below it and the group from it to the top.
+       From these each bit takes its own value of the sum, the sum plus one
+       or the inverted sum, so no carry out has to reach every bit. The stage
+       keeps the magnitude and the sign of the result, and computes the
+       largest left shift that keeps the exponent at or above the smallest
+       normal.
    * - 4, normalize
      - ``nm_*``
      - A leading-zero count, stopped at the subnormal boundary, drives the
        left shift. A result below the subnormal range is shifted right
        instead. The stage keeps the rounding field with guard and round
-       bits and the sticky bit.
+       bits and the sticky bit. Sticky does not wait for the shifters. An OR
+       scan from the top marks the bits more than a field below the leading
+       one, and the right shift amount marks the bits it drops.
    * - 5, round
      - ``rd_*``
-     - Rounding for the mode, carry into the exponent, overflow to infinity
-       or the largest finite number, underflow, and the choice among the
-       special, zero and rounded results. The result and flags leave from
-       these registers.
+     - The packed result is incremented beside the rounding decision, which
+       then only selects, with the carry into the exponent. Overflow goes to
+       infinity or the largest finite number, underflow is flagged, and the
+       special, zero or rounded result is chosen. The result and flags leave
+       from these registers.
 
 The accumulator of a lane is 3p+2 bits wide (161 bits in the low lane, 74 in
 the high lane, for p the significand width). The product sits in the low 2p
@@ -819,11 +829,17 @@ right loses only bits far below the rounding position of the result, and
 one that stops at the top still leaves the product below its last bit.
 
 An effective subtraction is computed with the addend complemented, so the
-adders give P-C-1 and P-C (modulo the accumulator width). If P-C carries out
-of the accumulator, the product is at least the addend and P-C is the
-magnitude. Otherwise the inverted P-C-1 is C-P. When addend bits were
-shifted out below the accumulator, the true difference lies between P-C-1
-and P-C, so P-C-1 is kept and the sticky bit stays set.
+merged rows sum to P-C-1, and P-C is that sum plus one (modulo the
+accumulator width). If P-C carries out of the accumulator, the product is at
+least the addend and P-C is the magnitude. Otherwise the inverted P-C-1 is
+C-P. When addend bits were shifted out below the accumulator, the true
+difference lies between P-C-1 and P-C, so P-C-1 is kept and the sticky bit
+stays set.
+
+The prefix trees (``kdy_fpu_fma_prefix``) are Brent-Kung trees, one scanning
+up from bit 0 and one down from the top bit. The incrementer of the round
+stage (``kdy_fpu_fma_add``) and the sticky scan of the normalize stage use
+the same module.
 
 Numerics
 ~~~~~~~~
@@ -860,13 +876,20 @@ gives the inputs 30% and the outputs 40% of the 2500 ps period.
      - Measured
    * - cell area of one FMA
      - the whole FP pipe, with two FMAs, under 12,000 µm²
-     - 2,461.4 µm² (19,715 cells), so 4,922.8 µm² for the two
+     - 2,368.6 µm² (19,183 cells), so 4,737.2 µm² for the two
    * - worst setup slack at 400 MHz, layout estimate
      - 0 ps or more
-     - +23.2 ps
+     - +3.1 ps
    * - worst setup slack at 400 MHz, netlist as written
      - 0 ps or more
-     - -74.2 ps (missed)
+     - -246.9 ps (missed), from ``fma_b_i`` to ``up_shift_q``
+   * - worst setup slack of the add stage, netlist as written
+     - 0 ps or more
+     - -110.3 ps (missed), ``ml_carry_q`` to ``ad_mag_q``
+
+The unpack stage misses only against the 30% input budget of this
+constraint file. In the FP pipe and in ``make synth`` the operands arrive
+earlier, and that stage meets 400 MHz with more than 70 ps to spare.
 
 The netlist figure misses in the normalize stage, on the path from
 ``ad_bound_pos_q`` through the leading-zero count and the left shift to
