@@ -178,19 +178,46 @@ module kdy_fpu_fma_lane (
   wire inf_res = (inf_p | inf_c) & ~nan_res;
   wire inf_sign = inf_p ? sign_p : sign_c;
 
+  // Align the addend in the unpack stage, where the exponents are known
+  // The accumulator holds the product in bits PROD_W-1:0 and the addend from
+  // the top down. An addend that dwarfs the product stops at the top, two bits
+  // clear of the product, which then counts only as sticky weight. The sums
+  // without the leading-zero counts settle while the counts are formed.
+  wire signed [EXP_W-1:0] bias = dbl_i ? 13'sd1023 : 13'sd127;
+  wire signed [EXP_W-1:0] prod_exp = exp_a + exp_b + (SIG_W + 3);
+  wire signed [EXP_W-1:0] prod_gap = prod_exp - exp_c;
+  wire signed [EXP_W-1:0] far_gap = prod_gap - ACC_W;
+  wire signed [EXP_W-1:0] prod_top = prod_exp + bias;
+  wire signed [EXP_W-1:0] addend_top = exp_c + bias;
+  wire [6:0] lead_sum = {1'b0, lead_a} + {1'b0, lead_b};
+
+  // Clamp the shift at the top and below the accumulator
+  // The shift is prod_gap less lead_sum, and lead_sum is below 128. A gap
+  // outside 0 to 127 decides each clamp alone, so only seven bits of the gap
+  // meet the late count, and the shift itself needs only its low bits.
+  wire gap_near = ~prod_gap[EXP_W-1] & ~|prod_gap[EXP_W-2:7];
+  wire far_near = ~far_gap[EXP_W-1] & ~|far_gap[EXP_W-2:7];
+  wire shift_low = prod_gap[EXP_W-1] | (gap_near & (prod_gap[6:0] <= lead_sum));
+  wire shift_high = ~far_gap[EXP_W-1] & (~far_near | (far_gap[6:0] >= lead_sum));
+  wire c_at_top = ~zero_c & (zero_p | shift_low);
+  wire c_gone = zero_c | (~zero_p & shift_high);
+  wire [SHIFT_W-1:0] shift_raw = prod_gap[SHIFT_W-1:0] - {{(SHIFT_W - 7) {1'b0}}, lead_sum};
+  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] : c_at_top ? {SHIFT_W{1'b0}} : shift_raw;
+
+  // Take the exponent of the accumulator top bit, biased
+  // The count is subtracted in the next stage, off the unpack path.
+  wire signed [EXP_W-1:0] top_base = c_at_top ? addend_top : prod_top;
+  wire [6:0] top_lead = c_at_top ? 7'd0 : lead_sum;
+
   reg [SIG_W-1:0] up_sig_a_q;
   reg [SIG_W-1:0] up_sig_b_q;
   reg [SIG_W-1:0] up_sig_c_q;
-  reg signed [EXP_W-1:0] up_exp_a_q;
-  reg signed [EXP_W-1:0] up_exp_b_q;
-  reg signed [EXP_W-1:0] up_exp_c_q;
-  reg [5:0] up_lead_a_q;
-  reg [5:0] up_lead_b_q;
+  reg [SHIFT_W-1:0] up_shift_q;
+  reg signed [EXP_W-1:0] up_exp_q;
+  reg [6:0] up_lead_q;
   reg up_sign_p_q;
   reg up_sign_c_q;
   reg up_sub_q;
-  reg up_zero_p_q;
-  reg up_zero_c_q;
   reg up_invalid_q;
   reg up_nan_q;
   reg up_inf_q;
@@ -203,16 +230,12 @@ module kdy_fpu_fma_lane (
       up_sig_a_q    <= sig_a;
       up_sig_b_q    <= sig_b;
       up_sig_c_q    <= sig_c;
-      up_exp_a_q    <= exp_a;
-      up_exp_b_q    <= exp_b;
-      up_exp_c_q    <= exp_c;
-      up_lead_a_q   <= lead_a;
-      up_lead_b_q   <= lead_b;
+      up_shift_q    <= c_shift;
+      up_exp_q      <= top_base;
+      up_lead_q     <= top_lead;
       up_sign_p_q   <= sign_p;
       up_sign_c_q   <= sign_c;
       up_sub_q      <= subtract;
-      up_zero_p_q   <= zero_p;
-      up_zero_c_q   <= zero_c;
       up_invalid_q  <= invalid;
       up_nan_q      <= nan_res;
       up_inf_q      <= inf_res;
@@ -225,31 +248,14 @@ module kdy_fpu_fma_lane (
   assign sig_a_o = up_sig_a_q;
   assign sig_b_o = up_sig_b_q;
 
-  // Place the addend against the product
-  // The accumulator holds the product in bits PROD_W-1:0 and the addend from
-  // the top down. An addend that dwarfs the product stops at the top, two bits
-  // clear of the product, which then counts only as sticky weight.
-  wire signed [EXP_W-1:0] lead_a_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_a_q});
-  wire signed [EXP_W-1:0] lead_b_wide = $signed({{(EXP_W - 6) {1'b0}}, up_lead_b_q});
-  wire signed [EXP_W-1:0] top_p = up_exp_a_q + up_exp_b_q - lead_a_wide - lead_b_wide + (SIG_W + 3);
-  wire signed [EXP_W-1:0] shift_raw = up_exp_a_q + up_exp_b_q - up_exp_c_q - lead_a_wide - lead_b_wide +
-                                      (SIG_W + 3);
-  wire c_at_top = ~up_zero_c_q & (up_zero_p_q | (shift_raw <= 0));
-  wire c_gone = up_zero_c_q | (~up_zero_p_q & (shift_raw >= ACC_W));
-  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] :
-                               c_at_top ? {SHIFT_W{1'b0}} : shift_raw[SHIFT_W-1:0];
-
+  // Shift the addend into place
   wire [ACC_W-1:0] c_wide = {up_sig_c_q, {(ACC_W - SIG_W) {1'b0}}};
-  wire [ACC_W-1:0] c_placed = c_wide >> c_shift;
+  wire [ACC_W-1:0] c_placed = c_wide >> up_shift_q;
 
   // Collect the addend bits shifted out below the product
-  wire [SHIFT_W-1:0] c_lost = (c_shift > 2 * SIG_W + 2) ? c_shift - (2 * SIG_W + 2) : {SHIFT_W{1'b0}};
+  wire [SHIFT_W-1:0] c_lost = (up_shift_q > 2 * SIG_W + 2) ? up_shift_q - (2 * SIG_W + 2) : {SHIFT_W{1'b0}};
   wire [SIG_W-1:0] c_lost_mask = ~({SIG_W{1'b1}} << c_lost);
   wire c_sticky = |(up_sig_c_q & c_lost_mask);
-
-  // Take the exponent of the accumulator top bit, biased
-  wire signed [EXP_W-1:0] bias = up_dbl_q ? 13'sd1023 : 13'sd127;
-  wire signed [EXP_W-1:0] top_exp = (c_at_top ? up_exp_c_q : top_p) + bias;
 
   // Merge the product rows with the addend
   wire [ACC_W-1:0] c_row = up_sub_q ? ~c_placed : c_placed;
@@ -276,7 +282,7 @@ module kdy_fpu_fma_lane (
       ml_sum_q      <= csa_sum;
       ml_carry_q    <= {csa_major, 1'b0};
       ml_sticky_q   <= c_sticky;
-      ml_exp_q      <= top_exp;
+      ml_exp_q      <= up_exp_q - $signed({{(EXP_W - 7) {1'b0}}, up_lead_q});
       ml_sign_p_q   <= up_sign_p_q;
       ml_sign_c_q   <= up_sign_c_q;
       ml_sub_q      <= up_sub_q;
@@ -289,29 +295,57 @@ module kdy_fpu_fma_lane (
     end
   end
 
-  // Add both ways and keep the magnitude
-  // With a subtracted addend, sum_plus carries out when the product is at
-  // least the addend. Otherwise the inverted sum_base is the addend minus the
-  // product. Lost addend bits make the true difference a fraction below
-  // sum_plus, so sum_base is kept and the fraction goes to sticky. The carry
-  // row has a free bit 0, which takes the increment of sum_plus.
-  wire [PROD_W+1:0] low_base = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q};
-  wire [PROD_W+1:0] low_plus = {1'b0, ml_sum_q[PROD_W:0]} + {1'b0, ml_carry_q[PROD_W:1], 1'b1};
+  // Add and take the magnitude bit by bit
+  // With a subtracted addend, sum plus one carries out when the product is at
+  // least the addend, and is then the magnitude. Otherwise the inverted sum
+  // is the addend minus the product. Lost addend bits make the true
+  // difference a fraction below sum plus one, so the sum is kept and the
+  // fraction goes to sticky. The carry row has a free bit 0, which takes the
+  // plus one.
+  //
+  // Each bit takes its choice from the group of the bits below it and the
+  // group from it up to the top, so the carry out never has to reach every
+  // bit of the magnitude.
+  wire [ACC_W-1:0] carry_row = {{(ACC_W - PROD_W - 1) {1'b0}}, ml_carry_q};
+  wire [ACC_W-1:0] bit_gen = ml_sum_q & carry_row;
+  wire [ACC_W-1:0] bit_prop = ml_sum_q ^ carry_row;
 
-  // Increment the addend-only top beside the low adders
-  // The carry row is zero above the product, so the top bits only take the
-  // carry out of the low part.
-  wire [ACC_W-PROD_W-2:0] high = ml_sum_q[ACC_W-1:PROD_W+1];
-  wire [ACC_W-PROD_W-1:0] high_inc = {1'b0, high} + 1'b1;
-  wire [ACC_W-1:0] sum_base = {
-    low_base[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_base[PROD_W:0]
-  };
-  wire [ACC_W-1:0] sum_plus = {
-    low_plus[PROD_W+1] ? high_inc[ACC_W-PROD_W-2:0] : high, low_plus[PROD_W:0]
-  };
-  wire p_ge_c = low_plus[PROD_W+1] & high_inc[ACC_W-PROD_W-1];
+  // Waive the groups that reach the top bit, which the suffix groups cover
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W-1:0] prefix_gen;
+  wire [ACC_W-1:0] prefix_prop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ACC_W-1:0] suffix_gen;
+  wire [ACC_W-1:0] suffix_prop;
+
+  kdy_fpu_fma_prefix #(
+      .WIDTH(ACC_W),
+      .DOWN (0)
+  ) u_low_groups (
+      .gen_i (bit_gen),
+      .prop_i(bit_prop),
+      .gen_o (prefix_gen),
+      .prop_o(prefix_prop)
+  );
+
+  kdy_fpu_fma_prefix #(
+      .WIDTH(ACC_W),
+      .DOWN (1)
+  ) u_high_groups (
+      .gen_i (bit_gen),
+      .prop_i(bit_prop),
+      .gen_o (suffix_gen),
+      .prop_o(suffix_prop)
+  );
+
+  wire [ACC_W-1:0] below_gen = {prefix_gen[ACC_W-2:0], 1'b0};
+  wire [ACC_W-1:0] below_prop = {prefix_prop[ACC_W-2:0], 1'b1};
+
+  wire p_ge_c = suffix_gen[0] | suffix_prop[0];
   wire keep_base = ~ml_sub_q | ml_sticky_q;
-  wire [ACC_W-1:0] magnitude = keep_base ? sum_base : p_ge_c ? sum_plus : ~sum_base;
+  wire [ACC_W-1:0] sub_flip = (below_gen & (suffix_gen | suffix_prop)) |
+                              (~below_gen & (~suffix_gen | below_prop));
+  wire [ACC_W-1:0] magnitude = bit_prop ^ (keep_base ? below_gen : sub_flip);
   wire sum_sign = (keep_base | p_ge_c) ? ml_sign_p_q : ml_sign_c_q;
   wire zero_sign = ml_sub_q ? (ml_rm_q == RM_RDN) : ml_sign_p_q;
 
@@ -377,27 +411,55 @@ module kdy_fpu_fma_lane (
   // Shift left to the top, or right into the subnormal range
   wire [ACC_W-1:0] norm_left = ad_mag_q << lead_zeros;
   wire [ACC_W-1:0] norm_right = ad_mag_q >> ad_right_amount_q;
-  wire right_sticky = ad_right_q & (|(ad_mag_q & ~({ACC_W{1'b1}} << ad_right_amount_q)));
+  // Waive the bits below the field, whose sticky comes from the masks below
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ACC_W-1:0] normalized = ad_right_q ? norm_right : norm_left;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [EXP_W-1:0] norm_exp = ad_right_q ? 13'sd1 : ad_exp_q - $signed(
       {{(EXP_W - SHIFT_W) {1'b0}}, lead_zeros}
   );
   wire mag_zero = ~|ad_mag_q;
 
   // Cut the rounding field at the precision of the format
+  wire wide_field = ad_dbl_q || SIG_W == 24;
   reg [FIELD_W-1:0] field;
-  reg field_sticky;
 
   always @* begin
-    if (ad_dbl_q || SIG_W == 24) begin
+    if (wide_field) begin
       field = normalized[ACC_W-1-:FIELD_W];
-      field_sticky = |normalized[ACC_W-FIELD_W-1:0];
     end else begin
       field = {FIELD_W{1'b0}};
       field[25:0] = normalized[ACC_W-1-:26];
-      field_sticky = |normalized[ACC_W-27:0];
     end
   end
+
+  // Gather sticky from the magnitude beside the shifters
+  // A left shift drops the bits more than a field below the leading one,
+  // which an OR scan from the top marks without waiting for the count. A
+  // right shift drops the bits below the field moved up by the shift.
+  localparam [ACC_W-1:0] BELOW_WIDE = {ACC_W{1'b1}} >> FIELD_W;
+  localparam [ACC_W-1:0] BELOW_NARROW = {ACC_W{1'b1}} >> 26;
+  wire [ACC_W-1:0] lead_seen;
+
+  // Waive the propagate outputs, constant ones in an OR scan
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W-1:0] scan_prop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kdy_fpu_fma_prefix #(
+      .WIDTH(ACC_W),
+      .DOWN (1)
+  ) u_scan (
+      .gen_i (ad_mag_q | bound_bit),
+      .prop_i({ACC_W{1'b1}}),
+      .gen_o (lead_seen),
+      .prop_o(scan_prop)
+  );
+
+  wire [ACC_W-1:0] left_lost = wide_field ? (lead_seen >> FIELD_W) : (lead_seen >> 26);
+  wire [ACC_W-1:0] below_field = wide_field ? BELOW_WIDE : BELOW_NARROW;
+  wire [ACC_W-1:0] right_lost = ~(~below_field << ad_right_amount_q);
+  wire field_sticky = |(ad_mag_q & (ad_right_q ? right_lost : left_lost));
 
   reg [FIELD_W-1:0] nm_field_q;
   reg nm_sticky_q;
@@ -415,7 +477,7 @@ module kdy_fpu_fma_lane (
   always @(posedge clk_i) begin
     if (stage_en_i[3]) begin
       nm_field_q     <= field;
-      nm_sticky_q    <= field_sticky | right_sticky | ad_sticky_q;
+      nm_sticky_q    <= field_sticky | ad_sticky_q;
       nm_exp_q       <= norm_exp;
       nm_sign_q      <= ad_sign_q;
       nm_zero_q      <= mag_zero;
@@ -479,8 +541,28 @@ module kdy_fpu_fma_lane (
   wire [10:0] exp_field = hidden ? nm_exp_q[10:0] : 11'd0;
   wire exp_over = hidden & (nm_exp_q >= (nm_dbl_q ? 13'sd2047 : 13'sd255));
   wire [62:0] unrounded = nm_dbl_q ? {exp_field, frac_wide} : {32'd0, exp_field[7:0], frac_wide[22:0]};
-  wire [62:0] rounded = unrounded + {62'd0, round_up};
-  wire overflow = exp_over | (nm_dbl_q ? (&rounded[62:52]) : (&rounded[30:23]));
+
+  // Increment beside the rounding decision, which only selects
+  wire [63:0] kept;
+  wire [63:0] incremented;
+
+  kdy_fpu_fma_add #(
+      .WIDTH(63)
+  ) u_round_add (
+      .a_i      (unrounded),
+      .b_i      (63'd0),
+      .sum_o    (kept),
+      .sum_inc_o(incremented)
+  );
+
+  // Waive the copy of the unrounded value and the carry out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_round = (|kept) | incremented[63];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [62:0] rounded = round_up ? incremented[62:0] : unrounded;
+  wire over_kept = nm_dbl_q ? (&unrounded[62:52]) : (&unrounded[30:23]);
+  wire over_incremented = nm_dbl_q ? (&incremented[62:52]) : (&incremented[30:23]);
+  wire overflow = exp_over | (round_up ? over_incremented : over_kept);
   wire tiny = ~hidden & ~(frac_ones & guard & round_up_wider);
   wire underflow = tiny & inexact;
 
