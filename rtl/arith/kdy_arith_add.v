@@ -14,32 +14,14 @@ module kdy_arith_add #(
   input wire carry_i;
   output wire [WIDTH-1:0] sum_o;
 
-  integer i;
-  integer span;
-
-  // Combine generate and propagate over doubling spans
-  reg [WIDTH-1:0] generate_bits;
-  reg [WIDTH-1:0] propagate_bits;
-  reg [WIDTH-1:0] group_generate;
-  reg [WIDTH-1:0] group_propagate;
-
-  always @* begin
-    generate_bits = a_i & b_i;
-    propagate_bits = a_i ^ b_i;
-    group_generate = generate_bits;
-    group_propagate = propagate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_i);
-    for (span = 1; span < WIDTH; span = span * 2) begin
-      for (i = WIDTH - 1; i >= 0; i = i - 1) begin
-        if ((i / span) % 2 == 1) begin
-          group_generate[i] = group_generate[i] |
-                              (group_propagate[i] & group_generate[(i/span)*span-1]);
-          group_propagate[i] = group_propagate[i] & group_propagate[(i/span)*span-1];
-        end
-      end
-    end
-  end
-
-  assign sum_o = propagate_bits ^ {group_generate[WIDTH-2:0], carry_i};
+  kdy_arith_seg_add #(
+      .WIDTH(WIDTH)
+  ) u_add (
+      .a_i    (a_i),
+      .b_i    (b_i),
+      .carry_i(carry_i),
+      .kill_i ({WIDTH{1'b0}}),
+      .sum_o  (sum_o)
+  );
 
 endmodule

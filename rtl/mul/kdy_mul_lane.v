@@ -272,29 +272,31 @@ module kdy_mul_lane (
     end
   end
 
-  // Add each 16-bit segment for both carry-ins, then pass carries only
-  // inside a field
-  reg [16:0] segment_sum0[0:7];
-  reg [16:0] segment_sum1[0:7];
-  reg [ACC_W-1:0] total;
-  reg carry_in;
+  // Add sum and carry with no carry across a field boundary
+  reg  [ACC_W-1:0] field_kill;
+  wire [ACC_W-1:0] total;
 
   always @* begin
-    for (k = 0; k < 8; k = k + 1) begin
-      segment_sum0[k] = {1'b0, sum_q[16*k+:16]} + {1'b0, carry_q[16*k+:16]};
-      segment_sum1[k] = {1'b0, sum_q[16*k+:16]} + {1'b0, carry_q[16*k+:16]} + 17'd1;
-    end
-    carry_in = 1'b0;
-    for (k = 0; k < 8; k = k + 1) begin
-      total[16*k+:16] = carry_in ? segment_sum1[k][15:0] : segment_sum0[k][15:0];
+    field_kill = {ACC_W{1'b0}};
+    for (k = 16; k < ACC_W; k = k + 16) begin
       case (s2_sew_i)
-        2'd3: carry_in = carry_in ? segment_sum1[k][16] : segment_sum0[k][16];
-        2'd2: carry_in = (k % 4 != 3) && (carry_in ? segment_sum1[k][16] : segment_sum0[k][16]);
-        2'd1: carry_in = (k % 2 != 1) && (carry_in ? segment_sum1[k][16] : segment_sum0[k][16]);
-        default: carry_in = 1'b0;
+        2'd3: field_kill[k] = 1'b0;
+        2'd2: field_kill[k] = (k % 64 == 0);
+        2'd1: field_kill[k] = (k % 32 == 0);
+        default: field_kill[k] = 1'b1;
       endcase
     end
   end
+
+  kdy_arith_seg_add #(
+      .WIDTH(ACC_W)
+  ) u_final_add (
+      .a_i    (sum_q),
+      .b_i    (carry_q),
+      .carry_i(1'b0),
+      .kill_i (field_kill),
+      .sum_o  (total)
+  );
 
   reg [ACC_W-1:0] acc_q;
 
