@@ -25,6 +25,7 @@ module kdy_div (
   localparam ELEMS = KDY_EG_BYTES;
   localparam ELEM_IDX_W = 4;
   localparam STEP_W = 5;
+  localparam ELEN_BYTES = KDY_ELEN / 8;
 
   // Element walk
   localparam [2:0] ST_IDLE = 3'd0;
@@ -97,22 +98,22 @@ module kdy_div (
     end
   end
 
-  // Extract and sign-extend the element operands
+  // Extract the dividend at the top and the sign-extended divisor
   reg [KDY_ELEN-1:0] dividend;
   reg [KDY_ELEN-1:0] divisor;
 
   always @* begin
     case (sew_q)
       2'd0: begin
-        dividend = {{56{signed_q & a_q[8*pick_q+7]}}, a_q[8*pick_q+:8]};
+        dividend = {a_q[8*pick_q+:8], 56'd0};
         divisor  = {{56{signed_q & b_q[8*pick_q+7]}}, b_q[8*pick_q+:8]};
       end
       2'd1: begin
-        dividend = {{48{signed_q & a_q[16*pick_q[2:0]+15]}}, a_q[16*pick_q[2:0]+:16]};
+        dividend = {a_q[16*pick_q[2:0]+:16], 48'd0};
         divisor  = {{48{signed_q & b_q[16*pick_q[2:0]+15]}}, b_q[16*pick_q[2:0]+:16]};
       end
       2'd2: begin
-        dividend = {{32{signed_q & a_q[32*pick_q[1:0]+31]}}, a_q[32*pick_q[1:0]+:32]};
+        dividend = {a_q[32*pick_q[1:0]+:32], 32'd0};
         divisor  = {{32{signed_q & b_q[32*pick_q[1:0]+31]}}, b_q[32*pick_q[1:0]+:32]};
       end
       default: begin
@@ -122,20 +123,12 @@ module kdy_div (
     endcase
   end
 
-  // Take magnitudes and align the dividend to the top
+  // Take the divisor magnitude. The dividend is negated a cycle later in
+  // place, because its low bits are zero and the top-aligned negation
+  // equals the aligned magnitude.
   wire dividend_neg = signed_q & dividend[KDY_ELEN-1];
   wire divisor_neg = signed_q & divisor[KDY_ELEN-1];
-  wire [KDY_ELEN-1:0] dividend_negated;
   wire [KDY_ELEN-1:0] divisor_negated;
-
-  kdy_arith_add #(
-      .WIDTH(KDY_ELEN)
-  ) u_negate_dividend (
-      .a_i    (~dividend),
-      .b_i    ({KDY_ELEN{1'b0}}),
-      .carry_i(1'b1),
-      .sum_o  (dividend_negated)
-  );
 
   kdy_arith_add #(
       .WIDTH(KDY_ELEN)
@@ -146,19 +139,7 @@ module kdy_div (
       .sum_o  (divisor_negated)
   );
 
-  wire [KDY_ELEN-1:0] dividend_mag = dividend_neg ? dividend_negated : dividend;
   wire [KDY_ELEN-1:0] divisor_mag = divisor_neg ? divisor_negated : divisor;
-
-  reg  [KDY_ELEN-1:0] dividend_top;
-
-  always @* begin
-    case (sew_q)
-      2'd0: dividend_top = {dividend_mag[7:0], 56'd0};
-      2'd1: dividend_top = {dividend_mag[15:0], 48'd0};
-      2'd2: dividend_top = {dividend_mag[31:0], 32'd0};
-      default: dividend_top = dividend_mag;
-    endcase
-  end
 
   // Try three, two and one times the divisor in one radix-4 step
   reg [KDY_ELEN-1:0] part_rem_q;
@@ -205,24 +186,16 @@ module kdy_div (
       .sum_o  (diff1)
   );
 
-  reg [1:0] digit;
-  reg [KDY_ELEN-1:0] rem_next;
-
-  always @* begin
-    if (!diff3[KDY_ELEN+2]) begin
-      digit    = 2'd3;
-      rem_next = diff3[KDY_ELEN-1:0];
-    end else if (!diff2[KDY_ELEN+2]) begin
-      digit    = 2'd2;
-      rem_next = diff2[KDY_ELEN-1:0];
-    end else if (!diff1[KDY_ELEN+2]) begin
-      digit    = 2'd1;
-      rem_next = diff1[KDY_ELEN-1:0];
-    end else begin
-      digit    = 2'd0;
-      rem_next = trial[KDY_ELEN-1:0];
-    end
-  end
+  // Select on the two-times difference first. The differences fall with
+  // the multiple, so its sign alone splits the digits into {3, 2} and
+  // {1, 0}, and every remainder bit passes two muxes after the signs.
+  wire below3 = diff3[KDY_ELEN+2];
+  wire below2 = diff2[KDY_ELEN+2];
+  wire below1 = diff1[KDY_ELEN+2];
+  wire [1:0] digit = {~below2, below2 ? ~below1 : ~below3};
+  wire [KDY_ELEN-1:0] rem_high = below3 ? diff2[KDY_ELEN-1:0] : diff3[KDY_ELEN-1:0];
+  wire [KDY_ELEN-1:0] rem_low = below1 ? trial[KDY_ELEN-1:0] : diff1[KDY_ELEN-1:0];
+  wire [KDY_ELEN-1:0] rem_next = below2 ? rem_low : rem_high;
 
   reg [STEP_W-1:0] last_step;
 
@@ -308,18 +281,43 @@ module kdy_div (
     end
   end
 
+  // Negate a negative dividend in place. A bit flips when any bit below it
+  // is set, which is found per byte and then across the bytes below, so no
+  // carry ripples through the word.
+  reg [ ELEMS/2-1:0] byte_any;
+  reg [ ELEMS/2-1:0] bytes_below;
+  reg [KDY_ELEN-1:0] any_below;
+
+  always @* begin
+    for (e = 0; e < ELEN_BYTES; e = e + 1) begin
+      byte_any[e] = |quo_q[8*e+:8];
+    end
+    for (e = 0; e < ELEN_BYTES; e = e + 1) begin
+      bytes_below[e] = |(byte_any & ((8'd1 << e) - 8'd1));
+    end
+    for (bit_idx = 0; bit_idx < KDY_ELEN; bit_idx = bit_idx + 1) begin
+      any_below[bit_idx] = bytes_below[bit_idx/8] |
+                           (|(quo_q[8*(bit_idx/8)+:8] & ((8'd1 << (bit_idx % 8)) - 8'd1)));
+    end
+  end
+
+  wire [KDY_ELEN-1:0] dividend_negated = quo_q ^ any_below;
+
   // Load, triple and iterate one element
   always @(posedge clk_i) begin
     if (state_q == ST_LOAD) begin
-      quo_q     <= dividend_top;
+      quo_q     <= dividend;
       dvs1_q    <= {2'b00, divisor_mag};
       quo_neg_q <= dividend_neg ^ divisor_neg;
       rem_neg_q <= dividend_neg;
       by_zero_q <= (divisor == {KDY_ELEN{1'b0}});
     end
     if (state_q == ST_TRIPLE) begin
-      dvs3_q    <= triple;
+      dvs3_q     <= triple;
       part_rem_q <= {KDY_ELEN{1'b0}};
+      if (rem_neg_q) begin
+        quo_q <= dividend_negated;
+      end
     end
     if (state_q == ST_STEP) begin
       part_rem_q <= rem_next;
