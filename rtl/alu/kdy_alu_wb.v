@@ -285,9 +285,11 @@ module kdy_alu_wb #(
       .div_data_o  (div_data)
   );
 
-  // Pick the result of the unit that hands one over. The execute stage lets
-  // only one result path hold micro-ops, so at most one of these moves.
+  // Pick the result of the unit that holds one. The execute stage lets only
+  // one result path hold micro-ops, so the valid flags select and the grant
+  // stays out of the data muxes.
   wire u_push = r_move | mul_move | div_move;
+  wire u_valid = r_valid_q | mul_valid | div_valid;
   reg [TAG_W-1:0] u_tag;
   reg u_last;
   reg [DATA_W-1:0] u_data;
@@ -298,12 +300,12 @@ module kdy_alu_wb #(
     u_last = div_last_q;
     u_data = div_data;
     u_sat  = 1'b0;
-    if (r_move) begin
+    if (r_valid_q) begin
       u_tag  = r_tag_q;
       u_last = r_last_q;
       u_data = r_res;
       u_sat  = r_sat;
-    end else if (mul_move) begin
+    end else if (mul_valid) begin
       u_tag  = mul_tag;
       u_last = mul_last_q[KDY_MUL_LAT-1];
       u_data = mul_data;
@@ -330,13 +332,15 @@ module kdy_alu_wb #(
   );
 
   // Merge with the direct path last, because its result arrives late in the
-  // cycle behind the register-file read
+  // cycle behind the register-file read. The direct path pushes only while
+  // no other path holds a result, so the registered valids select here and
+  // the scoreboard check behind the push stays off the data.
   wire              y_push = x_push_i | u_push;
-  wire [ TAG_W-1:0] y_tag = x_push_i ? x_tag_i : u_tag;
-  wire              y_last = x_push_i ? x_last_i : u_last;
-  wire              y_sat = ~x_push_i & u_sat;
-  wire [DATA_W-1:0] y_wr_data = x_push_i ? x_data_i : u_wr_data;
-  wire [ BYTES-1:0] y_wr_be = x_push_i ? x_tag_i[TAG_W-6-:BYTES] : u_wr_be;
+  wire [ TAG_W-1:0] y_tag = u_valid ? u_tag : x_tag_i;
+  wire              y_last = u_valid ? u_last : x_last_i;
+  wire              y_sat = u_valid & u_sat;
+  wire [DATA_W-1:0] y_wr_data = u_valid ? u_wr_data : x_data_i;
+  wire [ BYTES-1:0] y_wr_be = u_valid ? u_wr_be : x_tag_i[TAG_W-6-:BYTES];
 
   wire              y_write = y_tag[TAG_W-3];
   wire [  EG_W-1:0] y_eg = y_tag[ID_W+PROG_W+:EG_W];
