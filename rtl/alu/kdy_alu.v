@@ -393,6 +393,13 @@ module kdy_alu (
   reg [IDX_W-1:0] x_end_q;
   reg [3:0] x_first_low_q;
   reg [3:0] x_last_low_q;
+  reg [1:0] x_src_sew_q;
+
+  // Operand part selects of the micro-op, equal to the part bits of
+  // x_idx_q. They are kept in registers of their own so that the wide
+  // operand muxes do not load the step counter.
+  reg [2:0] x_a_part_q;
+  reg x_b_part_q;
 
   // A slot is stepped again only after its last write retired it, because
   // every micro-op waits for the write register to free
@@ -404,7 +411,7 @@ module kdy_alu (
   wire x_mul = x_mode_q[KDY_ALU_M_MUL];
   wire x_div = x_mode_q[KDY_ALU_M_DIV];
   wire x_csrc = x_mode_q[KDY_ALU_M_CSRC];
-  wire [1:0] x_src_sew = x_sew_q - {1'b0, x_mode_q[KDY_ALU_M_WMUL]};
+  wire [1:0] x_src_sew = x_src_sew_q;
   wire [1:0] x_sew = x_sew_q;
   wire x_vm = x_vm_q;
   wire [1:0] x_ext_log = x_ext_log_q;
@@ -477,6 +484,28 @@ module kdy_alu (
   wire [7:0] other_elem = {4'd0, pq_first_q[x_other]} << other_epe_log;
   wire [7:0] x_elem_step = x_elem_q + (8'd1 << x_epe_log);
 
+  // Load the control fields from the issue bus or the other slot
+  wire x_load = x_turn | x_fill_same;
+  wire x_from_iss = x_turn ? x_fill_other : 1'b1;
+
+  // Compute the part selects of the next micro-op
+  wire [IDX_W-1:0] load_first = x_from_iss ? iss_first : pq_first_q[x_other];
+  wire [1:0] load_ext_log = x_from_iss ? iss_ext_log : pq_ext_log_q[x_other];
+  wire [KDY_ALU_MODE_W-1:0] load_mode = x_from_iss ? iss_mode : pq_mode_q[x_other];
+  wire [IDX_W-1:0] x_idx_next = x_load ? load_first : x_idx_q + 1'b1;
+  wire [1:0] x_ext_log_next = x_load ? load_ext_log : x_ext_log_q;
+  wire x_b_half_next = x_load ? load_mode[KDY_ALU_M_B_HALF] : x_b_half;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_a_part_q <= 3'd0;
+      x_b_part_q <= 1'b0;
+    end else if (x_load | x_go) begin
+      x_a_part_q <= x_idx_next[2:0] & (3'b111 >> (2'd3 - x_ext_log_next));
+      x_b_part_q <= x_idx_next[0] & x_b_half_next;
+    end
+  end
+
   // Step through the micro-ops of each instruction
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -492,7 +521,7 @@ module kdy_alu (
     end else begin
       if (x_turn) begin
         x_slot_q    <= x_other;
-        x_idx_q     <= x_fill_other ? iss_first : pq_first_q[x_other];
+        x_idx_q     <= x_idx_next;
         x_elem_q    <= x_fill_other ? iss_elem : other_elem;
         x_v0_row_q  <= 16'd1 << (x_fill_other ? iss_elem[7:4] : other_elem[7:4]);
         x_first_q   <= 1'b1;
@@ -501,7 +530,7 @@ module kdy_alu (
         x_need_c_q  <= x_fill_other ? iss_mask_dst : pq_need_c_q[x_other];
         x_need_v0_q <= x_fill_other ? ~iss_vm : pq_need_v0_q[x_other];
       end else if (x_fill_same) begin
-        x_idx_q     <= iss_first;
+        x_idx_q     <= x_idx_next;
         x_elem_q    <= iss_elem;
         x_v0_row_q  <= 16'd1 << iss_elem[7:4];
         x_first_q   <= 1'b1;
@@ -510,17 +539,13 @@ module kdy_alu (
         x_need_c_q  <= iss_mask_dst;
         x_need_v0_q <= ~iss_vm;
       end else if (x_go) begin
-        x_idx_q <= x_idx_q + 1'b1;
+        x_idx_q <= x_idx_next;
         x_elem_q <= x_elem_step;
         x_v0_row_q <= 16'd1 << x_elem_step[7:4];
         x_first_q <= 1'b0;
       end
     end
   end
-
-  // Load the control fields from the issue bus or the other slot
-  wire x_load = x_turn | x_fill_same;
-  wire x_from_iss = x_turn ? x_fill_other : 1'b1;
 
   always @(posedge clk_i) begin
     if (x_load) begin
@@ -558,13 +583,13 @@ module kdy_alu (
   // repeat out of the execute stage
   wire [63:0] load_scalar = x_from_iss ? iss_scalar : pq_scalar_q[x_other];
   wire [1:0] load_sew = x_from_iss ? iss_lsew : pq_sew_q[x_other];
-  wire [KDY_ALU_MODE_W-1:0] load_mode = x_from_iss ? iss_mode : pq_mode_q[x_other];
+  wire [1:0] load_src_sew = load_sew - {1'b0, load_mode[KDY_ALU_M_WMUL]};
   wire load_mul = load_mode[KDY_ALU_M_MUL];
   wire [DATA_W-1:0] load_brep;
 
   kdy_alu_repeat u_repeat (
       .scalar_i(load_scalar),
-      .sew_i   (load_sew - {1'b0, load_mode[KDY_ALU_M_WMUL]}),
+      .sew_i   (load_src_sew),
       .extend_i(load_mode[KDY_ALU_M_B_HALF] & ~load_mul),
       .signed_i(load_mode[KDY_ALU_M_B_SIGNED]),
       .data_o  (load_brep)
@@ -572,7 +597,8 @@ module kdy_alu (
 
   always @(posedge clk_i) begin
     if (x_load) begin
-      x_brep_q <= load_brep;
+      x_brep_q    <= load_brep;
+      x_src_sew_q <= load_src_sew;
     end
   end
 
@@ -588,10 +614,10 @@ module kdy_alu (
       .sew_i     (x_src_sew),
       .a_log_i   (x_ext_log),
       .a_signed_i(x_mode_q[KDY_ALU_M_A_SIGNED]),
-      .a_part_i  (x_part[2:0]),
+      .a_part_i  (x_a_part_q),
       .b_half_i  (x_b_half & ~x_mul),
       .b_signed_i(x_mode_q[KDY_ALU_M_B_SIGNED]),
-      .b_part_i  (x_idx[0]),
+      .b_part_i  (x_b_part_q),
       .a_o       (x_a),
       .b_o       (x_b)
   );
