@@ -37,6 +37,12 @@ module kdy_alu_sva (
     input logic [  1:0] x_sew,
     input logic [  7:0] x_elem,
     input logic [ 15:0] x_v0_row,
+    input logic [  2:0] x_part,
+    input logic [  2:0] x_a_part,
+    input logic         x_b_half,
+    input logic         x_b_part,
+    input logic         x_wmul,
+    input logic [  1:0] x_src_sew,
     input logic [  3:0] x_slot_first,
     input logic [ 53:0] x_ctl,
     input logic [ 53:0] x_slot_ctl,
@@ -89,6 +95,14 @@ module kdy_alu_sva (
   a_x_v0_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_v0_row == 16'd1 << x_elem[7:4]);
 
+  // The operand selects repeat the part bits of the step counter
+  a_x_a_part :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_a_part == x_part);
+  a_x_b_part :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_b_part == (x_idx[0] & x_b_half));
+  a_x_src_sew :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_src_sew == x_sew - {1'b0, x_wmul});
+
   // Fetch addresses match the slot base plus the walk index
   for (genvar f = 0; f < 3; f++) begin : g_fetch
     a_fetch_eg :
@@ -134,6 +148,8 @@ module kdy_alu_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !x_narrow);
   a_direct_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !r_valid);
+  a_direct_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_push |-> !mul_busy && !div_busy);
   a_round_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_load |-> !r_valid || r_move);
 
@@ -214,7 +230,7 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .rst_ni(rst_ni),
     .seq_alu_valid(seq_alu_valid_i),
     .alu_room(alu_room_o),
-    .pq_valid(pq_valid_q),
+    .pq_valid(u_queue.pq_valid_q),
     .chk_valid(alu_chk_valid_o),
     .chk_ok(alu_chk_ok_i),
     .rd_req(alu_rd_req_o),
@@ -225,12 +241,12 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .wr_gnt(alu_wr_gnt_i),
     .w_last(w_last),
     .w_prog(w_prog),
-    .head_first(pq_need_c_q[pq_head_q] ? {3'd0, pq_mfirst_q[pq_head_q]} :
-                pq_first_q[pq_head_q] >> pq_mode_q[pq_head_q][KDY_ALU_M_NARROW]),
-    .head_last(pq_need_c_q[pq_head_q] ? {3'd0, pq_mlast_q[pq_head_q]} :
-               pq_last_q[pq_head_q] >> pq_mode_q[pq_head_q][KDY_ALU_M_NARROW]),
-    .head_id(pq_id_q[pq_head_q]),
-    .head_mask_dst(pq_need_c_q[pq_head_q]),
+    .head_first(u_queue.pq_need_c_q[u_queue.pq_head_q] ? {3'd0, u_queue.pq_mfirst_q[u_queue.pq_head_q]} :
+                u_queue.pq_first_q[u_queue.pq_head_q] >> u_queue.pq_mode_q[u_queue.pq_head_q][KDY_ALU_M_NARROW]),
+    .head_last(u_queue.pq_need_c_q[u_queue.pq_head_q] ? {3'd0, u_queue.pq_mlast_q[u_queue.pq_head_q]} :
+               u_queue.pq_last_q[u_queue.pq_head_q] >> u_queue.pq_mode_q[u_queue.pq_head_q][KDY_ALU_M_NARROW]),
+    .head_id(u_queue.pq_id_q[u_queue.pq_head_q]),
+    .head_mask_dst(u_queue.pq_need_c_q[u_queue.pq_head_q]),
     .dst_upd_valid(alu_dst_upd_valid_o),
     .dst_upd_id(alu_dst_upd_id_o),
     .done_valid(alu_done_valid_o),
@@ -243,33 +259,53 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .opq_count_b(u_fetch_b.count_q),
     .opq_count_c(u_fetch_c.count_q),
     .x_live(x_live),
-    .x_first(x_first_q),
-    .x_idx(x_idx_q),
-    .x_sew(x_sew_q),
-    .x_elem(x_elem_q),
-    .x_v0_row(x_v0_row_q),
-    .x_slot_first(pq_first_q[x_slot_q]),
+    .x_first(u_queue.x_first_q),
+    .x_idx(u_queue.x_idx_q),
+    .x_sew(u_queue.x_sew_q),
+    .x_elem(u_queue.x_elem_q),
+    .x_v0_row(u_queue.x_v0_row_q),
+    .x_part(x_part[2:0]),
+    .x_a_part(x_a_part),
+    .x_b_half(x_b_half),
+    .x_b_part(x_b_part),
+    .x_wmul(x_mode[KDY_ALU_M_WMUL]),
+    .x_src_sew(x_src_sew),
+    .x_slot_first(u_queue.pq_first_q[u_queue.x_slot_q]),
     .x_ctl({
-      x_op_q, x_mode_q, x_vxrm_q, x_vv_q, x_vm_q, x_sew_q, x_ext_log_q, x_dst_base_q, x_id_q,
-      x_end_q, x_first_low_q, x_last_low_q, x_need_a_q, x_need_b_q, x_need_c_q, x_need_v0_q
+      u_queue.x_op_q,
+      u_queue.x_mode_q,
+      u_queue.x_vxrm_q,
+      u_queue.x_vv_q,
+      u_queue.x_vm_q,
+      u_queue.x_sew_q,
+      u_queue.x_ext_log_q,
+      u_queue.x_dst_base_q,
+      u_queue.x_id_q,
+      u_queue.x_end_q,
+      u_queue.x_first_low_q,
+      u_queue.x_last_low_q,
+      u_queue.x_need_a_q,
+      u_queue.x_need_b_q,
+      u_queue.x_need_c_q,
+      u_queue.x_need_v0_q
     }),
     .x_slot_ctl({
-      pq_op_q[x_slot_q],
-      pq_mode_q[x_slot_q],
-      pq_vxrm_q[x_slot_q],
-      pq_vv_q[x_slot_q],
-      pq_vm_q[x_slot_q],
-      pq_sew_q[x_slot_q],
-      pq_ext_log_q[x_slot_q],
-      pq_dst_base_q[x_slot_q],
-      pq_id_q[x_slot_q],
-      pq_last_q[x_slot_q],
-      pq_first_low_q[x_slot_q],
-      pq_last_low_q[x_slot_q],
-      pq_need_a_q[x_slot_q],
-      pq_need_b_q[x_slot_q],
-      pq_need_c_q[x_slot_q],
-      pq_need_v0_q[x_slot_q]
+      u_queue.pq_op_q[u_queue.x_slot_q],
+      u_queue.pq_mode_q[u_queue.x_slot_q],
+      u_queue.pq_vxrm_q[u_queue.x_slot_q],
+      u_queue.pq_vv_q[u_queue.x_slot_q],
+      u_queue.pq_vm_q[u_queue.x_slot_q],
+      u_queue.pq_sew_q[u_queue.x_slot_q],
+      u_queue.pq_ext_log_q[u_queue.x_slot_q],
+      u_queue.pq_dst_base_q[u_queue.x_slot_q],
+      u_queue.pq_id_q[u_queue.x_slot_q],
+      u_queue.pq_last_q[u_queue.x_slot_q],
+      u_queue.pq_first_low_q[u_queue.x_slot_q],
+      u_queue.pq_last_low_q[u_queue.x_slot_q],
+      u_queue.pq_need_a_q[u_queue.x_slot_q],
+      u_queue.pq_need_b_q[u_queue.x_slot_q],
+      u_queue.pq_need_c_q[u_queue.x_slot_q],
+      u_queue.pq_need_v0_q[u_queue.x_slot_q]
     }),
     .x_push(x_push),
     .r_load(x_go & x_fixp),

@@ -8,4 +8,5 @@ rtl/alu/kdy_alu_narrow.v
 rtl/alu/kdy_alu_mask.v
 rtl/alu/kdy_alu_srcprog.v
 rtl/alu/kdy_alu_wb.v
+rtl/alu/kdy_alu_queue.v
 rtl/alu/kdy_alu.v

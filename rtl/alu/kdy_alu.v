@@ -79,165 +79,119 @@ module kdy_alu (
   localparam DATA_W = KDY_DLEN;
   localparam OPQ_DEPTH = 3;
 
-  // Decode the issued instruction
-  wire [6:0] iss_op = dsp_iss_bus_i[KDY_ISS_OP+:KDY_ISS_OP_W];
-  wire [1:0] iss_opsrc = dsp_iss_bus_i[KDY_ISS_OPSRC+:KDY_ISS_OPSRC_W];
-  wire iss_vm = dsp_iss_bus_i[KDY_ISS_VM];
-  wire [1:0] iss_sew = dsp_iss_bus_i[KDY_ISS_SEW+:2];
-  wire [7:0] iss_vl = dsp_iss_bus_i[KDY_ISS_VL+:8];
-  wire [KDY_VSTART_W-1:0] iss_vstart = dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
-  wire [1:0] iss_vxrm = dsp_iss_bus_i[KDY_ISS_VXRM+:2];
-  wire [63:0] iss_scalar = dsp_iss_bus_i[KDY_ISS_SCALAR+:64];
-  wire [EG_W-1:0] iss_dst_base = dsp_iss_bus_i[KDY_ISS_DST_BASE+:EG_W];
-  wire [EG_W-1:0] iss_s1_base = dsp_iss_bus_i[KDY_ISS_S1_BASE+:EG_W];
-  wire [EG_W-1:0] iss_s2_base = dsp_iss_bus_i[KDY_ISS_S2_BASE+:EG_W];
+  // Queue and execute slot
+  wire [1:0] pq_valid;
+  wire pq_head;
+  wire pq_tail;
+  wire [1:0] pq_need_a;
+  wire [1:0] pq_need_b;
+  wire [1:0] pq_need_cf;
+  wire [EG_W-1:0] enq_a_base;
+  wire [IDX_W-1:0] enq_a_first;
+  wire [EG_W-1:0] enq_b_base;
+  wire [IDX_W-1:0] enq_b_first;
+  wire [EG_W-1:0] enq_c_base;
+  wire [IDX_W-1:0] enq_c_first;
+  wire [2*EG_W-1:0] a_base;
+  wire [2*IDX_W-1:0] a_first;
+  wire [2*IDX_W-1:0] a_last;
+  wire [2*EG_W-1:0] b_base;
+  wire [2*IDX_W-1:0] b_first;
+  wire [2*IDX_W-1:0] b_last;
+  wire [2*EG_W-1:0] c_base;
+  wire [2*IDX_W-1:0] c_first;
+  wire [2*IDX_W-1:0] c_last;
+  wire [2*ID_W-1:0] slot_id;
+  wire x_slot;
+  wire x_live;
+  wire [IDX_W-1:0] x_idx;
+  wire [7:0] x_elem;
+  wire [15:0] x_v0_row;
+  wire x_first;
+  wire x_last;
+  wire x_need_a;
+  wire x_need_b;
+  wire x_need_c;
+  wire x_need_v0;
+  wire [6:0] x_op;
+  wire [KDY_ALU_MODE_W-1:0] x_mode;
+  wire [1:0] x_vxrm;
+  wire x_vv;
+  wire x_vm;
+  wire [1:0] x_sew;
+  wire [1:0] x_src_sew;
+  wire [1:0] x_ext_log;
+  wire [DATA_W-1:0] x_brep;
+  wire [EG_W-1:0] x_dst_base;
+  wire [ID_W-1:0] x_id;
+  wire [3:0] x_first_low;
+  wire [3:0] x_last_low;
+  wire [2:0] x_a_part;
+  wire x_b_part;
+  wire x_go;
+  wire done_fire;
 
-  wire [6:0] iss_lop;
-  wire [KDY_ALU_MODE_W-1:0] iss_mode;
-  wire [1:0] iss_lsew;
-  wire [1:0] iss_ext_log;
-  wire iss_b_half;
-  wire iss_csrc;
-  wire iss_mask_dst;
-  wire iss_vv;
-  wire iss_need_a;
-  wire iss_need_b;
-  wire [IDX_W-1:0] iss_first;
-  wire [IDX_W-1:0] iss_last;
-  wire [3:0] iss_first_low;
-  wire [3:0] iss_last_low;
-  wire iss_mlast;
-
-  kdy_alu_dec u_dec (
-      .op_i       (iss_op),
-      .opsrc_i    (iss_opsrc),
-      .vm_i       (iss_vm),
-      .sew_i      (iss_sew),
-      .vl_i       (iss_vl),
-      .vstart_i   (iss_vstart),
-      .lop_o      (iss_lop),
-      .mode_o     (iss_mode),
-      .lsew_o     (iss_lsew),
-      .ext_log_o  (iss_ext_log),
-      .b_half_o   (iss_b_half),
-      .csrc_o     (iss_csrc),
-      .mask_dst_o (iss_mask_dst),
-      .vv_o       (iss_vv),
-      .need_a_o   (iss_need_a),
-      .need_b_o   (iss_need_b),
-      .first_o    (iss_first),
-      .last_o     (iss_last),
-      .first_low_o(iss_first_low),
-      .last_low_o (iss_last_low),
-      .mlast_o    (iss_mlast)
+  kdy_alu_queue u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .seq_alu_valid_i(seq_alu_valid_i),
+      .seq_iss_id_i   (seq_iss_id_i),
+      .dsp_iss_bus_i  (dsp_iss_bus_i),
+      .go_i           (x_go),
+      .done_i         (done_fire),
+      .room_o         (alu_room_o),
+      .idle_o         (alu_idle_o),
+      .slot_valid_o   (pq_valid),
+      .head_o         (pq_head),
+      .tail_o         (pq_tail),
+      .slot_need_a_o  (pq_need_a),
+      .slot_need_b_o  (pq_need_b),
+      .slot_need_cf_o (pq_need_cf),
+      .enq_a_base_o   (enq_a_base),
+      .enq_a_first_o  (enq_a_first),
+      .enq_b_base_o   (enq_b_base),
+      .enq_b_first_o  (enq_b_first),
+      .enq_c_base_o   (enq_c_base),
+      .enq_c_first_o  (enq_c_first),
+      .a_base_o       (a_base),
+      .a_first_o      (a_first),
+      .a_last_o       (a_last),
+      .b_base_o       (b_base),
+      .b_first_o      (b_first),
+      .b_last_o       (b_last),
+      .c_base_o       (c_base),
+      .c_first_o      (c_first),
+      .c_last_o       (c_last),
+      .slot_id_o      (slot_id),
+      .x_slot_o       (x_slot),
+      .x_live_o       (x_live),
+      .x_idx_o        (x_idx),
+      .x_elem_o       (x_elem),
+      .x_v0_row_o     (x_v0_row),
+      .x_first_o      (x_first),
+      .x_last_o       (x_last),
+      .x_need_a_o     (x_need_a),
+      .x_need_b_o     (x_need_b),
+      .x_need_c_o     (x_need_c),
+      .x_need_v0_o    (x_need_v0),
+      .x_op_o         (x_op),
+      .x_mode_o       (x_mode),
+      .x_vxrm_o       (x_vxrm),
+      .x_vv_o         (x_vv),
+      .x_vm_o         (x_vm),
+      .x_sew_o        (x_sew),
+      .x_src_sew_o    (x_src_sew),
+      .x_ext_log_o    (x_ext_log),
+      .x_brep_o       (x_brep),
+      .x_dst_base_o   (x_dst_base),
+      .x_id_o         (x_id),
+      .x_first_low_o  (x_first_low),
+      .x_last_low_o   (x_last_low),
+      .x_a_part_o     (x_a_part),
+      .x_b_part_o     (x_b_part)
   );
 
-  // Pipe queue
-  reg  [               1:0] pq_valid_q;
-  reg                       pq_head_q;
-  reg                       pq_tail_q;
-  reg  [          ID_W-1:0] pq_id_q       [0:1];
-  reg  [               6:0] pq_op_q       [0:1];
-  reg  [KDY_ALU_MODE_W-1:0] pq_mode_q     [0:1];
-  reg  [               1:0] pq_vxrm_q     [0:1];
-  reg                       pq_vv_q       [0:1];
-  reg                       pq_vm_q       [0:1];
-  reg  [               1:0] pq_sew_q      [0:1];
-  reg  [               1:0] pq_ext_log_q  [0:1];
-  reg  [              63:0] pq_scalar_q   [0:1];
-  reg  [          EG_W-1:0] pq_dst_base_q [0:1];
-  reg  [          EG_W-1:0] pq_s1_base_q  [0:1];
-  reg  [          EG_W-1:0] pq_s2_base_q  [0:1];
-  reg  [         IDX_W-1:0] pq_first_q    [0:1];
-  reg  [         IDX_W-1:0] pq_last_q     [0:1];
-  reg  [               3:0] pq_first_low_q[0:1];
-  reg  [               3:0] pq_last_low_q [0:1];
-  reg                       pq_mfirst_q   [0:1];
-  reg                       pq_mlast_q    [0:1];
-  reg  [               1:0] pq_need_a_q;
-  reg  [               1:0] pq_need_b_q;
-  reg  [               1:0] pq_need_c_q;
-  reg  [               1:0] pq_need_cf_q;
-  reg  [               1:0] pq_need_v0_q;
-
-  wire                      done_fire;
-
-  assign alu_room_o = ~(pq_valid_q[0] & pq_valid_q[1]);
-  assign alu_idle_o = ~(pq_valid_q[0] | pq_valid_q[1]);
-
-  // Track occupancy
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pq_valid_q   <= 2'b00;
-      pq_head_q    <= 1'b0;
-      pq_tail_q    <= 1'b0;
-      pq_need_a_q  <= 2'b00;
-      pq_need_b_q  <= 2'b00;
-      pq_need_c_q  <= 2'b00;
-      pq_need_cf_q <= 2'b00;
-      pq_need_v0_q <= 2'b00;
-    end else begin
-      if (done_fire) begin
-        pq_valid_q[pq_head_q] <= 1'b0;
-        pq_head_q             <= ~pq_head_q;
-      end
-      if (seq_alu_valid_i) begin
-        pq_valid_q[pq_tail_q]   <= 1'b1;
-        pq_tail_q               <= ~pq_tail_q;
-        pq_need_a_q[pq_tail_q]  <= iss_need_a;
-        pq_need_b_q[pq_tail_q]  <= iss_need_b;
-        pq_need_c_q[pq_tail_q]  <= iss_mask_dst;
-        pq_need_cf_q[pq_tail_q] <= iss_mask_dst | iss_csrc;
-        pq_need_v0_q[pq_tail_q] <= ~iss_vm;
-      end
-    end
-  end
-
-  // Hold the instruction fields
-  always @(posedge clk_i) begin
-    if (seq_alu_valid_i) begin
-      pq_id_q[pq_tail_q]        <= seq_iss_id_i;
-      pq_op_q[pq_tail_q]        <= iss_lop;
-      pq_mode_q[pq_tail_q]      <= iss_mode;
-      pq_vxrm_q[pq_tail_q]      <= iss_vxrm;
-      pq_vv_q[pq_tail_q]        <= iss_vv;
-      pq_vm_q[pq_tail_q]        <= iss_vm;
-      pq_sew_q[pq_tail_q]       <= iss_lsew;
-      pq_ext_log_q[pq_tail_q]   <= iss_ext_log;
-      pq_scalar_q[pq_tail_q]    <= iss_scalar;
-      pq_dst_base_q[pq_tail_q]  <= iss_dst_base;
-      pq_s1_base_q[pq_tail_q]   <= iss_s1_base;
-      pq_s2_base_q[pq_tail_q]   <= iss_s2_base;
-      pq_first_q[pq_tail_q]     <= iss_first;
-      pq_last_q[pq_tail_q]      <= iss_last;
-      pq_first_low_q[pq_tail_q] <= iss_first_low;
-      pq_last_low_q[pq_tail_q]  <= iss_last_low;
-      pq_mfirst_q[pq_tail_q]    <= iss_vstart[7];
-      pq_mlast_q[pq_tail_q]     <= iss_mlast;
-    end
-  end
-
   // Fetch
-  wire [2*EG_W-1:0] a_base = {pq_s2_base_q[1], pq_s2_base_q[0]};
-  wire [2*EG_W-1:0] b_base = {pq_s1_base_q[1], pq_s1_base_q[0]};
-  wire [2*EG_W-1:0] c_base = {pq_dst_base_q[1], pq_dst_base_q[0]};
-  wire [2*IDX_W-1:0] a_first = {pq_first_q[1] >> pq_ext_log_q[1], pq_first_q[0] >> pq_ext_log_q[0]};
-  wire [2*IDX_W-1:0] a_last = {pq_last_q[1] >> pq_ext_log_q[1], pq_last_q[0] >> pq_ext_log_q[0]};
-  wire [2*IDX_W-1:0] b_first = {
-    pq_first_q[1] >> pq_mode_q[1][KDY_ALU_M_B_HALF], pq_first_q[0] >> pq_mode_q[0][KDY_ALU_M_B_HALF]
-  };
-  wire [2*IDX_W-1:0] b_last = {
-    pq_last_q[1] >> pq_mode_q[1][KDY_ALU_M_B_HALF], pq_last_q[0] >> pq_mode_q[0][KDY_ALU_M_B_HALF]
-  };
-  wire [2*IDX_W-1:0] c_first = {
-    pq_need_c_q[1] ? {3'd0, pq_mfirst_q[1]} : pq_first_q[1],
-    pq_need_c_q[0] ? {3'd0, pq_mfirst_q[0]} : pq_first_q[0]
-  };
-  wire [2*IDX_W-1:0] c_last = {
-    pq_need_c_q[1] ? {3'd0, pq_mlast_q[1]} : pq_last_q[1],
-    pq_need_c_q[0] ? {3'd0, pq_mlast_q[0]} : pq_last_q[0]
-  };
-  wire [2*ID_W-1:0] slot_id = {pq_id_q[1], pq_id_q[0]};
 
   wire a_head_valid;
   wire b_head_valid;
@@ -264,11 +218,11 @@ module kdy_alu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enq_valid_i (seq_alu_valid_i),
-      .enq_slot_i  (pq_tail_q),
-      .enq_base_i  (iss_s2_base),
-      .enq_first_i (iss_first >> iss_ext_log),
-      .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_a_q),
+      .enq_slot_i  (pq_tail),
+      .enq_base_i  (enq_a_base),
+      .enq_first_i (enq_a_first),
+      .slot_valid_i(pq_valid),
+      .slot_need_i (pq_need_a),
       .slot_base_i (a_base),
       .slot_first_i(a_first),
       .slot_last_i (a_last),
@@ -301,11 +255,11 @@ module kdy_alu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enq_valid_i (seq_alu_valid_i),
-      .enq_slot_i  (pq_tail_q),
-      .enq_base_i  (iss_s1_base),
-      .enq_first_i (iss_first >> iss_b_half),
-      .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_b_q),
+      .enq_slot_i  (pq_tail),
+      .enq_base_i  (enq_b_base),
+      .enq_first_i (enq_b_first),
+      .slot_valid_i(pq_valid),
+      .slot_need_i (pq_need_b),
       .slot_base_i (b_base),
       .slot_first_i(b_first),
       .slot_last_i (b_last),
@@ -339,11 +293,11 @@ module kdy_alu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enq_valid_i (seq_alu_valid_i),
-      .enq_slot_i  (pq_tail_q),
-      .enq_base_i  (iss_dst_base),
-      .enq_first_i (iss_mask_dst ? {3'd0, iss_vstart[7]} : iss_first),
-      .slot_valid_i(pq_valid_q),
-      .slot_need_i (pq_need_cf_q),
+      .enq_slot_i  (pq_tail),
+      .enq_base_i  (enq_c_base),
+      .enq_first_i (enq_c_first),
+      .slot_valid_i(pq_valid),
+      .slot_need_i (pq_need_cf),
       .slot_base_i (c_base),
       .slot_first_i(c_first),
       .slot_last_i (c_last),
@@ -364,65 +318,13 @@ module kdy_alu (
       .prog_o      (fetch_prog[2*PROG_W+:PROG_W])
   );
 
-  // Execute stage position
-  reg x_slot_q;
-  reg [IDX_W-1:0] x_idx_q;
-  reg [7:0] x_elem_q;
-  reg x_first_q;
-
-  // One-hot copy of x_elem_q[7:4]. It selects the v0 row and keeps the
-  // encoded select off the whole mask word.
-  reg [15:0] x_v0_row_q;
-
-  // Control fields of the execute slot. They are loaded when the slot is
-  // entered or filled, which keeps the slot select out of the lane paths.
-  reg x_need_a_q;
-  reg x_need_b_q;
-  reg x_need_c_q;
-  reg x_need_v0_q;
-  reg [6:0] x_op_q;
-  reg [KDY_ALU_MODE_W-1:0] x_mode_q;
-  reg [1:0] x_vxrm_q;
-  reg x_vv_q;
-  reg x_vm_q;
-  reg [1:0] x_sew_q;
-  reg [1:0] x_ext_log_q;
-  reg [DATA_W-1:0] x_brep_q;
-  reg [EG_W-1:0] x_dst_base_q;
-  reg [ID_W-1:0] x_id_q;
-  reg [IDX_W-1:0] x_end_q;
-  reg [3:0] x_first_low_q;
-  reg [3:0] x_last_low_q;
-  reg [1:0] x_src_sew_q;
-
-  // Operand part selects of the micro-op, equal to the part bits of
-  // x_idx_q. They are kept in registers of their own so that the wide
-  // operand muxes do not load the step counter.
-  reg [2:0] x_a_part_q;
-  reg x_b_part_q;
-
-  // A slot is stepped again only after its last write retired it, because
-  // every micro-op waits for the write register to free
-  wire x_live = pq_valid_q[x_slot_q];
-  wire [6:0] x_op = x_op_q;
-  wire x_b_half = x_mode_q[KDY_ALU_M_B_HALF];
-  wire x_narrow = x_mode_q[KDY_ALU_M_NARROW];
-  wire x_fixp = x_mode_q[KDY_ALU_M_FIXP];
-  wire x_mul = x_mode_q[KDY_ALU_M_MUL];
-  wire x_div = x_mode_q[KDY_ALU_M_DIV];
-  wire x_csrc = x_mode_q[KDY_ALU_M_CSRC];
-  wire [1:0] x_src_sew = x_src_sew_q;
-  wire [1:0] x_sew = x_sew_q;
-  wire x_vm = x_vm_q;
-  wire [1:0] x_ext_log = x_ext_log_q;
-  wire x_need_a = x_need_a_q;
-  wire x_need_b = x_need_b_q;
-  wire x_need_c = x_need_c_q;
-  wire x_need_v0 = x_need_v0_q;
-  wire [IDX_W-1:0] x_idx = x_idx_q;
-  wire x_first = x_first_q;
-  wire x_last = (x_idx_q == x_end_q);
-  wire [7:0] x_elem = x_elem_q;
+  // Decode the execute slot
+  wire x_b_half = x_mode[KDY_ALU_M_B_HALF];
+  wire x_narrow = x_mode[KDY_ALU_M_NARROW];
+  wire x_fixp = x_mode[KDY_ALU_M_FIXP];
+  wire x_mul = x_mode[KDY_ALU_M_MUL];
+  wire x_div = x_mode[KDY_ALU_M_DIV];
+  wire x_csrc = x_mode[KDY_ALU_M_CSRC];
   wire [3:0] x_ext_mask = 4'hf >> (3'd4 - {1'b0, x_ext_log});
   wire [3:0] x_part = x_idx & x_ext_mask;
   wire x_mask_end = x_need_c & (x_last | ((x_sew == 2'd0) & (x_idx[2:0] == 3'b111)));
@@ -453,7 +355,7 @@ module kdy_alu (
     end
   end
 
-  wire             x_go = x_live &
+  assign x_go = x_live &
                           (~x_need_a | a_head_valid) &
                           (~x_need_b | b_head_valid) &
                           (~x_need_v0 | alu_chk_ok_i[KDY_SB_ALU_V0]) &
@@ -467,140 +369,8 @@ module kdy_alu (
 
   // Check v0 before reading its mask bits
   assign alu_chk_valid_o[KDY_SB_ALU_V0] = x_live & x_need_v0;
-  assign alu_chk_id_o[KDY_SB_ALU_V0*ID_W+:ID_W] = x_id_q;
+  assign alu_chk_id_o[KDY_SB_ALU_V0*ID_W+:ID_W] = x_id;
   assign alu_chk_eg_o[KDY_SB_ALU_V0*EG_W+:EG_W] = {{(EG_W - 1) {1'b0}}, x_elem[7]};
-
-  // Detect a fill or a turn of the execute slot
-  wire x_turn = x_go & x_last;
-  wire x_other = ~x_slot_q;
-  wire x_fill_same = seq_alu_valid_i & (pq_tail_q == x_slot_q);
-  wire x_fill_other = seq_alu_valid_i & (pq_tail_q == x_other);
-
-  // Compute the element numbers of a new slot and of the next micro-op
-  wire [2:0] iss_epe_log = 3'd4 - {1'b0, iss_lsew};
-  wire [2:0] other_epe_log = 3'd4 - {1'b0, pq_sew_q[x_other]};
-  wire [2:0] x_epe_log = 3'd4 - {1'b0, x_sew};
-  wire [7:0] iss_elem = {4'd0, iss_first} << iss_epe_log;
-  wire [7:0] other_elem = {4'd0, pq_first_q[x_other]} << other_epe_log;
-  wire [7:0] x_elem_step = x_elem_q + (8'd1 << x_epe_log);
-
-  // Load the control fields from the issue bus or the other slot
-  wire x_load = x_turn | x_fill_same;
-  wire x_from_iss = x_turn ? x_fill_other : 1'b1;
-
-  // Compute the part selects of the next micro-op
-  wire [IDX_W-1:0] load_first = x_from_iss ? iss_first : pq_first_q[x_other];
-  wire [1:0] load_ext_log = x_from_iss ? iss_ext_log : pq_ext_log_q[x_other];
-  wire [KDY_ALU_MODE_W-1:0] load_mode = x_from_iss ? iss_mode : pq_mode_q[x_other];
-  wire [IDX_W-1:0] x_idx_next = x_load ? load_first : x_idx_q + 1'b1;
-  wire [1:0] x_ext_log_next = x_load ? load_ext_log : x_ext_log_q;
-  wire x_b_half_next = x_load ? load_mode[KDY_ALU_M_B_HALF] : x_b_half;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      x_a_part_q <= 3'd0;
-      x_b_part_q <= 1'b0;
-    end else if (x_load | x_go) begin
-      x_a_part_q <= x_idx_next[2:0] & (3'b111 >> (2'd3 - x_ext_log_next));
-      x_b_part_q <= x_idx_next[0] & x_b_half_next;
-    end
-  end
-
-  // Step through the micro-ops of each instruction
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      x_slot_q    <= 1'b0;
-      x_idx_q     <= {IDX_W{1'b0}};
-      x_elem_q    <= 8'd0;
-      x_v0_row_q  <= 16'd1;
-      x_first_q   <= 1'b1;
-      x_need_a_q  <= 1'b0;
-      x_need_b_q  <= 1'b0;
-      x_need_c_q  <= 1'b0;
-      x_need_v0_q <= 1'b0;
-    end else begin
-      if (x_turn) begin
-        x_slot_q    <= x_other;
-        x_idx_q     <= x_idx_next;
-        x_elem_q    <= x_fill_other ? iss_elem : other_elem;
-        x_v0_row_q  <= 16'd1 << (x_fill_other ? iss_elem[7:4] : other_elem[7:4]);
-        x_first_q   <= 1'b1;
-        x_need_a_q  <= x_fill_other ? iss_need_a : pq_need_a_q[x_other];
-        x_need_b_q  <= x_fill_other ? iss_need_b : pq_need_b_q[x_other];
-        x_need_c_q  <= x_fill_other ? iss_mask_dst : pq_need_c_q[x_other];
-        x_need_v0_q <= x_fill_other ? ~iss_vm : pq_need_v0_q[x_other];
-      end else if (x_fill_same) begin
-        x_idx_q     <= x_idx_next;
-        x_elem_q    <= iss_elem;
-        x_v0_row_q  <= 16'd1 << iss_elem[7:4];
-        x_first_q   <= 1'b1;
-        x_need_a_q  <= iss_need_a;
-        x_need_b_q  <= iss_need_b;
-        x_need_c_q  <= iss_mask_dst;
-        x_need_v0_q <= ~iss_vm;
-      end else if (x_go) begin
-        x_idx_q <= x_idx_next;
-        x_elem_q <= x_elem_step;
-        x_v0_row_q <= 16'd1 << x_elem_step[7:4];
-        x_first_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (x_load) begin
-      if (x_from_iss) begin
-        x_op_q        <= iss_lop;
-        x_mode_q      <= iss_mode;
-        x_vxrm_q      <= iss_vxrm;
-        x_vv_q        <= iss_vv;
-        x_vm_q        <= iss_vm;
-        x_sew_q       <= iss_lsew;
-        x_ext_log_q   <= iss_ext_log;
-        x_dst_base_q  <= iss_dst_base;
-        x_id_q        <= seq_iss_id_i;
-        x_end_q       <= iss_last;
-        x_first_low_q <= iss_first_low;
-        x_last_low_q  <= iss_last_low;
-      end else begin
-        x_op_q        <= pq_op_q[x_other];
-        x_mode_q      <= pq_mode_q[x_other];
-        x_vxrm_q      <= pq_vxrm_q[x_other];
-        x_vv_q        <= pq_vv_q[x_other];
-        x_vm_q        <= pq_vm_q[x_other];
-        x_sew_q       <= pq_sew_q[x_other];
-        x_ext_log_q   <= pq_ext_log_q[x_other];
-        x_dst_base_q  <= pq_dst_base_q[x_other];
-        x_id_q        <= pq_id_q[x_other];
-        x_end_q       <= pq_last_q[x_other];
-        x_first_low_q <= pq_first_low_q[x_other];
-        x_last_low_q  <= pq_last_low_q[x_other];
-      end
-    end
-  end
-
-  // Repeat the scalar operand when the slot is entered, which keeps the
-  // repeat out of the execute stage
-  wire [63:0] load_scalar = x_from_iss ? iss_scalar : pq_scalar_q[x_other];
-  wire [1:0] load_sew = x_from_iss ? iss_lsew : pq_sew_q[x_other];
-  wire [1:0] load_src_sew = load_sew - {1'b0, load_mode[KDY_ALU_M_WMUL]};
-  wire load_mul = load_mode[KDY_ALU_M_MUL];
-  wire [DATA_W-1:0] load_brep;
-
-  kdy_alu_repeat u_repeat (
-      .scalar_i(load_scalar),
-      .sew_i   (load_src_sew),
-      .extend_i(load_mode[KDY_ALU_M_B_HALF] & ~load_mul),
-      .signed_i(load_mode[KDY_ALU_M_B_SIGNED]),
-      .data_o  (load_brep)
-  );
-
-  always @(posedge clk_i) begin
-    if (x_load) begin
-      x_brep_q    <= load_brep;
-      x_src_sew_q <= load_src_sew;
-    end
-  end
 
   // Pick the operands
   wire [127:0] x_a;
@@ -609,15 +379,15 @@ module kdy_alu (
   kdy_alu_widen u_widen (
       .a_i       (a_head),
       .b_i       (b_head),
-      .scalar_i  (x_brep_q),
-      .vv_i      (x_vv_q),
+      .scalar_i  (x_brep),
+      .vv_i      (x_vv),
       .sew_i     (x_src_sew),
       .a_log_i   (x_ext_log),
-      .a_signed_i(x_mode_q[KDY_ALU_M_A_SIGNED]),
-      .a_part_i  (x_a_part_q),
+      .a_signed_i(x_mode[KDY_ALU_M_A_SIGNED]),
+      .a_part_i  (x_a_part),
       .b_half_i  (x_b_half & ~x_mul),
-      .b_signed_i(x_mode_q[KDY_ALU_M_B_SIGNED]),
-      .b_part_i  (x_b_part_q),
+      .b_signed_i(x_mode[KDY_ALU_M_B_SIGNED]),
+      .b_part_i  (x_b_part),
       .a_o       (x_a),
       .b_o       (x_b)
   );
@@ -629,7 +399,7 @@ module kdy_alu (
   always @* begin
     v0_chunk = 16'd0;
     for (row = 0; row < 16; row = row + 1) begin
-      v0_chunk = v0_chunk | ({16{x_v0_row_q[row]}} & vrf_v0_i[16*row+:16]);
+      v0_chunk = v0_chunk | ({16{x_v0_row[row]}} & vrf_v0_i[16*row+:16]);
     end
   end
 
@@ -642,8 +412,8 @@ module kdy_alu (
     for (elem = 0; elem < 16; elem = elem + 1) begin
       x_span[elem] = (elem[4:0] < (5'd16 >> x_sew));
       x_body[elem] = x_span[elem] &
-                     ~(x_first & (elem[3:0] < x_first_low_q)) &
-                     ~(x_last & (elem[3:0] > x_last_low_q));
+                     ~(x_first & (elem[3:0] < x_first_low)) &
+                     ~(x_last & (elem[3:0] > x_last_low));
       x_active[elem] = x_body[elem] & (x_vm | x_carry_op | v0_bits[elem]);
     end
   end
@@ -674,7 +444,7 @@ module kdy_alu (
           .op_i     (x_op),
           .sew_i    (x_sew),
           .vm_i     (x_vm),
-          .vxrm_i   (x_vxrm_q),
+          .vxrm_i   (x_vxrm),
           .a_i      (x_a[64*lane_gen+:64]),
           .b_i      (x_b[64*lane_gen+:64]),
           .v0_byte_i(byte_v0[8*lane_gen+:8]),
@@ -744,8 +514,8 @@ module kdy_alu (
     x_write,
     x_sew,
     x_be,
-    x_dst_base_q + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx},
-    x_id_q,
+    x_dst_base + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx},
+    x_id,
     {1'b0, x_dst_idx} + 1'b1
   };
 
@@ -775,20 +545,20 @@ module kdy_alu (
       .r_sat_lo_i  (lane_sat_lo),
       .r_act_i     (elem_be),
       .r_sew_i     (x_sew),
-      .r_signed_i  (x_mode_q[KDY_ALU_M_RSIGNED]),
-      .r_clip_i    (x_mode_q[KDY_ALU_M_CLIP]),
+      .r_signed_i  (x_mode[KDY_ALU_M_RSIGNED]),
+      .r_clip_i    (x_mode[KDY_ALU_M_CLIP]),
       .mul_load_i  (x_go & x_mul),
       .mul_op_i    (x_op[KDY_MUL_OP_W-1:0]),
       .mul_sew_i   (x_src_sew),
-      .mul_vxrm_i  (x_vxrm_q),
+      .mul_vxrm_i  (x_vxrm),
       .mul_half_i  (x_idx[0]),
       .mul_a_i     (a_head),
       .mul_b_i     (x_b),
       .mul_c_i     (c_head),
       .div_load_i  (x_go & x_div),
       .div_sew_i   (x_sew),
-      .div_signed_i(x_mode_q[KDY_ALU_M_DSIGNED]),
-      .div_rem_i   (x_mode_q[KDY_ALU_M_REM]),
+      .div_signed_i(x_mode[KDY_ALU_M_DSIGNED]),
+      .div_rem_i   (x_mode[KDY_ALU_M_REM]),
       .div_active_i(elem_be),
       .div_a_i     (a_head),
       .div_b_i     (x_b),
@@ -838,10 +608,10 @@ module kdy_alu (
       .fetch_slot_i (fetch_prog_slot),
       .fetch_prog_i (fetch_prog),
       .v0_set_i     (v0_prog_set),
-      .v0_slot_i    (x_slot_q),
+      .v0_slot_i    (x_slot),
       .v0_prog_i    (v0_prog),
-      .head_i       (pq_head_q),
-      .tail_i       (pq_tail_q),
+      .head_i       (pq_head),
+      .tail_i       (pq_tail),
       .enq_i        (seq_alu_valid_i),
       .done_i       (done_fire),
       .slot_id_i    (slot_id),
