@@ -282,18 +282,18 @@ module kdy_div (
   end
 
   // Negate a negative dividend in place. A bit flips when any bit below it
-  // is set, which is found per byte and then across the bytes below, so no
+  // is set. The load marks the nonzero bytes, so the triple cycle only
+  // combines the bytes below and the bits below in the same byte, and no
   // carry ripples through the word.
-  reg [ ELEMS/2-1:0] byte_any;
-  reg [ ELEMS/2-1:0] bytes_below;
-  reg [KDY_ELEN-1:0] any_below;
+  reg [ELEN_BYTES-1:0] dividend_bytes;
+  reg [ELEN_BYTES-1:0] dividend_bytes_q;
+  reg [ELEN_BYTES-1:0] bytes_below;
+  reg [  KDY_ELEN-1:0] any_below;
 
   always @* begin
     for (e = 0; e < ELEN_BYTES; e = e + 1) begin
-      byte_any[e] = |quo_q[8*e+:8];
-    end
-    for (e = 0; e < ELEN_BYTES; e = e + 1) begin
-      bytes_below[e] = |(byte_any & ((8'd1 << e) - 8'd1));
+      dividend_bytes[e] = |dividend[8*e+:8];
+      bytes_below[e] = |(dividend_bytes_q & ((8'd1 << e) - 8'd1));
     end
     for (bit_idx = 0; bit_idx < KDY_ELEN; bit_idx = bit_idx + 1) begin
       any_below[bit_idx] = bytes_below[bit_idx/8] |
@@ -306,11 +306,12 @@ module kdy_div (
   // Load, triple and iterate one element
   always @(posedge clk_i) begin
     if (state_q == ST_LOAD) begin
-      quo_q     <= dividend;
-      dvs1_q    <= {2'b00, divisor_mag};
-      quo_neg_q <= dividend_neg ^ divisor_neg;
-      rem_neg_q <= dividend_neg;
-      by_zero_q <= (divisor == {KDY_ELEN{1'b0}});
+      quo_q            <= dividend;
+      dividend_bytes_q <= dividend_bytes;
+      dvs1_q           <= {2'b00, divisor_mag};
+      quo_neg_q        <= dividend_neg ^ divisor_neg;
+      rem_neg_q        <= dividend_neg;
+      by_zero_q        <= (divisor == {KDY_ELEN{1'b0}});
     end
     if (state_q == ST_TRIPLE) begin
       dvs3_q     <= triple;
