@@ -41,6 +41,8 @@ module kdy_alu_sva (
     input logic [  2:0] x_a_part,
     input logic         x_b_half,
     input logic         x_b_part,
+    input logic         x_b_widen,
+    input logic         x_mul,
     input logic         x_wmul,
     input logic [  1:0] x_src_sew,
     input logic [  3:0] x_slot_first,
@@ -100,6 +102,8 @@ module kdy_alu_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_a_part == x_part);
   a_x_b_part :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_b_part == (x_idx[0] & x_b_half));
+  a_x_b_widen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_b_widen == (x_b_half & ~x_mul));
   a_x_src_sew :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_src_sew == x_sew - {1'b0, x_wmul});
 
@@ -268,6 +272,8 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .x_a_part(x_a_part),
     .x_b_half(x_b_half),
     .x_b_part(x_b_part),
+    .x_b_widen(x_b_widen),
+    .x_mul(x_mul),
     .x_wmul(x_mode[KDY_ALU_M_WMUL]),
     .x_src_sew(x_src_sew),
     .x_slot_first(u_queue.pq_first_q[u_queue.x_slot_q]),

@@ -128,6 +128,7 @@ module kdy_alu (
   wire [3:0] x_last_low;
   wire [2:0] x_a_part;
   wire x_b_part;
+  wire x_b_widen;
   wire x_go;
   wire done_fire;
 
@@ -188,7 +189,8 @@ module kdy_alu (
       .x_first_low_o  (x_first_low),
       .x_last_low_o   (x_last_low),
       .x_a_part_o     (x_a_part),
-      .x_b_part_o     (x_b_part)
+      .x_b_part_o     (x_b_part),
+      .x_b_widen_o    (x_b_widen)
   );
 
   // Fetch
@@ -385,7 +387,7 @@ module kdy_alu (
       .a_log_i   (x_ext_log),
       .a_signed_i(x_mode[KDY_ALU_M_A_SIGNED]),
       .a_part_i  (x_a_part),
-      .b_half_i  (x_b_half & ~x_mul),
+      .b_half_i  (x_b_widen),
       .b_signed_i(x_mode[KDY_ALU_M_B_SIGNED]),
       .b_part_i  (x_b_part),
       .a_o       (x_a),

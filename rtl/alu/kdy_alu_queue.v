@@ -57,7 +57,8 @@ module kdy_alu_queue (
     x_first_low_o,
     x_last_low_o,
     x_a_part_o,
-    x_b_part_o
+    x_b_part_o,
+    x_b_widen_o
 );
 
   // Shared tables define more constants than one unit uses
@@ -128,6 +129,7 @@ module kdy_alu_queue (
   output wire [3:0] x_last_low_o;
   output wire [2:0] x_a_part_o;
   output wire x_b_part_o;
+  output wire x_b_widen_o;
 
   // Decode the issued instruction
   wire [6:0] iss_op = dsp_iss_bus_i[KDY_ISS_OP+:KDY_ISS_OP_W];
@@ -332,11 +334,13 @@ module kdy_alu_queue (
   reg [3:0] x_last_low_q;
   reg [1:0] x_src_sew_q;
 
-  // Operand part selects of the micro-op, equal to the part bits of
-  // x_idx_q. They are kept in registers of their own so that the wide
-  // operand muxes do not load the step counter.
+  // Operand selects of the micro-op. The part selects repeat the part bits
+  // of x_idx_q, and they and the widening flag of B have registers of their
+  // own, so the wide operand muxes load neither the step counter nor the
+  // mode decode.
   reg [2:0] x_a_part_q;
   reg x_b_part_q;
+  reg x_b_widen_q;
 
   // Decode the slot position
   wire x_b_half = x_mode_q[KDY_ALU_M_B_HALF];
@@ -471,6 +475,7 @@ module kdy_alu_queue (
     if (x_load) begin
       x_brep_q    <= load_brep;
       x_src_sew_q <= load_src_sew;
+      x_b_widen_q <= load_mode[KDY_ALU_M_B_HALF] & ~load_mul;
     end
   end
 
@@ -502,5 +507,6 @@ module kdy_alu_queue (
   assign x_last_low_o  = x_last_low_q;
   assign x_a_part_o    = x_a_part_q;
   assign x_b_part_o    = x_b_part_q;
+  assign x_b_widen_o   = x_b_widen_q;
 
 endmodule
