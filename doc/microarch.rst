@@ -341,14 +341,17 @@ restarts when the load unit wins the bank or stops asking for it.
 Integer pipe
 ------------
 
-``kdy_alu`` holds the two-entry pipe queue, the micro-op sequencer and
-the execute stage, and instantiates the rest of the pipe:
+``kdy_alu`` holds the execute stage (operand select, mask bits, lanes and
+byte enables) and instantiates the rest of the pipe:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Content
+   * - ``kdy_alu_queue``
+     - issue decode, the two-entry pipe queue and the execute slot, which
+       steps through the micro-ops and holds their controls
    * - ``kdy_alu_dec``
      - issue decode into the lane operation, the mode bits
        (``KDY_ALU_M_*``) and the body in micro-op numbers
@@ -385,7 +388,11 @@ EG once.
 Each fetch path keeps its next EG address in a register, computed a cycle
 ahead, and the execute stage copies the controls of its slot into registers
 when it enters the slot, so neither the slot select nor an address adder
-sits in front of the scoreboard check, the bank arbiter or the lanes.
+sits in front of the scoreboard check, the bank arbiter or the lanes. The
+operand part selects of widening instructions are loaded from the next value
+of the micro-op counter into registers of their own, and the source SEW and
+the widening flag of B with the slot controls, so neither the counter's
+fan-out nor the mode decode sits in front of the operand muxes.
 
 The pipe takes its sources from OP, OPSRC and VM: vs2 except for vmv.v.*
 and vmerge with VM set, vs1 for .vv forms except vzext and vsext, and the
@@ -433,14 +440,16 @@ which meet at the write register (``kdy_alu_wb``):
      - vdiv, vdivu, vrem and vremu
      - see below, one EG at a time
 
-The execute stage sends a micro-op into a path only when no other path
-holds a result, so results reach the write register in micro-op order and
-each instruction's writes stay in destination order. A change of path costs
-the drain time of the old path. The pipe executes its instructions in
-order, so independent integer work behind a divide waits until the
-divide's last EG has been handed to the write register. A multiplier result
-that finds the write register busy freezes every multiplier stage
-(``mul_hold``) and the execute stage stops feeding it.
+The execute stage sends a micro-op into a path only when no other path holds
+a result, so results reach the write register in micro-op order and each
+instruction's writes stay in destination order. The write register therefore
+picks its data by the valid flag of the path that holds a result, and the
+write grant and the scoreboard check only enable it. A change of path costs
+the drain time of the old path. The pipe executes its instructions in order,
+so independent integer work behind a divide waits until the divide's last EG
+has been handed to the write register. A multiplier result that finds the
+write register busy freezes every multiplier stage (``mul_hold``) and the
+execute stage stops feeding it.
 
 The rounding stage adds the rounding increment of every element, chosen by
 the vxrm snapshot from the kept LSB, the half bit and the bits below it, and
@@ -910,7 +919,8 @@ that target at the ASAP7 slow corner.
      - +281 ps
 
 The divide units share ``kdy_arith_add``, a prefix adder, for their wide
-subtractions.
+subtractions. It is ``kdy_arith_seg_add`` with no field boundary, which the
+multiplier uses for its final add.
 
 Multiplier
 ~~~~~~~~~~
@@ -940,8 +950,9 @@ The multiplier takes a new EG every cycle and returns it ``KDY_MUL_LAT``
        half, then a carry-save tree to two rows that kills carries at field
        boundaries.
    * - 3
-     - 16-bit segment adds for both carry-ins, and the segment carries
-       passed only inside a field.
+     - One 128-bit prefix add of the two rows (``kdy_arith_seg_add``). Its
+       propagate terms are cleared at the field boundaries of the SEW, so
+       no carry passes into the next field.
    * - 4
      - Result select per element: low half, high half, whole field
        (widening) or the vsmul result with its round fix and saturation.
@@ -986,10 +997,13 @@ Divider
 ``kdy_div`` takes one EG and divides its active elements one at a time,
 lowest element first, with a restoring radix-4 recurrence. Each step
 compares the partial remainder with one, two and three times the divisor in
-parallel and keeps two quotient bits. An element is loaded (magnitudes and
-alignment), its triple divisor is formed, and SEW/2 steps follow, so an
-element takes SEW/2 + 2 cycles. The sign fix and the write into the result
-EG of one element overlap the load of the next.
+parallel and keeps two quotient bits. An element is loaded (the divisor
+magnitude, and the dividend at the top of the quotient register), its triple
+divisor is formed while a negative dividend is negated in place, and SEW/2
+steps follow, so an element takes SEW/2 + 2 cycles. The negation of the
+top-aligned dividend equals its aligned magnitude, because the bits below
+the element are zero. The sign fix and the write into the result EG of one
+element overlap the load of the next.
 
 .. list-table::
    :header-rows: 1
