@@ -906,17 +906,22 @@ that target at the ASAP7 slow corner.
      - Worst setup slack (netlist)
      - Worst setup slack (layout estimate)
    * - ``kdy_mul`` (two lanes)
-     - 3,954 µm²
-     - +88 ps
-     - +4 ps
+     - 3,969 µm²
+     - -34 ps
+     - +2 ps
    * - ``kdy_div``
-     - 598 µm²
-     - +39 ps
-     - +36 ps
+     - 605 µm²
+     - -25 ps
+     - +47 ps
    * - ``kdy_fpu_div``
      - 570 µm²
      - +197 ps
      - +281 ps
+
+Synthesized alone, the multiplier's final add (``acc_q``) and the divider's
+result negation (``result_q``) are mapped as carry chains and miss by the
+figures above. In the whole design (``make synth``) the same endpoints have
++143 ps and +487 ps.
 
 The divide units share ``kdy_arith_add``, a prefix adder, for their wide
 subtractions. It is ``kdy_arith_seg_add`` with no field boundary, which the
