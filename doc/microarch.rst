@@ -1320,6 +1320,27 @@ Address check details:
   ``dsp_sfence`` only while the unit is idle. ``adr_xlt_done`` depends
   combinationally on the target's request ready.
 
+The address check is built from three modules. ``kdy_adr`` captures the
+instruction, waits for v0 and holds the state that both walks share: the
+page register, the micro-TLB with the permission check, the request
+register and the recorded fault. ``kdy_adr_unit`` walks unit-stride
+accesses, and ``kdy_adr_elem`` walks every other access (element mode,
+below). Only the walk of the current instruction's mode moves the shared
+registers.
+
+The page register holds bits 63 to 12 of the address under check. It is
+loaded with the base address when the instruction is accepted. The
+unit-stride walk steps it to the second page, and the element walk loads it
+with each segment's page and steps it when the segment crosses a page. The
+micro-TLB and the walker take their VPN straight from this register, so no
+mode select sits in front of the lookup compare. The canonical-address and
+2^40 checks and the permission check are made once, on the lookup, and each
+walk adds its own alignment check.
+
+Both walks hand their requests to the one request register, so the load
+unit, the store unit and the query compare see ``adr_req_*`` from flops. A
+walk loads the register when it is empty or accepted in that cycle.
+
 Element mode. Strided, indexed and segment accesses (every addressing mode
 with nf above 1) are walked by ``kdy_adr_elem`` one segment per cycle, in
 five registered stages:
@@ -1340,9 +1361,10 @@ five registered stages:
   with the walker on a miss, and checks alignment and permissions in the
   order of the unit-stride path. When the segment crosses a page, it then
   checks the next page, so a crossing segment takes two cycles.
-* The emit stage sends one request per segment and line, so a segment
+* The emit stage holds one request per segment and line, so a segment
   (nf x EEW contiguous bytes) is one request, or two when it crosses a
-  line. The second piece follows in the next cycle.
+  line. The second piece follows in the next cycle. The held request moves
+  to the shared request register when it leaves.
 
 Each request places its bytes in the destination layout of the load and
 store units. With a pitch ``p`` of 1 the layout is linear, and element
@@ -1385,8 +1407,7 @@ allows is made, across masked gaps and index waits too.
 
 The last request of the walk carries ``last``. A walk without an active
 segment, or one that ends with a fault, closes with an empty request, after
-the held request. The ports of the unit-stride path serve both modes, and the
-micro-TLB and walker port are shared.
+the held request.
 
 Load and store units record their hazards when they accept a request, so a
 request never waits for a younger one:

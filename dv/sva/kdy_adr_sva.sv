@@ -28,7 +28,14 @@ module kdy_adr_sva (
     input logic        adr_xlt_trap_o,
     input logic        adr_xlt_trim_o,
     input logic [15:0] tlb_valid,
-    input logic [15:0] tlb_hits
+    input logic [15:0] tlb_hits,
+    input logic        elem,
+    input logic        unit_page_step,
+    input logic        unit_req_load,
+    input logic        unit_fault_set,
+    input logic        elem_page_change,
+    input logic        elem_req_load,
+    input logic        elem_fault_set
 );
 
   logic walk_open;
@@ -140,6 +147,14 @@ module kdy_adr_sva (
   a_chk_in_insn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adr_chk_valid_o != 2'b00 |-> insn_open);
 
+  // Only the walk of the current mode moves the shared page, request and fault registers
+  a_unit_walk_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unit_page_step || unit_req_load || unit_fault_set |-> !elem);
+  a_elem_walk_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      elem_page_change || elem_req_load || elem_fault_set |-> elem);
+
   // Micro-TLB holds no duplicate translation
   a_tlb_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -182,5 +197,12 @@ bind kdy_adr kdy_adr_sva u_kdy_adr_sva (
     .adr_xlt_trap_o     (adr_xlt_trap_o),
     .adr_xlt_trim_o     (adr_xlt_trim_o),
     .tlb_valid          (u_tlb.valid_q),
-    .tlb_hits           (u_tlb.hits)
+    .tlb_hits           (u_tlb.hits),
+    .elem               (elem_q),
+    .unit_page_step     (us_page_step),
+    .unit_req_load      (us_req_load),
+    .unit_fault_set     (us_fault_set),
+    .elem_page_change   (el_page_load | el_page_step),
+    .elem_req_load      (el_req_load),
+    .elem_fault_set     (el_fault_set)
 );

@@ -1,4 +1,5 @@
 rtl/adr/kdy_adr_gen.v
+rtl/adr/kdy_adr_unit.v
 rtl/adr/kdy_adr_elem.v
 rtl/adr/kdy_adr_perm.v
 rtl/adr/kdy_adr_tlb.v

@@ -10,10 +10,13 @@ module kdy_adr_elem (
     store_i,
     xlate_i,
     v0_i,
-    look_vpn_o,
-    tlb_hit_i,
-    tlb_ppn_i,
-    perm_fault_i,
+    page_i,
+    page_load_o,
+    page_next_o,
+    page_step_o,
+    look_bad_i,
+    look_hit_i,
+    look_ppn_i,
     tlb_fill_o,
     ptw_req_valid_o,
     ptw_req_ready_i,
@@ -30,15 +33,16 @@ module kdy_adr_elem (
     idx_upd_valid_o,
     idx_upd_prog_o,
     walk_done_o,
-    req_valid_o,
-    req_ready_i,
+    req_free_i,
+    req_load_o,
     req_line_o,
     req_be_o,
     req_dst_off_o,
+    req_last_o,
     req_pitch_o,
     req_rev_o,
-    req_last_o,
     fault_o,
+    fault_set_o,
     fault_cause_o,
     fault_tval_o,
     fault_elem_o
@@ -66,11 +70,14 @@ module kdy_adr_elem (
   input wire xlate_i;
   input wire [KDY_VLEN-1:0] v0_i;
 
-  // Micro-TLB and walker
-  output wire [KDY_VPN_W-1:0] look_vpn_o;
-  input wire tlb_hit_i;
-  input wire [KDY_PPN_W-1:0] tlb_ppn_i;
-  input wire perm_fault_i;
+  // Page register, micro-TLB and walker
+  input wire [KDY_VA_W-13:0] page_i;
+  output wire page_load_o;
+  output wire [KDY_VA_W-13:0] page_next_o;
+  output wire page_step_o;
+  input wire look_bad_i;
+  input wire look_hit_i;
+  input wire [KDY_PPN_W-1:0] look_ppn_i;
   output wire tlb_fill_o;
   output wire ptw_req_valid_o;
   input wire ptw_req_ready_i;
@@ -91,22 +98,21 @@ module kdy_adr_elem (
   output wire walk_done_o;
 
   // Line requests
-  output wire req_valid_o;
-  input wire req_ready_i;
+  input wire req_free_i;
+  output wire req_load_o;
   output wire [KDY_LINE_W-1:0] req_line_o;
   output wire [KDY_LINE_BYTES-1:0] req_be_o;
   output wire [KDY_DOFF_W-1:0] req_dst_off_o;
+  output wire req_last_o;
   output wire [KDY_PITCH_W-1:0] req_pitch_o;
   output wire req_rev_o;
-  output wire req_last_o;
 
   // Fault
   output wire fault_o;
-  output wire [4:0] fault_cause_o;
+  output wire fault_set_o;
+  output reg [4:0] fault_cause_o;
   output wire [63:0] fault_tval_o;
   output wire [KDY_VSTART_W-1:0] fault_elem_o;
-
-  localparam PAGE_HI_W = KDY_VA_W - 12;
 
   localparam ROW_W = KDY_DOFF_W - 7;
 
@@ -202,7 +208,6 @@ module kdy_adr_elem (
   // Check stage
   reg [2:0] c_state_q;
   reg [63:0] c_va_q;
-  reg [PAGE_HI_W-1:0] c_page_q;
   reg c_cross_q;
   reg c_line_cross_q;
   reg c_page_b_q;
@@ -220,17 +225,6 @@ module kdy_adr_elem (
   reg [KDY_DOFF_W-1:0] e_dst_q;
   reg [KDY_VA_W-7:0] e_vline_q;
   reg [ROW_W-1:0] e_row_q;
-
-  // Output register
-  reg o_valid_q;
-  reg [KDY_LINE_W-1:0] o_line_q;
-  reg [KDY_LINE_BYTES-1:0] o_be_q;
-  reg [KDY_DOFF_W-1:0] o_dst_q;
-  reg o_last_q;
-
-  reg [4:0] fault_cause_q;
-  reg [63:0] fault_tval_q;
-  reg [7:0] fault_elem_q;
 
   // Pick the element's index from the head EG
   wire [KDY_DLEN-1:0] f_head = f_data_q[f_rd_q];
@@ -312,12 +306,8 @@ module kdy_adr_elem (
 
   // Check the segment, both pages when it crosses one
   wire misaligned = |(c_va_q[2:0] & ~(3'b111 << dshift_q));
-  // Compare bit 38 as well, because Sv39 requires bits 63 to 39 to equal it.
-  wire non_canonical = xlate_i & ~((&c_page_q[51:26]) | ~(|c_page_q[51:26]));
-  wire above_pa = ~xlate_i & (|c_page_q[51:28]);
-  wire look_fault = (misaligned & ~c_page_b_q) | non_canonical | above_pa | (xlate_i & tlb_hit_i & perm_fault_i);
-  wire look_pass = ~look_fault & (~xlate_i | tlb_hit_i);
-  wire [KDY_PPN_W-1:0] look_ppn = xlate_i ? tlb_ppn_i : c_page_q[KDY_PPN_W-1:0];
+  wire look_fault = (misaligned & ~c_page_b_q) | look_bad_i;
+  wire look_pass = ~look_fault & look_hit_i;
   wire c_look = (c_state_q == CS_LOOK);
   wire c_next = (c_state_q == CS_NEXT);
   wire c_whole = ~c_cross_q | c_page_b_q;
@@ -340,9 +330,8 @@ module kdy_adr_elem (
 
   // Let the held request go when a candidate does not join it, or when the walk has ended. It
   // waits across inactive elements, so segments that a masked gap separates still merge.
-  wire o_free = ~o_valid_q | req_ready_i;
   wire walk_empty = ~g_run_q & ~r_valid_q & ~x_valid_q & (c_state_q == CS_IDLE);
-  wire e_leave = e_valid_q & o_free & ~c_joins & ((c_state_q != CS_IDLE) | walk_empty);
+  wire e_leave = e_valid_q & req_free_i & ~c_joins & ((c_state_q != CS_IDLE) | walk_empty);
   wire e_free = ~e_valid_q | e_leave;
   wire c_first = c_ok & ~c_joins & e_free;
   wire c_second = c_next & e_free;
@@ -352,31 +341,33 @@ module kdy_adr_elem (
   // Split the segment's bytes at the line end
   wire [KDY_LINE_BYTES-1:0] seg_ones = ~({KDY_LINE_BYTES{1'b1}} << seg_last_q[5:0] << 1);
   wire [2*KDY_LINE_BYTES-1:0] seg_be = {{KDY_LINE_BYTES{1'b0}}, seg_ones} << c_va_q[5:0];
-  wire [KDY_PPN_W-1:0] first_ppn = c_page_b_q ? c_ppn_a_q : look_ppn;
+  wire [KDY_PPN_W-1:0] first_ppn = c_page_b_q ? c_ppn_a_q : look_ppn_i;
   wire [5:0] next_line = c_va_q[11:6] + 6'd1;
 
-  assign look_vpn_o      = c_page_q[KDY_VPN_W-1:0];
+  assign page_load_o     = x_to_check;
+  assign page_next_o     = x_va[63:12];
+  assign page_step_o     = c_look & look_pass & ~c_whole;
   assign tlb_fill_o      = walk_back & ~walk_fault;
   assign ptw_req_valid_o = (c_state_q == CS_WREQ);
 
-  reg [4:0] fault_cause;
+  // Select the fault cause
   always @* begin
     if (walk_back) begin
-      fault_cause = ptw_rsp_pf_i ? (store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE)
-                                 : (store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS);
+      fault_cause_o = ptw_rsp_pf_i ? (store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE)
+                                   : (store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS);
     end else if (misaligned & ~c_page_b_q) begin
-      fault_cause = store_i ? KDY_CAUSE_ST_MISALIGN : KDY_CAUSE_LD_MISALIGN;
-    end else if (non_canonical | xlate_i) begin
-      fault_cause = store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE;
+      fault_cause_o = store_i ? KDY_CAUSE_ST_MISALIGN : KDY_CAUSE_LD_MISALIGN;
+    end else if (xlate_i) begin
+      fault_cause_o = store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE;
     end else begin
-      fault_cause = store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS;
+      fault_cause_o = store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS;
     end
   end
 
   // Mark the last request of the walk as last, or close with an empty request when the walk
   // had no active segment or ended with a fault
   wire e_final = e_leave & walk_empty & ~fault_q;
-  wire e_close = e_open_q & walk_empty & ~e_valid_q & o_free;
+  wire e_close = e_open_q & walk_empty & ~e_valid_q & req_free_i;
 
   // Control state
   always @(posedge clk_i or negedge rst_ni) begin
@@ -403,8 +394,6 @@ module kdy_adr_elem (
       c_page_b_q   <= 1'b0;
       e_valid_q    <= 1'b0;
       e_open_q     <= 1'b0;
-      o_valid_q    <= 1'b0;
-      o_last_q     <= 1'b0;
     end else begin
       walk_done_q <= g_stop;
 
@@ -524,14 +513,6 @@ module kdy_adr_elem (
       end else if (e_leave) begin
         e_valid_q <= 1'b0;
       end
-
-      if (e_leave | e_close) begin
-        o_valid_q <= 1'b1;
-        o_last_q  <= e_close | e_final;
-      end else if (req_ready_i) begin
-        o_valid_q <= 1'b0;
-        o_last_q  <= 1'b0;
-      end
       if (e_close | e_final) begin
         e_open_q <= 1'b0;
       end
@@ -579,27 +560,18 @@ module kdy_adr_elem (
 
     if (x_to_check) begin
       c_va_q         <= x_va;
-      c_page_q       <= x_va[63:12];
       c_cross_q      <= ({1'b0, x_va[11:0]} + {6'd0, seg_last_q}) > 13'hfff;
       c_line_cross_q <= x_line_end[6];
       c_elem_q       <= x_elem_q;
       c_dst_q        <= x_pos_q - {{(KDY_DOFF_W - 6) {1'b0}}, x_image_off};
       c_row_q        <= row_space ? x_pos_q[KDY_DOFF_W-1:7] : x_pos_q[ROW_W+3:4];
-    end else if (c_look & look_pass & ~c_whole) begin
-      c_page_q <= c_page_q + 1'b1;
     end
 
     if (c_look & look_pass & ~c_page_b_q) begin
-      c_ppn_a_q <= look_ppn;
+      c_ppn_a_q <= look_ppn_i;
     end
     if (c_ok) begin
-      c_ppn_b_q <= look_ppn;
-    end
-
-    if (c_fault) begin
-      fault_cause_q <= fault_cause;
-      fault_tval_q  <= c_page_b_q ? {c_page_q, 12'd0} : c_va_q;
-      fault_elem_q  <= c_elem_q;
+      c_ppn_b_q <= look_ppn_i;
     end
 
     // Open a request with the first or the second piece, or add the first piece
@@ -618,30 +590,21 @@ module kdy_adr_elem (
     end else if (c_merge) begin
       e_be_q <= e_be_q | seg_be[KDY_LINE_BYTES-1:0];
     end
-
-    if (e_close) begin
-      o_line_q <= {KDY_LINE_W{1'b0}};
-      o_be_q   <= {KDY_LINE_BYTES{1'b0}};
-      o_dst_q  <= {KDY_DOFF_W{1'b0}};
-    end else if (e_leave) begin
-      o_line_q <= e_line_q;
-      o_be_q   <= e_be_q;
-      o_dst_q  <= e_dst_q;
-    end
   end
 
+  // Hand the held request to the output register, or an empty one to close the walk
   assign walk_done_o   = walk_done_q;
-  assign req_valid_o   = o_valid_q;
-  assign req_line_o    = o_line_q;
-  assign req_be_o      = o_be_q;
-  assign req_dst_off_o = o_dst_q;
+  assign req_load_o    = e_leave | e_close;
+  assign req_line_o    = e_valid_q ? e_line_q : {KDY_LINE_W{1'b0}};
+  assign req_be_o      = e_valid_q ? e_be_q : {KDY_LINE_BYTES{1'b0}};
+  assign req_dst_off_o = e_valid_q ? e_dst_q : {KDY_DOFF_W{1'b0}};
+  assign req_last_o    = e_close | e_final;
   assign req_pitch_o   = pitch_q;
   assign req_rev_o     = rev_q;
-  assign req_last_o    = o_last_q;
   assign fault_o       = fault_q;
-  assign fault_cause_o = fault_q ? fault_cause_q : 5'd0;
-  assign fault_tval_o  = fault_q ? fault_tval_q : 64'd0;
-  assign fault_elem_o  = fault_q ? fault_elem_q : 8'd0;
+  assign fault_set_o   = c_fault;
+  assign fault_tval_o  = c_page_b_q ? {page_i, 12'd0} : c_va_q;
+  assign fault_elem_o  = c_elem_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, f_first_byte[11:9], f_first_byte[3:0], f_last_byte[11:9], f_last_byte[3:0],
