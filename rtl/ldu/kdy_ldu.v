@@ -346,6 +346,7 @@ module kdy_ldu (
   wire [5:0] burst_off;
   wire [2:0] burst_size;
   wire [1:0] burst_len;
+  wire burst_last;
 
   kdy_ldu_ar u_ar (
       .rem_i (gen_rem_q),
@@ -353,7 +354,8 @@ module kdy_ldu (
       .mask_o(burst_mask),
       .off_o (burst_off),
       .size_o(burst_size),
-      .len_o (burst_len)
+      .len_o (burst_len),
+      .last_o(burst_last)
   );
 
   wire [     63:0] gen_rem_next = gen_rem_q & ~burst_mask;
@@ -659,7 +661,7 @@ module kdy_ldu (
       if (gen_load) begin
         gen_busy_q <= 1'b1;
         gen_ptr_q  <= gen_ptr_q + 1'b1;
-      end else if (gen_emit && gen_rem_next == 64'd0) begin
+      end else if (gen_emit && burst_last) begin
         gen_busy_q <= 1'b0;
       end
 
@@ -784,7 +786,7 @@ module kdy_ldu (
       ar_len_q        <= burst_len;
       ar_priv_q       <= gen_priv_q;
       ar_idx_q        <= gen_idx_q;
-      ar_entry_last_q <= gen_rem_next == 64'd0;
+      ar_entry_last_q <= burst_last;
     end
 
     if (ar_fire) begin

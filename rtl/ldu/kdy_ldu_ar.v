@@ -6,7 +6,8 @@ module kdy_ldu_ar (
     mask_o,
     off_o,
     size_o,
-    len_o
+    len_o,
+    last_o
 );
 
   // The shared include files hold more constants than one module uses.
@@ -20,6 +21,7 @@ module kdy_ldu_ar (
   output reg [5:0] off_o;
   output reg [2:0] size_o;
   output reg [1:0] len_o;
+  output reg last_o;
 
   localparam [2:0] SIZE_BEAT = 3'd4;
 
@@ -54,6 +56,10 @@ module kdy_ldu_ar (
   reg [2:0] run_len;
   reg [4:0] run_span;
   reg [16:0] narrow_mask;
+  reg run_open;
+  reg full_last;
+  reg beats_above;
+  reg [3:0] rest_zero;
 
   always @* begin
     beat_index = 3'd0;
@@ -112,6 +118,31 @@ module kdy_ldu_ar (
       size_o = {1'b0, eew_i};
     end
     len_o = run_len[1:0] - 2'd1;
+  end
+
+  // Find whether the burst takes every remaining byte. The test looks at the beats and
+  // bytes past the run directly, so that it runs beside the mask instead of behind it.
+  always @* begin
+    run_open    = 1'b1;
+    full_last   = 1'b1;
+    beats_above = 1'b0;
+    for (i = 1; i < 4; i = i + 1) begin
+      if (i > first_beat) begin
+        beats_above = beats_above | beat_any[i];
+        if (!(run_open && beat_full[i])) begin
+          run_open  = 1'b0;
+          full_last = full_last & ~beat_any[i];
+        end
+      end
+    end
+    for (i = 0; i < 4; i = i + 1) begin
+      rest_zero[i] = ~|(run_bytes >> ({3'd0, i[2:0] + 3'd1} << eew_i));
+    end
+    if (beat_full[first_beat]) begin
+      last_o = full_last;
+    end else begin
+      last_o = ~beats_above & rest_zero[len_o];
+    end
   end
 
   // Beat 3 is the default first beat, and a run never reaches bit 16
