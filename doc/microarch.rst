@@ -1438,6 +1438,16 @@ unit rotates the returned bytes into place, assembles each destination EG
 and writes it once, through check port 5, with byte enables on the returned
 bytes.
 
+The read side is a module of its own, ``kdy_ldu_burst``. It walks the LRQ
+entries in order, splits each into bursts (``kdy_ldu_ar``), drives AR, keeps
+the burst queue and places each returned transfer in the return window. The
+instruction queue, the LRQ with its hazard records, the assembly and the
+row image stay in ``kdy_ldu``, which reads the entry under split and the
+entry of the returning transfer for it. The split also tells whether a burst
+takes every remaining byte of its entry. It finds this from the beats and
+bytes past the burst, beside the burst mask instead of behind it, which
+keeps the end of an entry off the path through the mask.
+
 The burst queue keeps one entry per reorder-buffer slot, which is why a
 slot is not reused before the load unit has taken its last transfer.
 Narrow bursts never leave their 16-byte beat. The unit issues one burst per

@@ -113,8 +113,6 @@ module kdy_ldu (
   localparam IQ_W = 2;
   localparam LRQ_N = KDY_LRQ_DEPTH;
   localparam LRQ_W = KDY_LRQ_IDX_W;
-  localparam BQ_N = KDY_ROB_SLOTS;
-  localparam BQ_W = 4;
   localparam LINE_W = KDY_LINE_W;
 
   genvar gi;
@@ -324,137 +322,54 @@ module kdy_ldu (
     end
   end
 
-  // Burst generator state
-  reg gen_busy_q;
-  reg [63:0] gen_rem_q;
-  reg [1:0] gen_eew_q;
-  reg [LINE_W-1:0] gen_line_q;
-  reg [LRQ_W-1:0] gen_idx_q;
-  reg gen_priv_q;
-  reg gen_single_q;
-  reg [LRQ_W:0] gen_pend_q;
-  reg [LRQ_W-1:0] gen_ptr_q;
+  // Walk the entries into bursts and place the returned transfers
+  wire [LRQ_W-1:0] gen_idx;
+  wire [LRQ_W-1:0] rd_idx;
+  wire win_valid;
+  wire [127:0] win_data;
+  wire [15:0] win_lo;
+  wire [15:0] win_hi;
+  wire [6:0] win_eg;
+  wire [1:0] win_slot;
+  wire wb_take;
+  wire [IQ_W-1:0] gen_slot = lrq_slot_q[gen_idx];
 
-  // Load the next entry in the cycle the current one sends its burst, when the entry is
-  // one element of a strided, indexed or segment access and so one burst
-  wire gen_drain;
-  wire gen_load = (~gen_busy_q | gen_drain) & (gen_pend_q != 0) & ~lrq_st_wait_q[gen_ptr_q] &
-                  ~lrq_ld_wait_q[gen_ptr_q];
-
-  // Split the remaining bytes into the next burst
-  wire [63:0] burst_mask;
-  wire [5:0] burst_off;
-  wire [2:0] burst_size;
-  wire [1:0] burst_len;
-  wire burst_last;
-
-  kdy_ldu_ar u_ar (
-      .rem_i (gen_rem_q),
-      .eew_i (gen_eew_q),
-      .mask_o(burst_mask),
-      .off_o (burst_off),
-      .size_o(burst_size),
-      .len_o (burst_len),
-      .last_o(burst_last)
+  kdy_ldu_burst u_burst (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (req_alloc),
+      .entry_idx_o   (gen_idx),
+      .entry_wait_i  (lrq_st_wait_q[gen_idx] | lrq_ld_wait_q[gen_idx]),
+      .entry_be_i    (lrq_be_q[gen_idx]),
+      .entry_line_i  (lrq_line_q[gen_idx]),
+      .entry_eew_i   (iq_eew_q[gen_slot]),
+      .entry_priv_i  (iq_priv_q[gen_slot]),
+      .entry_single_i(iq_elem_q[gen_slot] & lrq_one_q[gen_idx]),
+      .ldu_ar_valid_o(ldu_ar_valid_o),
+      .axi_ar_ready_i(axi_ar_ready_i),
+      .ldu_ar_addr_o (ldu_ar_addr_o),
+      .ldu_ar_size_o (ldu_ar_size_o),
+      .ldu_ar_len_o  (ldu_ar_len_o),
+      .ldu_ar_prot_o (ldu_ar_prot_o),
+      .axi_rd_valid_i(axi_rd_valid_i),
+      .axi_rd_data_i (axi_rd_data_i),
+      .axi_rd_last_i (axi_rd_last_i),
+      .rd_idx_o      (rd_idx),
+      .rd_dst_off_i  (lrq_off_q[rd_idx]),
+      .rd_rev_i      (lrq_rev_q[rd_idx]),
+      .rd_rev_lo_i   (lrq_rev_lo_q[rd_idx]),
+      .rd_eew_i      (iq_eew_q[lrq_slot_q[rd_idx]]),
+      .rd_slot_i     (lrq_slot_q[rd_idx]),
+      .ldu_rd_ready_o(ldu_rd_ready_o),
+      .rd_free_o     (lrq_free_now),
+      .win_take_i    (wb_take),
+      .win_valid_o   (win_valid),
+      .win_data_o    (win_data),
+      .win_lo_o      (win_lo),
+      .win_hi_o      (win_hi),
+      .win_eg_o      (win_eg),
+      .win_slot_o    (win_slot)
   );
-
-  wire [     63:0] gen_rem_next = gen_rem_q & ~burst_mask;
-
-  // AR register
-  reg              ar_valid_q;
-  reg  [     39:0] ar_addr_q;
-  reg  [      2:0] ar_size_q;
-  reg  [      1:0] ar_len_q;
-  reg              ar_priv_q;
-  reg  [LRQ_W-1:0] ar_idx_q;
-  reg              ar_entry_last_q;
-
-  wire             ar_fire = ar_valid_q & axi_ar_ready_i;
-  wire             ar_slot_free = ~ar_valid_q | axi_ar_ready_i;
-  wire             gen_emit = gen_busy_q & ar_slot_free;
-  assign gen_drain = gen_emit & gen_single_q;
-
-  assign ldu_ar_valid_o = ar_valid_q;
-  assign ldu_ar_addr_o = ar_addr_q;
-  assign ldu_ar_size_o = ar_size_q;
-  assign ldu_ar_len_o = ar_len_q;
-  assign ldu_ar_prot_o = {1'b0, 1'b1, ar_priv_q};
-
-  // Outstanding bursts in issue order
-  reg [LRQ_W-1:0] bq_idx_q[0:BQ_N-1];
-  reg [5:0] bq_off_q[0:BQ_N-1];
-  reg [2:0] bq_size_q[0:BQ_N-1];
-  reg [BQ_N-1:0] bq_last_q;
-  reg [BQ_W-1:0] bq_tail_q;
-  reg [BQ_W-1:0] bq_head_q;
-  reg rd_mid_q;
-  reg [5:0] rd_off_q;
-
-  // Place each returned transfer in its destination EG pair
-  wire rd_fire = axi_rd_valid_i & ldu_rd_ready_o;
-  wire [LRQ_W-1:0] rd_idx = bq_idx_q[bq_head_q];
-  wire [2:0] rd_size = bq_size_q[bq_head_q];
-  wire [5:0] rd_off = rd_mid_q ? rd_off_q : bq_off_q[bq_head_q];
-  wire [16:0] rd_ones = (17'd1 << (5'd1 << rd_size)) - 17'd1;
-  wire [31:0] rd_lanes = {15'd0, rd_ones} << rd_off[3:0];
-  wire [KDY_DOFF_W-1:0] rd_base = lrq_off_q[rd_idx] + {{(KDY_DOFF_W - 6) {1'b0}}, rd_off[5:4], 4'd0};
-
-  // Exchange the element chunks of a reversed request's beat end for end
-  wire rd_rev = lrq_rev_q[rd_idx];
-  wire [1:0] rd_eew = iq_eew_q[lrq_slot_q[rd_idx]];
-  reg [127:0] rd_data;
-  reg [15:0] rd_beat_lanes;
-  always @* begin
-    for (i = 0; i < 16; i = i + 1) begin
-      if (!rd_rev) begin
-        rd_data[i*8+:8]  = axi_rd_data_i[i*8+:8];
-        rd_beat_lanes[i] = rd_lanes[i];
-      end else begin
-        case (rd_eew)
-          2'd0: begin
-            rd_data[i*8+:8]  = axi_rd_data_i[(i^15)*8+:8];
-            rd_beat_lanes[i] = rd_lanes[i^15];
-          end
-          2'd1: begin
-            rd_data[i*8+:8]  = axi_rd_data_i[(i^14)*8+:8];
-            rd_beat_lanes[i] = rd_lanes[i^14];
-          end
-          2'd2: begin
-            rd_data[i*8+:8]  = axi_rd_data_i[(i^12)*8+:8];
-            rd_beat_lanes[i] = rd_lanes[i^12];
-          end
-          default: begin
-            rd_data[i*8+:8]  = axi_rd_data_i[(i^8)*8+:8];
-            rd_beat_lanes[i] = rd_lanes[i^8];
-          end
-        endcase
-      end
-    end
-  end
-
-  wire [255:0] rd_twice = {rd_data, rd_data} << {rd_base[3:0], 3'd0};
-  wire [ 31:0] rd_be = {16'd0, rd_beat_lanes} << rd_base[3:0];
-  wire         rd_low_empty = rd_rev ? ~lrq_rev_lo_q[rd_idx] : ~|rd_be[15:0];
-  wire         rd_entry_done = axi_rd_last_i & bq_last_q[bq_head_q];
-  assign lrq_free_now = rd_fire & rd_entry_done;
-
-  // Two-entry window between return and assembly.
-  // Two entries keep the register-file grant out of the path to RREADY.
-  reg  [     1:0] win_count_q;
-  reg             win_rd_q;
-  reg             win_wr_q;
-  reg  [   127:0] win_data_q                      [0:1];
-  reg  [    15:0] win_lo_q                        [0:1];
-  reg  [    15:0] win_hi_q                        [0:1];
-  reg  [     6:0] win_eg_q                        [0:1];
-  reg  [     1:0] win_slot_q                      [0:1];
-
-  wire            win_valid = win_count_q != 2'd0;
-  wire [   127:0] win_data = win_data_q[win_rd_q];
-  wire [    15:0] win_lo = win_lo_q[win_rd_q];
-  wire [    15:0] win_hi = win_hi_q[win_rd_q];
-  wire [     6:0] win_eg = win_eg_q[win_rd_q];
-  wire [     1:0] win_slot = win_slot_q[win_rd_q];
 
   // Writeback of the oldest instruction
   reg             wb_started_q;
@@ -469,11 +384,11 @@ module kdy_ldu (
   reg             wq_head_q;
   reg             wq_tail_q;
   reg  [     1:0] wq_last_q;
-  reg  [     5:0] wq_eg_q                         [0:1];
-  reg  [   127:0] wq_data_q                       [0:1];
-  reg  [    15:0] wq_be_q                         [0:1];
-  reg  [     3:0] wq_id_q                         [0:1];
-  reg  [     4:0] wq_prog_q                       [0:1];
+  reg  [     5:0] wq_eg_q                        [0:1];
+  reg  [   127:0] wq_data_q                      [0:1];
+  reg  [    15:0] wq_be_q                        [0:1];
+  reg  [     3:0] wq_id_q                        [0:1];
+  reg  [     4:0] wq_prog_q                      [0:1];
   wire            wr_valid = wq_count_q != 2'd0;
   wire            wr_last = wq_last_q[wq_head_q];
   reg  [     5:0] wr_eg_q;
@@ -553,9 +468,7 @@ module kdy_ldu (
   wire wb_finish = (wb_flush | row_done) & (wb_cur_q == iq_end_q[head]);
   wire wb_switch_take = wb_finish & ~row_head & ~iq_row_q[next] & win_valid & (win_slot == next) &
                         iq_valid_q[next] & (win_eg == {2'd0, iq_first_q[next]});
-  wire wb_take = wb_merge | wb_shift_in | wb_switch_take | row_merge;
-
-  assign ldu_rd_ready_o = win_count_q != 2'd2;
+  assign wb_take = wb_merge | wb_shift_in | wb_switch_take | row_merge;
 
   // Merge returned bytes into one assembly EG
   function automatic [127:0] merge_bytes;
@@ -603,16 +516,6 @@ module kdy_ldu (
       lrq_tail_q    <= {LRQ_W{1'b0}};
       lrq_head_q    <= {LRQ_W{1'b0}};
       lrq_count_q   <= {(LRQ_W + 1) {1'b0}};
-      gen_busy_q    <= 1'b0;
-      gen_pend_q    <= {(LRQ_W + 1) {1'b0}};
-      gen_ptr_q     <= {LRQ_W{1'b0}};
-      ar_valid_q    <= 1'b0;
-      bq_tail_q     <= {BQ_W{1'b0}};
-      bq_head_q     <= {BQ_W{1'b0}};
-      rd_mid_q      <= 1'b0;
-      win_count_q   <= 2'd0;
-      win_rd_q      <= 1'b0;
-      win_wr_q      <= 1'b0;
       wb_started_q  <= 1'b0;
       wb_cur_q      <= 5'd0;
       row_flush_q   <= 1'b0;
@@ -655,42 +558,6 @@ module kdy_ldu (
         lrq_tail_q                <= lrq_tail_q + 1'b1;
       end
       lrq_count_q <= lrq_count_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, lrq_free_now};
-
-      // Walk each entry into bursts
-      gen_pend_q  <= gen_pend_q + {{LRQ_W{1'b0}}, req_alloc} - {{LRQ_W{1'b0}}, gen_load};
-      if (gen_load) begin
-        gen_busy_q <= 1'b1;
-        gen_ptr_q  <= gen_ptr_q + 1'b1;
-      end else if (gen_emit && burst_last) begin
-        gen_busy_q <= 1'b0;
-      end
-
-      // Hold AR until accepted
-      if (gen_emit) begin
-        ar_valid_q <= 1'b1;
-      end else if (ar_fire) begin
-        ar_valid_q <= 1'b0;
-      end
-
-      // Track bursts and transfers
-      if (ar_fire) begin
-        bq_tail_q <= bq_tail_q + 1'b1;
-      end
-      if (rd_fire && axi_rd_last_i) begin
-        bq_head_q <= bq_head_q + 1'b1;
-      end
-      if (rd_fire) begin
-        rd_mid_q <= ~axi_rd_last_i;
-      end
-
-      // Fill and drain the window
-      win_count_q <= win_count_q + {1'b0, rd_fire} - {1'b0, wb_take};
-      if (rd_fire) begin
-        win_wr_q <= ~win_wr_q;
-      end
-      if (wb_take) begin
-        win_rd_q <= ~win_rd_q;
-      end
 
       // Step through destination EGs
       if (!wb_started_q && iq_valid_q[head]) begin
@@ -769,42 +636,6 @@ module kdy_ldu (
       lrq_ld_idx_q[lrq_tail_q] <= ld_hit[LRQ_W-1:0];
     end
 
-    if (gen_load) begin
-      gen_rem_q <= lrq_be_q[gen_ptr_q];
-      gen_eew_q <= iq_eew_q[lrq_slot_q[gen_ptr_q]];
-      gen_priv_q <= iq_priv_q[lrq_slot_q[gen_ptr_q]];
-      gen_single_q <= iq_elem_q[lrq_slot_q[gen_ptr_q]] & lrq_one_q[gen_ptr_q];
-      gen_line_q <= lrq_line_q[gen_ptr_q];
-      gen_idx_q <= gen_ptr_q;
-    end else if (gen_emit) begin
-      gen_rem_q <= gen_rem_next;
-    end
-
-    if (gen_emit) begin
-      ar_addr_q       <= {gen_line_q, burst_off};
-      ar_size_q       <= burst_size;
-      ar_len_q        <= burst_len;
-      ar_priv_q       <= gen_priv_q;
-      ar_idx_q        <= gen_idx_q;
-      ar_entry_last_q <= burst_last;
-    end
-
-    if (ar_fire) begin
-      bq_idx_q[bq_tail_q]  <= ar_idx_q;
-      bq_off_q[bq_tail_q]  <= ar_addr_q[5:0];
-      bq_size_q[bq_tail_q] <= ar_size_q;
-      bq_last_q[bq_tail_q] <= ar_entry_last_q;
-    end
-
-    if (rd_fire) begin
-      rd_off_q <= rd_off + (6'd1 << rd_size);
-      win_data_q[win_wr_q] <= rd_twice[255:128];
-      win_lo_q[win_wr_q] <= rd_low_empty ? rd_be[31:16] : rd_be[15:0];
-      win_hi_q[win_wr_q] <= rd_low_empty ? 16'd0 : rd_be[31:16];
-      win_eg_q[win_wr_q] <= rd_base[10:4] + {6'd0, rd_low_empty};
-      win_slot_q[win_wr_q] <= lrq_slot_q[rd_idx];
-    end
-
     if (wb_switch_take) begin
       asm0_data_q <= win_data;
       asm0_be_q   <= win_lo;
@@ -856,8 +687,7 @@ module kdy_ldu (
 
   // Requests arrive in instruction order, so the request ID is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_start_byte, iss_end_byte,
-                     rd_lanes[31:16], rd_twice[127:0]};
+  wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_start_byte, iss_end_byte};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,3 +1,4 @@
 rtl/ldu/kdy_ldu_ar.v
+rtl/ldu/kdy_ldu_burst.v
 rtl/ldu/kdy_ldu.v
 rtl/ldu/kdy_ldu_row.v
