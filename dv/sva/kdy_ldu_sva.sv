@@ -32,6 +32,9 @@ module kdy_ldu_sva (
     input logic [  3:0] lrq_head,
     input logic         ar_wait,
     input logic [ 63:0] ar_entry_be,
+    input logic         burst_busy,
+    input logic         burst_last,
+    input logic [ 63:0] burst_left,
     input logic         bq_push,
     input logic         bq_pop,
     input logic         win_push,
@@ -162,6 +165,8 @@ module kdy_ldu_sva (
   assert property (ldu_ar_valid_o |-> !ar_wait);
   ar_active_only :
   assert property (ldu_ar_valid_o |-> (ar_bytes & ~ar_entry_be) == 64'd0);
+  burst_last_left :
+  assert property (burst_busy |-> burst_last == (burst_left == 64'd0));
   ar_in_line :
   assert property (ldu_ar_valid_o |->
       {1'b0, ldu_ar_addr_o[5:0]} + ({5'd0, ldu_ar_len_o} + 7'd1) * (7'd1 << ldu_ar_size_o) <= 7'd64);
@@ -230,6 +235,9 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .lrq_head          (lrq_head_q),
     .ar_wait           (lrq_st_wait_q[u_burst.ar_idx_q] | lrq_ld_wait_q[u_burst.ar_idx_q]),
     .ar_entry_be       (lrq_be_q[u_burst.ar_idx_q]),
+    .burst_busy        (u_burst.gen_busy_q),
+    .burst_last        (u_burst.burst_last),
+    .burst_left        (u_burst.gen_rem_q & ~u_burst.burst_mask),
     .bq_push           (u_burst.ar_fire),
     .bq_pop            (u_burst.rd_fire & axi_rd_last_i),
     .win_push          (u_burst.rd_fire),
