@@ -166,6 +166,26 @@ bool AxiSlave::ready_chance() {
   return fixed_ || std::uniform_int_distribution<int>(0, 9)(random_) < 6;
 }
 
+// Long stalls hold ready low for 8 to 40 cycles and then high for 1 to 3
+bool AxiSlave::pattern_ready(ReadyPattern& pattern) {
+  constexpr unsigned STALL_MIN = 8, STALL_SPREAD = 33, OPEN_SPREAD = 3;
+  switch (pattern.mode) {
+    case ReadyMode::TOGGLE:
+      pattern.level = !pattern.level;
+      return pattern.level;
+    case ReadyMode::STALL:
+      if (pattern.remaining == 0) {
+        pattern.level = !pattern.level;
+        pattern.remaining = pattern.level ? 1 + static_cast<unsigned>(random_() % OPEN_SPREAD)
+                                          : STALL_MIN + static_cast<unsigned>(random_() % STALL_SPREAD);
+      }
+      --pattern.remaining;
+      return pattern.level;
+    default:
+      return ready_chance();
+  }
+}
+
 const SlowWindow* AxiSlave::window_of(uint64_t address) const {
   for (const SlowWindow& window : windows_)
     if (address >= window.begin && address < window.end) return &window;
@@ -188,12 +208,15 @@ uint8_t AxiSlave::pick_error() {
 }
 
 void AxiSlave::drive() {
-  top_.m_axi_arready_i = ready_chance();
-  top_.m_axi_awready_i = ready_chance();
+  top_.m_axi_arready_i = pattern_ready(ar_ready_);
+  top_.m_axi_awready_i = pattern_ready(aw_ready_);
   auto open = std::find_if(writes_.begin(), writes_.end(),
                            [](const WriteBurst& burst) { return burst.beats <= burst.length; });
   bool data_wanted = open != writes_.end() && open->data_at <= cycle;
-  top_.m_axi_wready_i = data_wanted && ready_chance();
+
+  // Advance the W pattern every cycle, so that a toggle keeps its phase
+  bool w_level = w_ready_.mode == ReadyMode::RANDOM ? false : pattern_ready(w_ready_);
+  top_.m_axi_wready_i = data_wanted && (w_ready_.mode == ReadyMode::RANDOM ? ready_chance() : w_level);
 
   // Choose the next read beat, oldest burst of each ID only
   if (presenting_ < 0 && !reads_.empty()) {

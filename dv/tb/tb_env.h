@@ -111,6 +111,11 @@ class AxiSlave {
     verbose_ = verbose;
   }
   void set_slow_windows(const std::vector<SlowWindow>& windows) { windows_ = windows; }
+  void set_backpressure(const Backpressure& backpressure) {
+    ar_ready_.mode = backpressure.ar;
+    aw_ready_.mode = backpressure.aw;
+    w_ready_.mode = backpressure.w;
+  }
   void set_shape(ShapeCheck* shape) { shape_ = shape; }
   void record_events(bool enable) { recording_ = enable; }
   const std::vector<BusEvent>& events() const { return events_; }
@@ -152,6 +157,11 @@ class AxiSlave {
     std::vector<uint64_t> bytes;
     std::vector<uint64_t> serials;
   };
+  struct ReadyPattern {
+    ReadyMode mode = ReadyMode::RANDOM;
+    bool level = false;
+    unsigned remaining = 0;
+  };
   struct AddressPayload {
     bool valid = false;
     unsigned id = 0;
@@ -172,6 +182,7 @@ class AxiSlave {
   void write_response();
   uint8_t pick_error();
   bool ready_chance();
+  bool pattern_ready(ReadyPattern& pattern);
   const SlowWindow* window_of(uint64_t address) const;
   unsigned latency(uint64_t address);
   unsigned data_gap(unsigned limit);
@@ -185,6 +196,7 @@ class AxiSlave {
   bool paired_ = false;
   bool verbose_ = false;
   std::vector<SlowWindow> windows_;
+  ReadyPattern ar_ready_, aw_ready_, w_ready_;
   ShapeCheck* shape_ = nullptr;
 
   std::deque<ReadBurst> reads_;

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <string>
 
 #include "Vkdy_vpu.h"
@@ -54,6 +55,7 @@ struct Options {
   uint64_t watchdog = 400000;
   std::string golden;
   std::string golden_result;
+  std::map<std::string, ReadyMode> ready;
 };
 
 struct PendingResponse {
@@ -113,6 +115,7 @@ class Bench {
     for (const Mapping& mapping : program_.table) apply(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
+    axi_.set_backpressure(backpressure());
     shaped_ = (program_.bus_shape || options.shape) && !options.no_shape;
     if (shaped_) axi_.set_shape(&shape_);
     axi_.record_events(static_cast<bool>(program_.measure));
@@ -136,6 +139,7 @@ class Bench {
   void reset_sequence(unsigned length);
   void clear_state();
   void drive_idle();
+  Backpressure backpressure() const;
   void check_reset_outputs();
   const Step* next_step() const;
   bool dispatch_allowed();
@@ -213,7 +217,7 @@ class Bench {
   size_t responses_checked_ = 0, writes_checked_ = 0, traps_ = 0, kills_ = 0;
   size_t empty_writes_ = 0;
   size_t restarts_ = 0;
-  size_t busy_queries_ = 0, quiet_queries_ = 0, resets_done_ = 0;
+  size_t busy_queries_ = 0, quiet_queries_ = 0, resets_done_ = 0, busy_kills_ = 0;
 };
 
 // Register-file writes seen through DPI
@@ -563,6 +567,17 @@ void Bench::accept_response() {
   }
 }
 
+// Take the program's ready patterns, with any channel the command line names
+Backpressure Bench::backpressure() const {
+  Backpressure result = program_.backpressure;
+  for (const auto& [channel, mode] : options_.ready) {
+    if (channel == "ar") result.ar = mode;
+    if (channel == "aw") result.aw = mode;
+    if (channel == "w") result.w = mode;
+  }
+  return result;
+}
+
 bool Bench::quiet() const {
   return memory_pending_ == 0 && memory_flushed_ == 0 && expect_.empty() && !axi_.bursts_outstanding() && walker_.idle();
 }
@@ -695,6 +710,7 @@ void Bench::sample() {
     model_->kill();
     memory_flushed_ = 0;
     ++kills_;
+    if (!expect_.empty() || axi_.bursts_outstanding()) ++busy_kills_;
     if (options_.verbose) std::printf("[tb] cycle %llu: kill\n", static_cast<unsigned long long>(cycle));
     kill_now_ = false;
     trapped_ = false;
@@ -800,6 +816,8 @@ int Bench::run() {
   if (restarts_ < static_cast<size_t>(program_.min_restarts))
     fail("only %zu faults were restarted from vstart", restarts_);
   if (walker_.walks() < static_cast<size_t>(program_.min_walks)) fail("only %zu walks were made", walker_.walks());
+  if (busy_kills_ < static_cast<size_t>(program_.min_busy_kills))
+    fail("only %zu kills came while bus traffic was outstanding", busy_kills_);
   if (!vrf_scope_) fail("the register-file monitor is not bound");
   if (program_.measure) measure();
   if (shaped_) shape_.finish();
@@ -810,6 +828,8 @@ int Bench::run() {
               "%zu resets, %zu busy and %zu quiet queries in %llu cycles\n",
               responses_checked_, writes_checked_, empty_writes_, traps_, kills_, walker_.walks(), axi_.errors_injected(),
               resets_done_, busy_queries_, quiet_queries_, static_cast<unsigned long long>(cycle));
+  if (program_.min_busy_kills)
+    std::printf("[tb] %zu of %zu kills came while bus traffic was outstanding\n", busy_kills_, kills_);
   cover_.report();
   int total = error_count();
   std::printf("[tb] %s %s seed %llu (%d errors)\n", total ? "FAIL" : "PASS", options_.test.c_str(),
@@ -855,6 +875,19 @@ Options parse(int argc, char** argv) {
       options.golden = value();
     } else if (argument == "--golden-result") {
       options.golden_result = value();
+    } else if (argument == "--ready" || argument == "--ready-ar" || argument == "--ready-aw" ||
+               argument == "--ready-w") {
+      std::string mode = value();
+      if (mode != "random" && mode != "toggle" && mode != "stall") {
+        std::fprintf(stderr, "%s takes random, toggle or stall\n", argument.c_str());
+        std::exit(2);
+      }
+      ReadyMode ready = mode == "toggle" ? ReadyMode::TOGGLE : mode == "stall" ? ReadyMode::STALL : ReadyMode::RANDOM;
+      if (argument == "--ready") {
+        for (const char* channel : {"ar", "aw", "w"}) options.ready[channel] = ready;
+      } else {
+        options.ready[argument.substr(8)] = ready;
+      }
     } else if (argument == "--list") {
       for (const auto& entry : tests()) std::printf("%s\n", entry.first.c_str());
       std::exit(0);

@@ -50,6 +50,17 @@ struct SlowWindow {
 // Handshakes on the AXI channels, with the burst or beat address
 enum class Channel { AR, R, AW, W, B };
 
+// Ready pattern of one AXI request channel: the random mix of the memory
+// mode, a level that flips every cycle, or long low stretches with short
+// high windows
+enum class ReadyMode { RANDOM, TOGGLE, STALL };
+
+struct Backpressure {
+  ReadyMode ar = ReadyMode::RANDOM;
+  ReadyMode aw = ReadyMode::RANDOM;
+  ReadyMode w = ReadyMode::RANDOM;
+};
+
 struct BusEvent {
   Channel channel = Channel::AR;
   uint64_t cycle = 0;
@@ -90,8 +101,10 @@ struct Program {
   int min_busy_queries = 0;
   int min_restarts = 0;
   int min_walks = 0;
+  int min_busy_kills = 0;
   bool fixed_memory = false;
   bool bus_shape = false;
+  Backpressure backpressure;
   Measure measure;
 };
 
@@ -230,6 +243,12 @@ void random_access(Builder& builder, unsigned sew, unsigned lmul_code, bool tran
 void add_access_tests(std::map<std::string, TestBuilder>& table);
 void random_coalesce_access(Builder& builder, bool translate, unsigned& sew, unsigned& lmul_code);
 void add_coalesce_tests(std::map<std::string, TestBuilder>& table);
+
+// Reductions, multiplies, divides, FMA alignment and masked merges
+void add_datapath_tests(std::map<std::string, TestBuilder>& table);
+
+// Bus backpressure, kills and page crossings under query traffic
+void add_bus_tests(std::map<std::string, TestBuilder>& table);
 
 // Floating-point programs
 void random_fp(Builder& builder, unsigned length, bool reductions, bool keep_two_eews = false);
