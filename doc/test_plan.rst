@@ -421,6 +421,113 @@ from the ISA text.
      - model results, and an illegal instruction for vstart not 0 where
        RVV 1.0 requires it
 
+Datapath and bus edge cases
+---------------------------
+
+The tests below aim at values and timings that the generated programs reach
+only by chance: operands at the edges of each field, reductions whose
+inactive elements must not change the result, FMA addends at every
+alignment distance, and AXI request channels whose ready stays low for long
+stretches or flips every cycle. Every result still comes from the model.
+
+Masks are written into v0 under the type of the instruction that uses them,
+in six shapes: empty, one bit set (often the last body element), every
+eighth element, all but every eighth, full and random from memory.
+
+The memory's ready patterns are set per request channel with
+``--ready-ar``, ``--ready-aw``, ``--ready-w`` or ``--ready`` for all three
+(``dv/tb/README.rst``). A stall holds ready low for 8 to 40 cycles and
+then high for 1 to 3, and a toggle flips it every cycle. W ready is still
+low while no accepted AW has data to take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected outcome
+   * - ``reduce_sweep``
+     - every integer reduction and both widening sums at SEW 8 to 64 and
+       every legal LMUL, every mask shape at LMUL 1 and 8 and one in turn
+       elsewhere, vl of 0, 1, VLMAX / 2 + 1, VLMAX - 1, VLMAX and random;
+       every other reduction has its source and vs1[0] filled with the
+       value that a wrong neutral element would change (all ones for
+       ``vredand`` and ``vredminu``, the most positive value for
+       ``vredmin``, the most negative for ``vredmax``, zero for
+       ``vredmaxu``), with ``vmv.s.x`` of vs1 right before it; others take
+       vs1 from the previous reduction back to back, and most are followed
+       at once by ``vmv.x.s`` of the result
+     - the model's scalar result, and no write at vl = 0
+   * - ``fp_reduce_masks``
+     - the same sweep for the four FP reductions at e32 and e64 and the two
+       widening ones at e32, with -0, infinities, the largest finite
+       values, NaNs and subnormals as edge values, ``vfmv.s.f`` right
+       before and ``vfmv.f.s`` right after, frm 0 to 4 in turn
+     - the model's result and flags; a masked-off element never changes
+       the sign of a zero sum
+   * - ``mul_carry``
+     - at SEW 8 to 64 and LMUL 4, operands from all ones, the most negative
+       and most positive values, 0x55.., 0xAA.., 0x8080.., 0x0101.. and 1,
+       paired by element, through ``vmul``, ``vmulh``, ``vmulhu``,
+       ``vmulhsu`` (.vv and .vx with every pattern), the four multiply-adds,
+       the widening products and multiply-adds, and ``vsmul`` under each
+       vxrm, masked now and then, then the products at LMUL 1/2 with an
+       odd vl
+     - the model's results and vxsat
+   * - ``divide_sweep``
+     - ``vdivu``, ``vdiv``, ``vremu`` and ``vrem`` at SEW 8 to 64 and LMUL 1
+       with dividends and divisors paired by element (zero, -1, 1, the most
+       negative and most positive values), .vx by 0, -1 and the most
+       negative value, a masked divide of the previous result in place
+       and back to back, and random operands at LMUL 1/2 with an odd vl
+     - the special results of RVV 1.0 for a zero divisor and for overflow,
+       and the model's results elsewhere
+   * - ``fma_align``
+     - binary32 and binary64 factors with random significands and the
+       addend's exponent stepping by one (or by 4 or 8) per element, so that
+       the addend lies from far above the product to far below it, across
+       the alignment limit, and both binary32 halves of a lane differ;
+       products near and below the subnormal range and near overflow; every
+       multiply-add form, ``vfmacc`` under all five rounding modes, a .vf
+       form, ``vfadd`` and ``vfsub`` on the same operands, the widening
+       forms, and the exact error of a product (``vfmul`` then ``vfmsac``),
+       which cancels to zero for a power-of-two factor, also under RDN
+     - the model's results and flags, with the sign of an exact zero of
+       the rounding mode
+   * - ``mask_merge``
+     - at every SEW and LMUL, with ta and ma set in turn: a masked
+       ``vadd``, ``vmerge``, ``vadc`` and ``vmadc`` each dispatched right
+       behind the compare that writes v0, then masked ``vsub``, ``vmul``
+       and, up to 32 elements, ``vdiv``, now and then from a vstart above 0
+     - masked-off and tail elements undisturbed, each op using the v0 that
+       the compare before it wrote
+   * - ``bus_traffic``
+     - six rounds at random SEW and LMUL 1 to 8: a load right behind an
+       older overlapping store, a store right behind an older load of its
+       line, strided, indexed and segment stores each read back at once,
+       and a reserved encoding dispatched right behind a unit-stride and a
+       whole-register store, with younger accesses behind it; half of all
+       cycles carry a query. It runs with a stall on AW, on W and on AR
+       alone (``bus_stall_aw``, ``bus_stall_w``, ``bus_stall_ar``), with a
+       toggle on all three against random and fixed memory
+       (``bus_toggle``, ``bus_toggle_fixed``), and as ``bus_traffic_errors``
+       with 10 % bus errors at any beat of a burst, under a stall and a
+       toggle
+     - the model's registers and memory, a query hit for every line still
+       due, one report per error, and at least three of the six kills come
+       while bus traffic is outstanding
+   * - ``page_cross_query``
+     - translated unit-stride accesses across two 4 KB boundaries, a 2 MB
+       and a 1 GB boundary at EEW 8 to 64, each store followed at once by a
+       load, a load of another boundary and a load of the first again;
+       segments of 2, 3, 4 and 8 fields with one straddling the boundary;
+       a stride that crosses it and a two-element stride from one boundary
+       to another; then a byte on each of seven 4 KB pages. Half of all
+       cycles carry a query. ``page_cross_query_toggle`` adds a toggle on all
+       three request channels
+     - the model's registers and memory, and a query hit for every line
+       still due
+
 Registers read at two EEWs
 --------------------------
 

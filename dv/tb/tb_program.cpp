@@ -1566,6 +1566,8 @@ const std::map<std::string, TestBuilder>& tests() {
     add_coalesce_tests(entries);
     add_arith_tests(entries);
     add_eew_tests(entries);
+    add_datapath_tests(entries);
+    add_bus_tests(entries);
     return entries;
   }();
   return table;
