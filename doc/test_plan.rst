@@ -512,10 +512,12 @@ low while no accepted AW has data to take.
        toggle on all three against random and fixed memory
        (``bus_toggle``, ``bus_toggle_fixed``), and as ``bus_traffic_errors``
        with 10 % bus errors at any beat of a burst, under a stall and a
-       toggle
+       toggle. ``bus_stall_reset`` runs it under a stall on all three
+       channels with three resets in mid-traffic, each followed by a
+       dispatch in the first cycle
      - the model's registers and memory, a query hit for every line still
        due, one report per error, and at least three of the six kills come
-       while bus traffic is outstanding
+       while bus traffic is outstanding (without resets)
    * - ``page_cross_query``
      - translated unit-stride accesses across two 4 KB boundaries, a 2 MB
        and a 1 GB boundary at EEW 8 to 64, each store followed at once by a

@@ -155,6 +155,12 @@ void test_page_cross_query(Builder& b) {
 void add_bus_tests(std::map<std::string, TestBuilder>& table) {
   table["bus_traffic"] = [](Builder& b) { bus_traffic(b, false); };
   table["bus_traffic_errors"] = [](Builder& b) { bus_traffic(b, true); };
+  table["bus_traffic_reset"] = [](Builder& b) {
+    bus_traffic(b, false);
+    b.program.resets = 3;
+    b.program.dispatch_after_reset = true;
+    b.program.min_busy_kills = 0;
+  };
   table["page_cross_query"] = test_page_cross_query;
 }
 
