@@ -524,11 +524,15 @@ low while no accepted AW has data to take.
        load, a load of another boundary and a load of the first again;
        segments of 2, 3, 4 and 8 fields with one straddling the boundary;
        a stride that crosses it and a two-element stride from one boundary
-       to another; then a byte on each of seven 4 KB pages. Half of all
-       cycles carry a query. ``page_cross_query_toggle`` adds a toggle on all
+       to another; then a byte on each of seven 4 KB pages; then one address
+       stored untranslated, loaded translated and loaded untranslated again,
+       back to back; then a user page loaded with SUM set and at once with
+       SUM clear, and a read-only page loaded and at once stored. Half of
+       all cycles carry a query. ``page_cross_query_toggle`` adds a toggle on all
        three request channels
-     - the model's registers and memory, and a query hit for every line
-       still due
+     - the model's registers and memory, a query hit for every line still
+       due, and a page fault for the user page without SUM and for the
+       store to the read-only page
 
 Registers read at two EEWs
 --------------------------

@@ -13,6 +13,7 @@ constexpr unsigned BUS_ROUNDS = 6;
 constexpr unsigned STRIDE_REG = 13;
 constexpr unsigned INDEX_GROUP = 24;
 constexpr unsigned PAGE_TRIALS = 1;
+constexpr unsigned PLAIN_TRIALS = 4;
 
 unsigned sew_code_of(unsigned sew) {
   return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
@@ -148,6 +149,35 @@ void test_page_cross_query(Builder& b) {
   b.strided(false, 8, 4, PAGE4K_VA + 0x10, STRIDE_REG, 0x1008, false);
   b.gap_next(0);
   b.strided(true, 8, 4, PAGE4K_VA + 0x20, STRIDE_REG, 0x1008, false);
+
+  // The same address untranslated and translated, back to back
+  Context plain;
+  for (unsigned trial = 0; trial < PLAIN_TRIALS; ++trial) {
+    uint64_t address = PAGE1G_VA + 0x40 * (1 + b.pick(32));
+    b.context = plain;
+    b.set(32, 0, 8);
+    b.unit_store(32, 8, address, false);
+    b.context = translated();
+    b.gap_next(0);
+    b.unit_load(32, 16, address, false);
+    b.context = plain;
+    b.gap_next(0);
+    b.unit_load(32, 17, address, false);
+  }
+
+  // A user page with SUM set and then clear, and a read-only page loaded and then stored
+  uint64_t extra = PAGE4K_VA + PAGE4K_COUNT * 0x1000ull;
+  b.context = translated();
+  b.context.sum = true;
+  b.set(64, 0, 4);
+  b.unit_load(64, 8, extra + 0x3000 + 0x80, false);
+  b.context.sum = false;
+  b.gap_next(0);
+  b.unit_load(64, 9, extra + 0x3000 + 0x80, false);
+  b.gap_next(0);
+  b.unit_load(64, 10, extra + 0x2000 + 0x80, false);
+  b.gap_next(0);
+  b.unit_store(64, 10, extra + 0x2000 + 0x80, false);
 }
 
 }  // namespace
