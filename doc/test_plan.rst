@@ -484,9 +484,11 @@ low while no accepted AW has data to take.
        and the model's results elsewhere
    * - ``fma_align``
      - binary32 and binary64 factors with random significands and the
-       addend's exponent stepping by one (or by 4 or 8) per element, so that
-       the addend lies from far above the product to far below it, across
-       the alignment limit, and both binary32 halves of a lane differ;
+       addend's exponent stepping by 1, 2, 4, 8 or 16 per element, so that
+       it lies from 120 above the product's exponent to 128 below it at
+       binary32 and from 320 above to 320 below at binary64, beyond the
+       alignment limit on both sides, and both binary32 halves of a lane
+       differ;
        products near and below the subnormal range and near overflow; every
        multiply-add form, ``vfmacc`` under all five rounding modes, a .vf
        form, ``vfadd`` and ``vfsub`` on the same operands, the widening
@@ -528,8 +530,7 @@ low while no accepted AW has data to take.
        stored untranslated, loaded translated and loaded untranslated again,
        back to back; then a user page loaded with SUM set and at once with
        SUM clear, and a read-only page loaded and at once stored. Half of
-       all cycles carry a query. ``page_cross_query_toggle`` adds a toggle on all
-       three request channels
+       all cycles carry a query
      - the model's registers and memory, a query hit for every line still
        due, and a page fault for the user page without SUM and for the
        store to the read-only page

@@ -556,10 +556,10 @@ void align_trial(Builder& b, const FpFormat& format, const AlignTrial& trial, un
 
 void test_fma_align(Builder& b) {
   unsigned round = 0;
-  const AlignTrial trials32[] = {{0, 16, 0},    {0, -16, 0},   {0, 55, 0},     {0, 64, 2},
+  const AlignTrial trials32[] = {{0, 16, 0},    {0, -16, 0},   {0, 55, 0},     {0, 64, 2},    {0, 120, 3},
                                  {-124, 16, 0}, {-140, 20, 0}, {100, -40, 2}, {-150, 30, 0}};
-  const AlignTrial trials64[] = {{0, 8, 0},       {0, 60, 3},     {0, 115, 0},      {0, -100, 0}, {0, 170, 3},
-                                 {-1060, 20, 0}, {-1075, 40, 1}, {900, -40, 3}};
+  const AlignTrial trials64[] = {{0, 8, 0},      {0, 60, 3},     {0, 115, 0},  {0, -100, 0}, {0, 170, 3},
+                                 {0, 320, 4},    {0, -200, 3},   {-1060, 20, 0}, {-1075, 40, 1}, {900, -40, 3}};
   for (const AlignTrial& trial : trials32) align_trial(b, kBinary32, trial, round);
   for (const AlignTrial& trial : trials64) align_trial(b, kBinary64, trial, round);
 }
