@@ -42,3 +42,39 @@ SYNTH_UNIT_CMD = set -o pipefail; rm -f $(4)/summary.rpt && \
     grep -qx "== $$section" $(4)/summary.rpt \
       || { echo "synth: missing section: $$section"; exit 1; }; \
   done
+
+# Unit layout: synthesis of one unit, then the layout flow with the router
+LAYPNR    ?= laypnr
+PNR_CORES ?= 1
+PNR_TOOLS  = $(GATESYN) $(LAYPNR)
+
+# Synthesize a unit for layout, with the stages for the equivalence check;
+# an SDC line that synthesis could not run fails the step:
+# $(call PNR_SYNTH_CMD,unit,folder,macro count)
+PNR_SYNTH_CMD = set -o pipefail; rm -rf $(2)/synth && mkdir -p $(2)/synth && \
+  PNR_UNIT=$(1) SYNTH_STAGES=$(abspath $(2))/synth/stages \
+  $(GATESYN) --run-record $(2)/synth/run.json tools/synth.tcl \
+    $(1) $(FILELIST) syn/pnr/kdy_unit.sdc $(2)/synth - $(3) > $(2)/synth/synth.log 2>&1 \
+    || { tail -20 $(2)/synth/synth.log; exit 1; }; \
+  grep -q '^safe| kdy_unit.sdc: $(1),' $(2)/synth/synth.log \
+    || { echo "pnr: $(1): synthesis did not read the whole SDC"; exit 1; }; \
+  ! grep -E '\[SDC-[0-9]+\]' $(2)/synth/synth.log \
+    || { echo "pnr: $(1): synthesis refused an SDC line"; exit 1; }
+
+# Run the layout flow on the router from the synthesized netlist; the flow's
+# own synthesis is skipped by marking its outputs as given:
+# $(call PNR_FLOW_CMD,unit,folder)
+PNR_FLOW_CMD = set -o pipefail; \
+  work=$(abspath $(2)); results=$$work/results/asap7/$(1)/base; \
+  rm -rf $$work/results $$work/logs $$work/reports $$work/objects $$work/runtime.txt && \
+  mkdir -p $$results && \
+  cp $$work/synth/$(1).v $$results/1_2_yosys.v && \
+  cp syn/pnr/kdy_unit.sdc $$results/1_2_yosys.sdc && \
+  start=$$(date +%s) && \
+  PNR_UNIT=$(1) $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$$work \
+    PNR_UNIT=$(1) PNR_NETLIST=$$work/synth/$(1).v \
+    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $$work/flow.log 2>&1 \
+    || { tail -30 $$work/flow.log; exit 1; }; \
+  echo "seconds $$(( $$(date +%s) - start ))" > $$work/runtime.txt

@@ -1,7 +1,7 @@
 # Keady-VPU synthesis
 
 # Check the arguments
-# A unit run gives its own area target and expects no macros.
+# A unit run gives its own area target, or - for none, and its macro count.
 if {[llength $argv] != 4 && [llength $argv] != 6} {
     puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR ?AREA_UM2 MACRO_COUNT?"
     exit 2
@@ -135,8 +135,13 @@ set effort [expr {[info exists env(SYNTH_EFFORT)] ? $env(SYNTH_EFFORT) : "medium
 read_sdc $sdc
 set clock_period [get_property [lindex [all_clocks] 0] period]
 
+# Write the inner stages for the equivalence check when asked
+set synth_options [list -effort $effort]
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+    lappend synth_options -stages $env(SYNTH_STAGES)
+}
 puts "synth: synthesizing at $effort effort"
-synthesize -effort $effort
+synthesize {*}$synth_options
 write_netlist $outdir/$top.v
 
 # Write the tool reports
@@ -195,8 +200,12 @@ lappend lines "Corner: ASAP7 RVT, SS NLDM; clock period [format %.0f $clock_peri
 lappend lines ""
 lappend lines "== Area"
 lappend lines [format "cell area          %12.1f um2" $total_area]
-lappend lines [format "target             %12.1f um2 (%s)" $area_target_um2 \
-    [expr {$total_area < $area_target_um2 ? "met" : "missed"}]]
+if {$area_target_um2 eq "-"} {
+    lappend lines [format "target             %12s" "none"]
+} else {
+    lappend lines [format "target             %12.1f um2 (%s)" $area_target_um2 \
+        [expr {$total_area < $area_target_um2 ? "met" : "missed"}]]
+}
 lappend lines [format "cells              %12d" $cell_count]
 lappend lines ""
 lappend lines "== Macros"
