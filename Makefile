@@ -20,7 +20,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage coverage-report
+.PHONY: all ci tools-check lint test elab synth synth-unit pnr formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage coverage-report
 
 all: lint test elab
 
@@ -207,6 +207,37 @@ synth-unit:
 	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_FILES) > $(UNIT_DIR)/files.f
 	$(call SYNTH_UNIT_CMD,$(UNIT),$(UNIT_DIR)/files.f,$(UNIT_SDC),$(UNIT_DIR),$(UNIT_AREA))
 	@echo "synth-unit: PASS"
+
+# Unit-by-unit layout at both corners (outside CI); syn/pnr/README.rst
+# lists the units, for example
+#   make pnr -j3
+#   make pnr PNR_UNIT=kdy_axi
+PNR_UNITS ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
+             kdy_mul kdy_div kdy_fpu_fma kdy_fpu_div
+PNR_UNIT  ?=
+PNR_RUN    = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
+PNR_DIR    = $(BUILD)/pnr
+
+# Macros that each unit must hold
+PNR_MACROS_kdy_axi := 2
+
+pnr:
+	@for tool in $(PNR_TOOLS) klayout; do \
+	  command -v $$tool >/dev/null || { echo "pnr: missing $$tool"; exit 1; }; \
+	done
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME has no asap7 platform"; exit 1; }
+	@set -o pipefail; rc=0; $(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(PNR_RUN)) || rc=1; \
+	  python3 syn/pnr/report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN)) | tee $(PNR_DIR)/summary.rpt || rc=1; \
+	  if [ $$rc -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi
+	@echo "pnr: PASS"
+
+pnr-unit-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: $* synthesis"
+	@$(call PNR_SYNTH_CMD,$*,$(PNR_DIR)/$*,$(or $(PNR_MACROS_$*),0))
+	@echo "pnr: $* layout"
+	@$(call PNR_FLOW_CMD,$*,$(PNR_DIR)/$*)
+	@echo "pnr: $* done in $$(cut -d' ' -f2 $(PNR_DIR)/$*/runtime.txt) s"
 
 # Deliberate one-line faults, each on a copy of the tree
 MUTANT_UNITS ?= adr,alu,axi,div,dsp,fpu,ldu,mul,prm,ram,seq,stu,vrf

@@ -1,0 +1,34 @@
+# Keady-VPU unit layout settings
+
+PNR_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Unit and its synthesized netlist, given by the Makefile
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_UNIT)
+export DESIGN_NICKNAME     = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_HOME)kdy_unit.sdc
+
+# Two corners, slow for setup and fast for hold
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Reorder-buffer register files of the AXI master
+# The platform ships no layout for these macros, so the merge leaves them
+# empty.
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# Time the reset once placement has buffered it, and report each corner
+export PRE_CTS_TCL           = $(PNR_HOME)reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)final_checks.tcl
