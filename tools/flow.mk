@@ -48,11 +48,19 @@ LAYPNR    ?= laypnr
 PNR_CORES ?= 1
 PNR_TOOLS  = $(GATESYN) $(LAYPNR)
 
-# Synthesize a unit for layout, with the stages for the equivalence check;
-# an SDC line that synthesis could not run fails the step:
-# $(call PNR_SYNTH_CMD,unit,folder,macro count)
+# A view of a laid-out sub-block beside the unit's folder:
+# $(call PNR_BLOCK_VIEW,unit folder,block,file suffix)
+PNR_BLOCK_VIEW = $(abspath $(1)/../$(2))/results/asap7/$(2)/base/$(2)$(3)
+
+# Synthesize a unit for layout, with the stages for the equivalence check
+# and its laid-out sub-blocks as black boxes; an SDC line that synthesis
+# could not run fails the step:
+# $(call PNR_SYNTH_CMD,unit,folder,macro count,sub-blocks)
 PNR_SYNTH_CMD = set -o pipefail; rm -rf $(2)/synth && mkdir -p $(2)/synth && \
   PNR_UNIT=$(1) SYNTH_STAGES=$(abspath $(2))/synth/stages \
+  SYNTH_BLOCKS="$(4)" \
+  SYNTH_BLOCK_LIBS="$(foreach block,$(4),$(call PNR_BLOCK_VIEW,$(2),$(block),_WC.lib))" \
+  SYNTH_BLOCK_LEFS="$(foreach block,$(4),$(call PNR_BLOCK_VIEW,$(2),$(block),.lef))" \
   $(GATESYN) --run-record $(2)/synth/run.json tools/synth.tcl \
     $(1) $(FILELIST) syn/pnr/kdy_unit.sdc $(2)/synth - $(3) > $(2)/synth/synth.log 2>&1 \
     || { tail -20 $(2)/synth/synth.log; exit 1; }; \
@@ -61,9 +69,18 @@ PNR_SYNTH_CMD = set -o pipefail; rm -rf $(2)/synth && mkdir -p $(2)/synth && \
   ! grep -E '\[SDC-[0-9]+\]' $(2)/synth/synth.log \
     || { echo "pnr: $(1): synthesis refused an SDC line"; exit 1; }
 
+# Synthesize a unit alone with the block's port budgets, for the split
+# points of the nets between units:
+# $(call PNR_BUDGET_SYNTH_CMD,unit,folder,macro count)
+PNR_BUDGET_SYNTH_CMD = set -o pipefail; \
+  $(GATESYN) --run-record $(2)/run.json tools/synth.tcl \
+    $(1) $(FILELIST) syn/$(TOP).sdc $(2) - $(3) > $(2)/synth.log 2>&1 \
+    || { tail -20 $(2)/synth.log; exit 1; }
+
 # Run the layout flow on the router from the synthesized netlist; the flow's
-# own synthesis is skipped by marking its outputs as given:
-# $(call PNR_FLOW_CMD,unit,folder)
+# own synthesis is skipped by marking its outputs as given, and a sub-block
+# also gets its abstract views:
+# $(call PNR_FLOW_CMD,unit,folder,sub-blocks,abstract wanted)
 PNR_FLOW_CMD = set -o pipefail; \
   work=$(abspath $(2)); results=$$work/results/asap7/$(1)/base; \
   rm -rf $$work/results $$work/logs $$work/reports $$work/objects $$work/runtime.txt && \
@@ -74,7 +91,9 @@ PNR_FLOW_CMD = set -o pipefail; \
   PNR_UNIT=$(1) $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$$work \
     PNR_UNIT=$(1) PNR_NETLIST=$$work/synth/$(1).v \
+    PNR_BLOCKS="$(3)" PNR_BLOCK_ROOT=$(abspath $(2)/..) \
     OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
-    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $$work/flow.log 2>&1 \
+    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
+    finish $(if $(4),generate_abstract) > $$work/flow.log 2>&1 \
     || { tail -30 $$work/flow.log; exit 1; }; \
   echo "seconds $$(( $$(date +%s) - start ))" > $$work/runtime.txt

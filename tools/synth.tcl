@@ -27,6 +27,16 @@ if {$area_arg ne ""} {
 set reset_port rst_ni
 set defines {KDY_ASAP7}
 
+# Laid-out sub-blocks stay black boxes, timed by their abstract views
+set block_modules {}
+set block_libs {}
+set block_lefs {}
+foreach {name var} {SYNTH_BLOCKS block_modules SYNTH_BLOCK_LIBS block_libs SYNTH_BLOCK_LEFS block_lefs} {
+    if {[info exists env($name)]} {
+        set $var $env($name)
+    }
+}
+
 # Expand nested file lists
 proc expand_filelist {list_file sources_var includes_var} {
     upvar 1 $sources_var sources $includes_var includes
@@ -93,6 +103,7 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
 foreach macro $macros {
     lappend libs $lib_dir/$macro.lib
 }
+lappend libs {*}$block_libs
 foreach lib $libs {
     if {![file exists $lib]} {
         puts stderr "synth: missing library $lib"
@@ -111,6 +122,9 @@ read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro $macros {
     read_lef $platform/lef/$macro.lef
 }
+foreach lef $block_lefs {
+    read_lef $lef
+}
 
 # Read the design with the macro mapping of the RAM wrapper
 set sources {}
@@ -122,6 +136,9 @@ foreach define $defines {
 }
 foreach dir $includes {
     lappend read_options -include $dir
+}
+foreach module $block_modules {
+    lappend read_options -blackbox $module
 }
 read_rtl {*}$read_options $sources
 puts "synth: [llength $sources] source files"
