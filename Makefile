@@ -20,7 +20,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci tools-check lint test elab synth synth-unit pnr formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage coverage-report
+.PHONY: all ci tools-check lint test elab synth synth-unit pnr pnr-budget formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage coverage-report
 
 all: lint test elab
 
@@ -213,13 +213,40 @@ synth-unit:
 #   make pnr -j3
 #   make pnr PNR_UNIT=kdy_axi
 PNR_UNITS ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
-             kdy_mul kdy_div kdy_fpu_fma kdy_fpu_div
+             kdy_mul kdy_div kdy_alu kdy_fpu_fma kdy_fpu_div kdy_fpu
 PNR_UNIT  ?=
 PNR_RUN    = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
 PNR_DIR    = $(BUILD)/pnr
 
+# Split points of the nets between units, written into syn/pnr/kdy_unit.sdc
+# from the port timing of each unit synthesized alone
+PNR_BUDGET_UNITS := kdy_dsp kdy_seq kdy_vrf kdy_alu kdy_fpu kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi
+PNR_BUDGET_DIR    = $(BUILD)/pnr-budget
+
+pnr-budget: $(addprefix pnr-budget-,$(PNR_BUDGET_UNITS))
+	python3 syn/pnr/budget.py $(PNR_BUDGET_DIR)
+	@echo "pnr-budget: PASS"
+
+pnr-budget-%:
+	@mkdir -p $(PNR_BUDGET_DIR)/$*
+	@echo "pnr-budget: $* synthesis"
+	@$(call PNR_BUDGET_SYNTH_CMD,$*,$(PNR_BUDGET_DIR)/$*,$(or $(PNR_MACROS_$*),0))
+	@echo "pnr-budget: $* port timing"
+	@PORT_UNIT=$* PORT_NETLIST=$(abspath $(PNR_BUDGET_DIR))/$*/$*.v \
+	  PORT_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM PORT_OUT=$(PNR_BUDGET_DIR)/$*.txt \
+	  sta -no_init -exit syn/pnr/port_timing.tcl > $(PNR_BUDGET_DIR)/$*.log 2>&1 \
+	  && grep -q '^port timing: $* written' $(PNR_BUDGET_DIR)/$*.log \
+	  || { tail -20 $(PNR_BUDGET_DIR)/$*.log; exit 1; }
+
 # Macros that each unit must hold
 PNR_MACROS_kdy_axi := 2
+
+# Units past 40,000 cells hold their largest modules as laid-out sub-blocks
+PNR_BLOCKS_kdy_alu := kdy_mul kdy_div
+PNR_BLOCKS_kdy_fpu := kdy_fpu_fma kdy_fpu_div
+PNR_SUB_BLOCKS     := $(sort $(PNR_BLOCKS_kdy_alu) $(PNR_BLOCKS_kdy_fpu))
+pnr-unit-kdy_alu: $(addprefix pnr-unit-,$(PNR_BLOCKS_kdy_alu))
+pnr-unit-kdy_fpu: $(addprefix pnr-unit-,$(PNR_BLOCKS_kdy_fpu))
 
 pnr:
 	@for tool in $(PNR_TOOLS) klayout; do \
@@ -234,9 +261,9 @@ pnr:
 pnr-unit-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr: $* synthesis"
-	@$(call PNR_SYNTH_CMD,$*,$(PNR_DIR)/$*,$(or $(PNR_MACROS_$*),0))
+	@$(call PNR_SYNTH_CMD,$*,$(PNR_DIR)/$*,$(or $(PNR_MACROS_$*),0),$(PNR_BLOCKS_$*))
 	@echo "pnr: $* layout"
-	@$(call PNR_FLOW_CMD,$*,$(PNR_DIR)/$*)
+	@$(call PNR_FLOW_CMD,$*,$(PNR_DIR)/$*,$(PNR_BLOCKS_$*),$(filter $*,$(PNR_SUB_BLOCKS)))
 	@echo "pnr: $* done in $$(cut -d' ' -f2 $(PNR_DIR)/$*/runtime.txt) s"
 
 # Deliberate one-line faults, each on a copy of the tree

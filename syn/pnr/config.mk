@@ -23,6 +23,16 @@ export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# Laid-out sub-blocks of a unit, placed as macros from their abstract views
+ifneq ($(strip $(PNR_BLOCKS)),)
+PNR_BLOCK_RESULTS = $(PNR_BLOCK_ROOT)/$(1)/results/asap7/$(1)/base
+export ADDITIONAL_LEFS += $(foreach block,$(PNR_BLOCKS),$(call PNR_BLOCK_RESULTS,$(block))/$(block).lef)
+export ADDITIONAL_GDS  += $(foreach block,$(PNR_BLOCKS),$(call PNR_BLOCK_RESULTS,$(block))/6_final.gds)
+export WC_LIB_FILES    += $(foreach block,$(PNR_BLOCKS),$(call PNR_BLOCK_RESULTS,$(block))/$(block)_WC.lib)
+export BC_LIB_FILES    += $(foreach block,$(PNR_BLOCKS),$(call PNR_BLOCK_RESULTS,$(block))/$(block)_BC.lib)
+export PDN_TCL          = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION  ?= 45
 export CORE_ASPECT_RATIO  = 1
