@@ -241,6 +241,10 @@ pnr-budget-%:
 # Macros that each unit must hold
 PNR_MACROS_kdy_axi := 2
 
+# Sub-block instances that a unit holds as macros in its layout
+PNR_LAYOUT_MACROS_kdy_alu := 2
+PNR_LAYOUT_MACROS_kdy_fpu := 3
+
 # Units past 40,000 cells hold their largest modules as laid-out sub-blocks
 PNR_BLOCKS_kdy_alu := kdy_mul kdy_div
 PNR_BLOCKS_kdy_fpu := kdy_fpu_fma kdy_fpu_div
@@ -261,7 +265,7 @@ pnr:
 pnr-unit-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr: $* synthesis"
-	@$(call PNR_SYNTH_CMD,$*,$(PNR_DIR)/$*,$(or $(PNR_MACROS_$*),0),$(PNR_BLOCKS_$*))
+	@$(call PNR_SYNTH_CMD,$*,$(PNR_DIR)/$*,$(or $(PNR_LAYOUT_MACROS_$*),$(PNR_MACROS_$*),0),$(PNR_BLOCKS_$*))
 	@echo "pnr: $* layout"
 	@$(call PNR_FLOW_CMD,$*,$(PNR_DIR)/$*,$(PNR_BLOCKS_$*),$(filter $*,$(PNR_SUB_BLOCKS)))
 	@echo "pnr: $* done in $$(cut -d' ' -f2 $(PNR_DIR)/$*/runtime.txt) s"

@@ -39,6 +39,11 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# Repair hold to 20 ps before routing
+# Extraction after detailed routing moves short paths by a few picoseconds,
+# so a hold repair to exactly 0 ps leaves misses of 1 to 2 ps.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Time the reset once placement has buffered it, and report each corner
 export PRE_CTS_TCL           = $(PNR_HOME)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)final_checks.tcl
