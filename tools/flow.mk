@@ -91,7 +91,7 @@ PNR_FLOW_CMD = set -o pipefail; \
   PNR_UNIT=$(1) $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$$work \
     PNR_UNIT=$(1) PNR_NETLIST=$$work/synth/$(1).v \
-    PNR_BLOCKS="$(3)" PNR_BLOCK_ROOT=$(abspath $(2)/..) \
+    PNR_BLOCKS="$(3)" PNR_BLOCK_ROOT=$(abspath $(2)/..) PNR_SUB_BLOCK=$(if $(4),1,0) \
     OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
     -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
     finish $(if $(4),generate_abstract) > $$work/flow.log 2>&1 \
