@@ -23,6 +23,14 @@ export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# A sub-block keeps to M5 for its power grid and its wires
+# The unit above it runs its own M5 and M6 grid over the sub-block and
+# connects to the sub-block's M5 stripes, so M6 and M7 must stay free.
+ifeq ($(PNR_SUB_BLOCK),1)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
 # Laid-out sub-blocks of a unit, placed as macros from their abstract views
 ifneq ($(strip $(PNR_BLOCKS)),)
 PNR_BLOCK_RESULTS = $(PNR_BLOCK_ROOT)/$(1)/results/asap7/$(1)/base
