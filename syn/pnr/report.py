@@ -58,6 +58,20 @@ def read_checks(path):
     return slacks, unrouted
 
 
+def count_cells(path):
+    # Count instances of the routed netlist, which leaves out fill, tap and
+    # decap cells
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    count = 0
+    for line in path.read_text().splitlines():
+        if re.match(r" [A-Za-z_]\w* \S+ \(", line):
+            count += 1
+    if count == 0:
+        raise ReportError(f"{path} has no instances")
+    return count
+
+
 def read_runtime(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -87,17 +101,13 @@ def unit_figures(folder):
     reports = folder / "reports" / "asap7" / unit / "base"
     final = read_json(
         logs / "6_report.json",
-        (
-            "finish__design__instance__count__stdcell",
-            "finish__design__instance__area",
-            "finish__design__instance__utilization",
-        ),
+        ("finish__design__instance__area", "finish__design__instance__utilization"),
     )
     route = read_json(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
     slacks, unrouted = read_checks(reports / "6_unit_checks.rpt")
     return {
         "unit": unit,
-        "cells": int(final["finish__design__instance__count__stdcell"]),
+        "cells": count_cells(folder / "results" / "asap7" / unit / "base" / "6_final.v"),
         "area": final["finish__design__instance__area"],
         "utilization": 100.0 * final["finish__design__instance__utilization"],
         "unrouted": unrouted,
