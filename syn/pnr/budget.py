@@ -158,7 +158,7 @@ def main():
         print(f"budget: FAIL: {error}", file=sys.stderr)
         return 1
 
-    lines = [TABLE_START, "# Unit, port, sender's share, then the logic before and after the split", "set crossing_split {"]
+    lines = [TABLE_START, "# Unit, port and sender's share", "set crossing_split {"]
     for name in sorted(groups):
         split = min(max((earliest[name] + latest[name]) / 2.0, 0.05 * PERIOD), 0.95 * PERIOD)
         share = round(split / PERIOD, 2)

@@ -36,7 +36,7 @@ set block_output_share 0.40
 # through a unit from port to port and the 30% and 40% budgets of the block
 # ports, and the net is split in the middle of the slack between them.
 # Split points, written by syn/pnr/budget.py
-# Unit, port, sender's share, then the logic before and after the split
+# Unit, port and sender's share
 set crossing_split {
   kdy_adr  adr_req_be_o             0.27
   kdy_ldu  adr_req_be_i             0.27
