@@ -20,7 +20,7 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci tools-check lint test elab synth synth-unit formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage coverage-report
+.PHONY: all ci tools-check lint test elab synth synth-unit pnr pnr-budget formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim coverage coverage-report
 
 all: lint test elab
 
@@ -207,6 +207,68 @@ synth-unit:
 	@printf '+incdir+rtl/include\n-f %s\n' $(UNIT_FILES) > $(UNIT_DIR)/files.f
 	$(call SYNTH_UNIT_CMD,$(UNIT),$(UNIT_DIR)/files.f,$(UNIT_SDC),$(UNIT_DIR),$(UNIT_AREA))
 	@echo "synth-unit: PASS"
+
+# Unit-by-unit layout at both corners (outside CI); syn/pnr/README.rst
+# lists the units, for example
+#   make pnr -j3
+#   make pnr PNR_UNIT=kdy_axi
+PNR_UNITS ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
+             kdy_mul kdy_div kdy_alu kdy_fpu_fma kdy_fpu_div kdy_fpu
+PNR_UNIT  ?=
+PNR_RUN    = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
+PNR_DIR    = $(BUILD)/pnr
+
+# Split points of the nets between units, written into syn/pnr/kdy_unit.sdc
+# from the port timing of each unit synthesized alone
+PNR_BUDGET_UNITS := kdy_dsp kdy_seq kdy_vrf kdy_alu kdy_fpu kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi
+PNR_BUDGET_DIR    = $(BUILD)/pnr-budget
+
+pnr-budget: $(addprefix pnr-budget-,$(PNR_BUDGET_UNITS))
+	python3 syn/pnr/budget.py $(PNR_BUDGET_DIR)
+	@echo "pnr-budget: PASS"
+
+pnr-budget-%:
+	@mkdir -p $(PNR_BUDGET_DIR)/$*
+	@echo "pnr-budget: $* synthesis"
+	@$(call PNR_BUDGET_SYNTH_CMD,$*,$(PNR_BUDGET_DIR)/$*,$(or $(PNR_MACROS_$*),0))
+	@echo "pnr-budget: $* port timing"
+	@PORT_UNIT=$* PORT_NETLIST=$(abspath $(PNR_BUDGET_DIR))/$*/$*.v \
+	  PORT_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM PORT_OUT=$(PNR_BUDGET_DIR)/$*.txt \
+	  sta -no_init -exit syn/pnr/port_timing.tcl > $(PNR_BUDGET_DIR)/$*.log 2>&1 \
+	  && grep -q '^port timing: $* written' $(PNR_BUDGET_DIR)/$*.log \
+	  || { tail -20 $(PNR_BUDGET_DIR)/$*.log; exit 1; }
+
+# Macros that each unit must hold
+PNR_MACROS_kdy_axi := 2
+
+# Sub-block instances that a unit holds as macros in its layout
+PNR_LAYOUT_MACROS_kdy_alu := 2
+PNR_LAYOUT_MACROS_kdy_fpu := 3
+
+# Units past 40,000 cells hold their largest modules as laid-out sub-blocks
+PNR_BLOCKS_kdy_alu := kdy_mul kdy_div
+PNR_BLOCKS_kdy_fpu := kdy_fpu_fma kdy_fpu_div
+PNR_SUB_BLOCKS     := $(sort $(PNR_BLOCKS_kdy_alu) $(PNR_BLOCKS_kdy_fpu))
+pnr-unit-kdy_alu: $(addprefix pnr-unit-,$(PNR_BLOCKS_kdy_alu))
+pnr-unit-kdy_fpu: $(addprefix pnr-unit-,$(PNR_BLOCKS_kdy_fpu))
+
+pnr:
+	@for tool in $(PNR_TOOLS) klayout; do \
+	  command -v $$tool >/dev/null || { echo "pnr: missing $$tool"; exit 1; }; \
+	done
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME has no asap7 platform"; exit 1; }
+	@set -o pipefail; rc=0; $(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(PNR_RUN)) || rc=1; \
+	  python3 syn/pnr/report.py $(addprefix $(PNR_DIR)/,$(PNR_RUN)) | tee $(PNR_DIR)/summary.rpt || rc=1; \
+	  if [ $$rc -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi
+	@echo "pnr: PASS"
+
+pnr-unit-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr: $* synthesis"
+	@$(call PNR_SYNTH_CMD,$*,$(PNR_DIR)/$*,$(or $(PNR_LAYOUT_MACROS_$*),$(PNR_MACROS_$*),0),$(PNR_BLOCKS_$*))
+	@echo "pnr: $* layout"
+	@$(call PNR_FLOW_CMD,$*,$(PNR_DIR)/$*,$(PNR_BLOCKS_$*),$(filter $*,$(PNR_SUB_BLOCKS)))
+	@echo "pnr: $* done in $$(cut -d' ' -f2 $(PNR_DIR)/$*/runtime.txt) s"
 
 # Deliberate one-line faults, each on a copy of the tree
 MUTANT_UNITS ?= adr,alu,axi,div,dsp,fpu,ldu,mul,prm,ram,seq,stu,vrf

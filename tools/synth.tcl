@@ -1,7 +1,7 @@
 # Keady-VPU synthesis
 
 # Check the arguments
-# A unit run gives its own area target and expects no macros.
+# A unit run gives its own area target, or - for none, and its macro count.
 if {[llength $argv] != 4 && [llength $argv] != 6} {
     puts stderr "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR ?AREA_UM2 MACRO_COUNT?"
     exit 2
@@ -26,6 +26,16 @@ if {$area_arg ne ""} {
 }
 set reset_port rst_ni
 set defines {KDY_ASAP7}
+
+# Laid-out sub-blocks stay black boxes, timed by their abstract views
+set block_modules {}
+set block_libs {}
+set block_lefs {}
+foreach {name var} {SYNTH_BLOCKS block_modules SYNTH_BLOCK_LIBS block_libs SYNTH_BLOCK_LEFS block_lefs} {
+    if {[info exists env($name)]} {
+        set $var $env($name)
+    }
+}
 
 # Expand nested file lists
 proc expand_filelist {list_file sources_var includes_var} {
@@ -93,6 +103,7 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
 foreach macro $macros {
     lappend libs $lib_dir/$macro.lib
 }
+lappend libs {*}$block_libs
 foreach lib $libs {
     if {![file exists $lib]} {
         puts stderr "synth: missing library $lib"
@@ -111,6 +122,9 @@ read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach macro $macros {
     read_lef $platform/lef/$macro.lef
 }
+foreach lef $block_lefs {
+    read_lef $lef
+}
 
 # Read the design with the macro mapping of the RAM wrapper
 set sources {}
@@ -122,6 +136,9 @@ foreach define $defines {
 }
 foreach dir $includes {
     lappend read_options -include $dir
+}
+foreach module $block_modules {
+    lappend read_options -blackbox $module
 }
 read_rtl {*}$read_options $sources
 puts "synth: [llength $sources] source files"
@@ -135,8 +152,13 @@ set effort [expr {[info exists env(SYNTH_EFFORT)] ? $env(SYNTH_EFFORT) : "medium
 read_sdc $sdc
 set clock_period [get_property [lindex [all_clocks] 0] period]
 
+# Write the inner stages for the equivalence check when asked
+set synth_options [list -effort $effort]
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+    lappend synth_options -stages $env(SYNTH_STAGES)
+}
 puts "synth: synthesizing at $effort effort"
-synthesize -effort $effort
+synthesize {*}$synth_options
 write_netlist $outdir/$top.v
 
 # Write the tool reports
@@ -195,8 +217,12 @@ lappend lines "Corner: ASAP7 RVT, SS NLDM; clock period [format %.0f $clock_peri
 lappend lines ""
 lappend lines "== Area"
 lappend lines [format "cell area          %12.1f um2" $total_area]
-lappend lines [format "target             %12.1f um2 (%s)" $area_target_um2 \
-    [expr {$total_area < $area_target_um2 ? "met" : "missed"}]]
+if {$area_target_um2 eq "-"} {
+    lappend lines [format "target             %12s" "none"]
+} else {
+    lappend lines [format "target             %12.1f um2 (%s)" $area_target_um2 \
+        [expr {$total_area < $area_target_um2 ? "met" : "missed"}]]
+}
 lappend lines [format "cells              %12d" $cell_count]
 lappend lines ""
 lappend lines "== Macros"
