@@ -42,3 +42,20 @@ SYNTH_UNIT_CMD = set -o pipefail; rm -f $(4)/summary.rpt && \
     grep -qx "== $$section" $(4)/summary.rpt \
       || { echo "synth: missing section: $$section"; exit 1; }; \
   done
+
+# Equivalence of one unit netlist with its RTL, macros at their pins:
+# $(call EQCHECK_UNIT_CMD,unit,netlist,stage folder,work folder)
+EQCHECK         ?= eqcheck
+EQCHECK_BUDGET  ?= 1800
+EQCHECK_THREADS ?= 2
+EQCHECK_UNIT_CMD = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) \
+  EQCHECK_BUDGET=$(EQCHECK_BUDGET) EQCHECK_THREADS=$(EQCHECK_THREADS) \
+  tools/eqcheck_unit.sh $(1) $(2) $(3) $(FILELIST) $(4)
+
+# Top-level harness on the synthesized netlist, with the kit's cell models
+GATE_TEST_CMD = VERILATOR="$(POPPY) verilate" JOBS=$(JOBS) \
+  dv/gate/run_gate_test.sh $(BUILD)/gate/test $(SYNTH_DIR)/$(TOP).v $(GATE_TESTS)
+
+# Reset of the synthesized netlist from X, in four states and without timing
+GATE_RESET_CMD = GATE_SIM="$(POPPY) sim -nospecify" \
+  dv/gate/run_gate_reset.sh $(BUILD)/gate/reset $(SYNTH_DIR)/$(TOP).v
