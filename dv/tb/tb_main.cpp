@@ -6,7 +6,9 @@
 #include <string>
 
 #include "Vkdy_vpu.h"
+#ifndef KDY_TB_GATE
 #include "Vkdy_vpu__Dpi.h"
+#endif
 #include "svdpi.h"
 #include "tb_cover.h"
 #include "tb_env.h"
@@ -467,9 +469,11 @@ void Bench::accept_dispatch() {
     if (outcome.rsp.kind == kdy::RSP_TRAP && outcome.rsp.cause == 2) pending.reason = model_->illegal_reason();
     responses_.push_back(pending);
     if (memory) ++memory_pending_;
+#ifndef KDY_TB_GATE
     for (const kdy::EgWrite& write : outcome.writes)
       eg_queues_[write.eg & 63].push_back(
           {write, step.dispatch.insn, pc_, in_prologue_, mask_result, required[write.eg & 63]});
+#endif
     unsigned field_bytes = element_bytes(step.dispatch.insn, model_->vtype());
     if (memory && is_element_access(step.dispatch.insn))
       expect_.keep_order(serial_, field_bytes, shaped_ || !descending_stride(step.dispatch.insn, step.dispatch.rs2));
@@ -677,10 +681,12 @@ void Bench::sample() {
   last_rsp_ = rsp;
 
   // Collect the register-file writes of this edge
+#ifndef KDY_TB_GATE
   if (vrf_scope_) {
     svSetScope(vrf_scope_);
     kdy_tb_vrf_sample();
   }
+#endif
 
   axi_.sample();
   walker_.sample();
@@ -716,6 +722,11 @@ void Bench::sample() {
     // required only once no register write is still expected
     bool writes_due = false;
     for (const auto& queue : eg_queues_) writes_due = writes_due || !queue.empty();
+#ifdef KDY_TB_GATE
+    // A netlist shows no register-file write, so a load may still be writing
+    // back until idle_o rises
+    writes_due = writes_due || !top_.idle_o;
+#endif
     query_.must_miss = quiet_before && quiet() && !writes_due && !memory_accepted_now_ && !top_.dsp_valid_i;
     if (query_.must_hit) ++busy_queries_;
     if (query_.must_miss) ++quiet_queries_;
@@ -735,6 +746,9 @@ int Bench::run() {
   std::printf("[tb] test %s seed %llu memory %s: %zu steps, %zu in the prologue\n", options_.test.c_str(),
               static_cast<unsigned long long>(options_.seed), options_.fixed ? "fixed" : "random",
               program_.steps.size(), program_.prologue.size());
+#ifdef KDY_TB_GATE
+  std::printf("[tb] netlist run: register-file writes are not seen, only responses, bus traffic and memory\n");
+#endif
   // Give the asynchronous reset a falling edge to act on
   top_.clk_i = 1;
   drive_idle();
@@ -800,7 +814,9 @@ int Bench::run() {
   if (restarts_ < static_cast<size_t>(program_.min_restarts))
     fail("only %zu faults were restarted from vstart", restarts_);
   if (walker_.walks() < static_cast<size_t>(program_.min_walks)) fail("only %zu walks were made", walker_.walks());
+#ifndef KDY_TB_GATE
   if (!vrf_scope_) fail("the register-file monitor is not bound");
+#endif
   if (program_.measure) measure();
   if (shaped_) shape_.finish();
   if (!golden_finish(slave_memory_)) fail("the golden results were not written");
