@@ -229,5 +229,38 @@ formal:
 model:
 	model/run.sh $(BUILD)/model-check
 
+.PHONY: eqcheck gate-test gate-reset
+
+# Equivalence of every unit netlist that the layout run leaves with its RTL
+# (outside CI); EQCHECK_NETLIST=synth takes the synthesized netlists instead
+EQCHECK_UNITS   ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
+                   kdy_mul kdy_div kdy_fpu_fma kdy_fpu_div
+EQCHECK_NETLIST ?= routed
+PNR_DIR         ?= $(BUILD)/pnr
+EQCHECK_ROUTED   = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+EQCHECK_SYNTH    = $(PNR_DIR)/$(1)/synth/$(1).v
+EQCHECK_STAGES   = $(PNR_DIR)/$(1)/synth/stages
+
+eqcheck:
+	@failed=""; for unit in $(EQCHECK_UNITS); do \
+	  if [ "$(EQCHECK_NETLIST)" = synth ]; then netlist=$(call EQCHECK_SYNTH,$$unit); \
+	  else netlist=$(call EQCHECK_ROUTED,$$unit); fi; \
+	  $(call EQCHECK_UNIT_CMD,$$unit,$$netlist,$(call EQCHECK_STAGES,$$unit),$(BUILD)/eqcheck/$$unit) \
+	    || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "eqcheck: FAIL$$failed"; exit 1; fi
+	@echo "eqcheck: PASS $(words $(EQCHECK_UNITS)) units ($(EQCHECK_NETLIST) netlists)"
+
+# Chosen top-level tests and the reset from X on the synthesized netlist of
+# make synth (outside CI)
+GATE_TESTS ?= abc_loop fault_restart reset_traffic random_errors random_xlate_1
+
+gate-test:
+	@$(GATE_TEST_CMD)
+	@echo "gate-test: PASS $(words $(GATE_TESTS)) tests"
+
+gate-reset:
+	@$(GATE_RESET_CMD)
+
 clean:
 	rm -rf $(BUILD)
