@@ -158,17 +158,24 @@ module kdy_seq_rspq (
         end
       end
 
+      // Record the kind, reset so that the kind output is known from reset
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          kind_q[i] <= KDY_RSP_DONE;
+        end else if (push_hit) begin
+          kind_q[i] <= push_kind_i;
+        end else if (xlt_hit) begin
+          kind_q[i] <= xlt_trap_i ? KDY_RSP_TRAP : KDY_RSP_DONE;
+        end
+      end
+
       // Record the outcome
       always @(posedge clk_i) begin
         if (push_hit) begin
-          kind_q[i]  <= push_kind_i;
           vxsat_q[i]  <= 1'b0;
           fflags_q[i] <= {FLAGS_W{1'b0}};
           data_q[i]   <= push_data_i;
         end else begin
-          if (xlt_hit) begin
-            kind_q[i] <= xlt_trap_i ? KDY_RSP_TRAP : KDY_RSP_DONE;
-          end
           if (alu_hit) begin
             vxsat_q[i] <= late_alu_vxsat_i;
           end
