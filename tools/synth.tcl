@@ -135,6 +135,11 @@ set effort [expr {[info exists env(SYNTH_EFFORT)] ? $env(SYNTH_EFFORT) : "medium
 read_sdc $sdc
 set clock_period [get_property [lindex [all_clocks] 0] period]
 
+# Aim short of the period
+# The netlist is timed as written, without the buffers that layout puts on
+# wide nets, so synthesis aims at 92% of the period to leave that margin.
+set_layout_estimate -figures {aim 0.92}
+
 puts "synth: synthesizing at $effort effort"
 synthesize -effort $effort
 write_netlist $outdir/$top.v
