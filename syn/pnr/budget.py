@@ -10,6 +10,11 @@ PERIOD = 2500.0
 BLOCK_INPUT_ARRIVAL = 0.30 * PERIOD
 BLOCK_OUTPUT_REQUIRED = 0.60 * PERIOD
 GLUE_DELAY = 60.0
+# Layout adds port buffers and the wire across the unit to every path that
+# ends or starts at a port, about 70 ps on the first layouts of a path from
+# an input to an output, which a netlist timed without wires does not show.
+LAYOUT_ALLOWANCE = 75.0
+SHARE_STEP = 0.002
 TABLE_START = "# Split points, written by syn/pnr/budget.py"
 TABLE_END = "# End of split points"
 
@@ -78,12 +83,12 @@ def read_port_timing(path):
         try:
             if fields[0] == "reg_out" and len(fields) == 3:
                 bus = bus_of(fields[1])
-                reg_out[bus] = max(reg_out.get(bus, 0.0), float(fields[2]))
+                reg_out[bus] = max(reg_out.get(bus, 0.0), float(fields[2]) + LAYOUT_ALLOWANCE)
             elif fields[0] == "in_reg" and len(fields) == 3:
-                in_reg[fields[1]] = float(fields[2])
+                in_reg[fields[1]] = float(fields[2]) + LAYOUT_ALLOWANCE
             elif fields[0] == "in_out" and len(fields) == 4:
                 key = (fields[1], bus_of(fields[2]))
-                in_out[key] = max(in_out.get(key, 0.0), float(fields[3]))
+                in_out[key] = max(in_out.get(key, 0.0), float(fields[3]) + LAYOUT_ALLOWANCE)
             else:
                 raise ValueError
         except (IndexError, ValueError) as error:
@@ -97,16 +102,28 @@ def solve(groups, timing, block_ports):
         for unit, port in group["senders"] | group["receivers"]:
             group_of[(unit, port)] = name
 
-    def source_arrival(unit, bus, earliest):
-        if bus in block_ports:
-            return BLOCK_INPUT_ARRIVAL
-        return earliest[group_of[(unit, bus)]]
+    def window(name, arrival_of, required_of, earliest, latest):
+        group = groups[name]
+        arrival = earliest
+        for unit, port in group["senders"]:
+            reg_out, _, in_out = timing[unit]
+            arrival = max(arrival, reg_out.get(port, 0.0))
+            for (in_bus, out_bus), delay in in_out.items():
+                if out_bus == port and in_bus not in ("clk_i", "rst_ni"):
+                    source = BLOCK_INPUT_ARRIVAL if in_bus in block_ports else arrival_of[group_of[(unit, in_bus)]]
+                    arrival = max(arrival, source + delay)
+        required = latest
+        for unit, port in group["receivers"]:
+            _, in_reg, in_out = timing[unit]
+            if port in in_reg:
+                required = min(required, PERIOD - in_reg[port])
+            for (in_bus, out_bus), delay in in_out.items():
+                if in_bus == port:
+                    sink = BLOCK_OUTPUT_REQUIRED if out_bus in block_ports else required_of[group_of[(unit, out_bus)]]
+                    required = min(required, sink - delay)
+        return arrival, required
 
-    def sink_required(unit, bus, latest):
-        if bus in block_ports:
-            return BLOCK_OUTPUT_REQUIRED
-        return latest[group_of[(unit, bus)]]
-
+    # Propagate the earliest and latest times along paths through units
     earliest = {name: 0.0 for name in groups}
     latest = {
         name: BLOCK_OUTPUT_REQUIRED - GLUE_DELAY if group["block_output"] else PERIOD
@@ -114,28 +131,39 @@ def solve(groups, timing, block_ports):
     }
     for _ in range(len(groups) + 1):
         changed = False
-        for name, group in groups.items():
-            arrival = earliest[name]
-            for unit, port in group["senders"]:
-                reg_out, _, in_out = timing[unit]
-                arrival = max(arrival, reg_out.get(port, 0.0))
-                for (in_bus, out_bus), delay in in_out.items():
-                    if out_bus == port and in_bus not in ("clk_i", "rst_ni"):
-                        arrival = max(arrival, source_arrival(unit, in_bus, earliest) + delay)
-            required = latest[name]
-            for unit, port in group["receivers"]:
-                _, in_reg, in_out = timing[unit]
-                if port in in_reg:
-                    required = min(required, PERIOD - in_reg[port])
-                for (in_bus, out_bus), delay in in_out.items():
-                    if in_bus == port:
-                        required = min(required, sink_required(unit, out_bus, latest) - delay)
+        for name in groups:
+            arrival, required = window(name, earliest, latest, earliest[name], latest[name])
             if arrival > earliest[name] + 0.5 or required < latest[name] - 0.5:
                 earliest[name], latest[name] = arrival, required
                 changed = True
         if not changed:
             break
-    return earliest, latest
+    else:
+        raise BudgetError("path times did not settle")
+
+    # Split every net in the middle of its slack or of its overrun
+    split = {
+        name: min(max((earliest[name] + latest[name]) / 2.0, 0.05 * PERIOD), 0.95 * PERIOD)
+        for name in groups
+    }
+
+    # Recentre each net that has slack between the splits of its neighbours.
+    # A net at the end of a chain of units that overruns the period is
+    # otherwise held to the far end's required time, although the unit next
+    # to it has slack. A net without slack keeps its split, so the overrun
+    # stays at the ends of the chain.
+    for _ in range(100):
+        moved = 0.0
+        for name in sorted(groups):
+            base_latest = BLOCK_OUTPUT_REQUIRED - GLUE_DELAY if groups[name]["block_output"] else PERIOD
+            arrival, required = window(name, split, split, 0.0, base_latest)
+            if arrival <= required:
+                centre = min(max((arrival + required) / 2.0, 0.05 * PERIOD), 0.95 * PERIOD)
+                moved = max(moved, abs(centre - split[name]))
+                split[name] = centre
+        if moved < 0.5:
+            break
+    return earliest, latest, split
 
 
 def main():
@@ -153,20 +181,19 @@ def main():
         for unit in units:
             print(f"budget: reading {unit}", file=sys.stderr)
             timing[unit] = read_port_timing(args.timing / f"{unit}.txt")
-        earliest, latest = solve(groups, timing, block_ports)
+        earliest, latest, split_time = solve(groups, timing, block_ports)
     except BudgetError as error:
         print(f"budget: FAIL: {error}", file=sys.stderr)
         return 1
 
     lines = [TABLE_START, "# Unit, port and sender's share", "set crossing_split {"]
     for name in sorted(groups):
-        split = min(max((earliest[name] + latest[name]) / 2.0, 0.05 * PERIOD), 0.95 * PERIOD)
-        share = round(split / PERIOD, 2)
+        share = round(split_time[name] / PERIOD / SHARE_STEP) * SHARE_STEP
         note = f"{earliest[name]:.0f} {PERIOD - latest[name]:.0f}"
         for unit, port in sorted(groups[name]["senders"] | groups[name]["receivers"]):
-            lines.append(f"  {unit:<8} {port:<24} {share:.2f}")
+            lines.append(f"  {unit:<8} {port:<24} {share:.3f}")
         print(f"budget: {name:<24} sender {earliest[name]:6.0f} ps, receiver {PERIOD - latest[name]:6.0f} ps,"
-              f" split at {share:.2f} ({note})", file=sys.stderr)
+              f" split at {share:.3f} ({note})", file=sys.stderr)
     lines += ["}", TABLE_END]
 
     text = args.sdc.read_text()
