@@ -14,6 +14,7 @@ work=$5
 budget=${EQCHECK_BUDGET:-1800}
 threads=${EQCHECK_THREADS:-2}
 defines=${EQCHECK_DEFINES:-KDY_ASAP7}
+blackboxes=${EQCHECK_BLACKBOX:-}
 gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
 lib_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
@@ -57,7 +58,14 @@ define_options=()
 for define in $defines; do
   define_options+=(-D "$define")
 done
-if ! $gatesyn ref --top "$unit" "${lib_options[@]}" "${define_options[@]}" -f "$filelist" \
+
+# Keep laid-out sub-blocks as boxes, compared at their pins
+box_options=()
+for module in $blackboxes; do
+  box_options+=(--blackbox "$module")
+done
+[[ -n "$blackboxes" ]] && echo "eqcheck: $unit keeps $blackboxes as boxes"
+if ! $gatesyn ref --top "$unit" "${lib_options[@]}" "${define_options[@]}" "${box_options[@]}" -f "$filelist" \
     -o "$work/in/ref.v" --findings "$work/in/ref.findings" >"$work/ref.log" 2>&1; then
   tail -n 20 "$work/ref.log"
   fail "the reference was not written (log in $work/ref.log)"

@@ -98,13 +98,15 @@ PNR_FLOW_CMD = set -o pipefail; \
     || { tail -30 $$work/flow.log; exit 1; }; \
   echo "seconds $$(( $$(date +%s) - start ))" > $$work/runtime.txt
 
-# Equivalence of one unit netlist with its RTL, macros at their pins:
-# $(call EQCHECK_UNIT_CMD,unit,netlist,stage folder,work folder)
+# Equivalence of one unit netlist with its RTL, macros and laid-out
+# sub-blocks at their pins:
+# $(call EQCHECK_UNIT_CMD,unit,netlist,stage folder,work folder,sub-blocks)
 EQCHECK         ?= eqcheck
 EQCHECK_BUDGET  ?= 1800
 EQCHECK_THREADS ?= 2
 EQCHECK_UNIT_CMD = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) \
   EQCHECK_BUDGET=$(EQCHECK_BUDGET) EQCHECK_THREADS=$(EQCHECK_THREADS) \
+  EQCHECK_BLACKBOX="$(5)" \
   tools/eqcheck_unit.sh $(1) $(2) $(3) $(FILELIST) $(4)
 
 # Top-level harness on the synthesized netlist, with the kit's cell models
