@@ -294,22 +294,22 @@ model:
 .PHONY: eqcheck gate-test gate-reset
 
 # Equivalence of every unit netlist that the layout run leaves with its RTL
-# (outside CI); EQCHECK_NETLIST=synth takes the synthesized netlists instead
+# (outside CI); EQCHECK_NETLIST=synth takes the synthesized netlists instead.
+# The two pipes keep their laid-out sub-blocks as boxes, which the sub-blocks'
+# own proofs cover.
 EQCHECK_UNITS   ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
-                   kdy_mul kdy_div kdy_fpu_fma kdy_fpu_div
+                   kdy_mul kdy_div kdy_alu kdy_fpu_fma kdy_fpu_div kdy_fpu
 EQCHECK_NETLIST ?= routed
 PNR_DIR         ?= $(BUILD)/pnr
 EQCHECK_ROUTED   = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
 EQCHECK_SYNTH    = $(PNR_DIR)/$(1)/synth/$(1).v
 EQCHECK_STAGES   = $(PNR_DIR)/$(1)/synth/stages
+EQCHECK_FILE     = $(if $(filter synth,$(EQCHECK_NETLIST)),$(EQCHECK_SYNTH),$(EQCHECK_ROUTED))
 
 eqcheck:
-	@failed=""; for unit in $(EQCHECK_UNITS); do \
-	  if [ "$(EQCHECK_NETLIST)" = synth ]; then netlist=$(call EQCHECK_SYNTH,$$unit); \
-	  else netlist=$(call EQCHECK_ROUTED,$$unit); fi; \
-	  $(call EQCHECK_UNIT_CMD,$$unit,$$netlist,$(call EQCHECK_STAGES,$$unit),$(BUILD)/eqcheck/$$unit) \
-	    || failed="$$failed $$unit"; \
-	done; \
+	@failed=""; \
+	$(foreach unit,$(EQCHECK_UNITS),$(call EQCHECK_UNIT_CMD,$(unit),$(call EQCHECK_FILE,$(unit)),$(call EQCHECK_STAGES,$(unit)),$(BUILD)/eqcheck/$(unit),$(PNR_BLOCKS_$(unit))) \
+	  || failed="$$failed $(unit)"; ) \
 	if [ -n "$$failed" ]; then echo "eqcheck: FAIL$$failed"; exit 1; fi
 	@echo "eqcheck: PASS $(words $(EQCHECK_UNITS)) units ($(EQCHECK_NETLIST) netlists)"
 
