@@ -34,10 +34,14 @@ set block_output_share 0.40
 # For each net the latest time that the sender's logic needs and the time
 # that the receiver's logic needs are found, following paths that pass
 # through a unit from port to port and the 30% and 40% budgets of the block
-# ports, and the net is split in the middle of the slack between them. Every
-# path that starts or ends at a unit port is counted 75 ps longer than in
-# the netlist, for the port buffers and the wire across the unit that layout
-# adds, and the split points are kept to 0.2% of the period (5 ps).
+# ports, and the net is split in the middle of the slack between them. A
+# net that has slack between the splits of the nets next to it is then
+# split in the middle of that slack instead. Otherwise a net beside a chain
+# of units that overruns the period is held to the time required at the
+# far end of the chain. Every path that starts or ends at a unit port is
+# counted 75 ps longer than in the netlist, for the port buffers and the
+# wire across the unit that layout adds. Split points are kept to 0.2% of
+# the period (5 ps).
 # Split points, written by syn/pnr/budget.py
 # Unit, port and sender's share
 set crossing_split {
