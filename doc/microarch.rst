@@ -663,12 +663,11 @@ Measured figures
 
 ``make synth-unit UNIT=kdy_fpu UNIT_FILES=rtl/fpu/fpu_unit.f
 UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=12000`` synthesizes the pipe alone at
-the slow corner. It reports a cell area of about 10,060 um2 against the
+the slow corner. It reports a cell area of about 10,070 um2 against the
 architecture's FP budget of 12,000 um2. In ``make synth`` every path of the
-pipe meets 400 MHz with at least 80 ps of slack, except in the FMA lanes.
-There the add stage (``ml_sum_q`` to ``ad_mag_q`` and ``ad_sign_q``) still
-misses by up to 113 ps on the netlist as written, and the normalize stage
-meets with about 11 ps (see the README's known issues).
+pipe meets 400 MHz on the netlist as written. The FMA lanes keep at least
+212 ps (the add stage, ``ml_sum_q`` to ``ad_mag_q``), and the normalize
+stage 245 ps.
 
 FP fused multiply-add
 ---------------------
@@ -885,28 +884,25 @@ gives the inputs 30% and the outputs 40% of the 2500 ps period.
      - Measured
    * - cell area of one FMA
      - the whole FP pipe, with two FMAs, under 12,000 µm²
-     - 2,368.6 µm² (19,183 cells), so 4,737.2 µm² for the two
+     - 2,373.7 µm² (19,225 cells), so 4,747.4 µm² for the two
    * - worst setup slack at 400 MHz, layout estimate
      - 0 ps or more
-     - +3.1 ps
+     - +0.8 ps
    * - worst setup slack at 400 MHz, netlist as written
      - 0 ps or more
-     - -246.9 ps (missed), from ``fma_b_i`` to ``up_shift_q``
+     - -11.5 ps (missed), from ``fma_a_i`` to ``up_exp_q``
    * - worst setup slack of the add stage, netlist as written
      - 0 ps or more
-     - -110.3 ps (missed), ``ml_carry_q`` to ``ad_mag_q``
+     - +61.8 ps, ``ml_sum_q`` to ``ad_mag_q``
 
 The unpack stage misses only against the 30% input budget of this
 constraint file. In the FP pipe and in ``make synth`` the operands arrive
 earlier, and that stage meets 400 MHz with more than 70 ps to spare.
 
-The netlist figure misses in the normalize stage, on the path from
-``ad_bound_pos_q`` through the leading-zero count and the left shift to
-``nm_sticky_q``, and by up to 18 ps in the multiply, add and round stages.
-The layout estimate, which buffers the wide shift and select nets, meets
-the clock in every stage. Synthesis trades area for delay until the
-estimate just meets, so the netlist figure of each stage moves by about
-90 ps between netlists as the RTL changes.
+Every register-to-register path of the FMA meets on the netlist as written.
+Synthesis aims at 92% of the period (``syn/README.rst``) and trades area for
+delay until its estimate just meets that aim, so the netlist figure of each
+stage can move by tens of ps between netlists as the RTL changes.
 
 Arithmetic units
 ----------------
@@ -929,22 +925,20 @@ that target at the ASAP7 slow corner.
      - Worst setup slack (netlist)
      - Worst setup slack (layout estimate)
    * - ``kdy_mul`` (two lanes)
-     - 3,969 µm²
-     - -34 ps
-     - +2 ps
+     - 3,973 µm²
+     - +178 ps
+     - +11 ps
    * - ``kdy_div``
-     - 605 µm²
-     - -25 ps
-     - +47 ps
+     - 610 µm²
+     - +138 ps
+     - +27 ps
    * - ``kdy_fpu_div``
-     - 570 µm²
-     - +197 ps
-     - +281 ps
+     - 556 µm²
+     - +253 ps
+     - +70 ps
 
-Synthesized alone, the multiplier's final add (``acc_q``) and the divider's
-result negation (``result_q``) are mapped as carry chains and miss by the
-figures above. In the whole design (``make synth``) the same endpoints have
-+143 ps and +487 ps.
+The multiplier's worst path alone is its final add (``acc_q``) and the
+divider's is its result negation (``result_q``).
 
 The divide units share ``kdy_arith_add``, a prefix adder, for their wide
 subtractions. It is ``kdy_arith_seg_add`` with no field boundary, which the
