@@ -18,12 +18,17 @@ localparam KDY_FPU_OF = 2;
 localparam KDY_FPU_DZ = 3;
 localparam KDY_FPU_NV = 4;
 
-// Element formats of the converter
-localparam [1:0] KDY_FPU_FMT_H = 2'd0;
-localparam [1:0] KDY_FPU_FMT_S = 2'd1;
-localparam [1:0] KDY_FPU_FMT_D = 2'd2;
+// Element formats of the converter; H, S and D name both the integer and
+// the IEEE format of that width, B is an 8-bit integer and BF is bfloat16
+localparam [2:0] KDY_FPU_FMT_H = 3'd0;
+localparam [2:0] KDY_FPU_FMT_S = 3'd1;
+localparam [2:0] KDY_FPU_FMT_D = 3'd2;
+localparam [2:0] KDY_FPU_FMT_B = 3'd3;
+localparam [2:0] KDY_FPU_FMT_BF = 3'd4;
 
 // Canonical NaNs
+localparam [15:0] KDY_FPU_QNAN_H = 16'h7e00;
+localparam [15:0] KDY_FPU_QNAN_BF = 16'h7fc0;
 localparam [31:0] KDY_FPU_QNAN_S = 32'h7fc0_0000;
 localparam [63:0] KDY_FPU_QNAN_D = 64'h7ff8_0000_0000_0000;
 
