@@ -6,6 +6,9 @@ Keady-VPU is a RISC-V "V" 1.0 vector unit with VLEN 256, ELEN 64 and a
 instructions in program order, and the unit answers each with one response,
 also in program order. Memory is reached through one 128-bit AXI4 master,
 and addresses are translated with the core's Sv39 page-table walker.
+Besides RVV 1.0 with ELEN 64 and binary32 and binary64 FP, the unit
+implements the Zvfh and Zvfbfmin extensions (binary16 vector FP and the
+bfloat16 conversions).
 
 This document is what you verify against. It gives every port, the vector
 CSRs, the response of every instruction, the illegal-instruction rules, the
@@ -50,7 +53,8 @@ transfer.
    * - ``dsp_rs1_i``
      - in
      - 64
-     - x[rs1], or f[rs1] (NaN-boxed) for .vf forms and vfmv.s.f
+     - x[rs1], or the 64-bit f[rs1] for the FP scalar operands (see
+       Floating point)
    * - ``dsp_rs2_i``
      - in
      - 64
@@ -310,8 +314,9 @@ still returns a scalar result (vl = 0).
 Instructions
 ------------
 
-The unit implements these instructions now. Every other vector encoding
-decodes and raises an illegal-instruction trap until its pipe is built.
+The unit implements every vector instruction of RVV 1.0 with ELEN 64,
+with binary32 and binary64 FP, and those of Zvfh and Zvfbfmin. Every other
+vector encoding raises an illegal-instruction trap.
 
 .. list-table::
    :header-rows: 1
@@ -323,11 +328,20 @@ decodes and raises an illegal-instruction trap until its pipe is built.
    * - CSR and system
      - CSRRW, CSRRS, CSRRC and their immediate forms on the vector CSRs,
        sfence.vma
-   * - integer, .vv .vx .vi as RVV 1.0 defines
-     - vadd, vsub, vrsub, vand, vor, vxor, vsll, vsrl, vsra, vminu, vmin,
-       vmaxu, vmax, vmerge, vmv.v.v, vmv.v.x, vmv.v.i, vadc, vsbc, vmadc,
-       vmsbc, vzext.vf2/vf4/vf8, vsext.vf2/vf4/vf8, vmseq, vmsne, vmsltu,
-       vmslt, vmsleu, vmsle, vmsgtu, vmsgt
+   * - integer and fixed point, .vv .vx .vi as RVV 1.0 defines
+     - every single-width, widening and narrowing integer instruction,
+       compares, the multiplier and divider, the saturating, averaging and
+       scaling forms, vnclip and vnclipu
+   * - floating point at SEW 16, 32 and 64
+     - every FP arithmetic, multiply-add, divide, square root, compare,
+       sign-injection, classify, min and max, merge and move instruction,
+       vfrec7, vfrsqrt7 and every vfcvt, vfwcvt and vfncvt form
+   * - bfloat16 (Zvfbfmin), SEW 16 only
+     - vfwcvtbf16.f.f.v, vfncvtbf16.f.f.w
+   * - reductions, permutes and masks
+     - the integer and FP reductions, vrgather, vrgatherei16, vcompress,
+       the slides, whole-register moves, mask logic, vcpop.m, vfirst.m,
+       vmsbf.m, vmsif.m, vmsof.m, viota.m, vid.v and the scalar moves
    * - loads
      - vle8/16/32/64.v, vle8/16/32/64ff.v, vl1re*.v to vl8re*.v, vlm.v,
        vlse*.v, vluxei*.v, vloxei*.v, and the segment forms
@@ -379,7 +393,8 @@ can be long before the instruction has finished executing.
      - when execution ends
    * - vcpop.m, vfirst.m, vmv.x.s, vfmv.f.s
      - scalar: the result (vfirst.m -1 when no bit is set, vmv.x.s
-       element 0 sign-extended, vfmv.f.s element 0, NaN-boxed at SEW 32)
+       element 0 sign-extended, vfmv.f.s element 0, NaN-boxed at SEW 16
+       and 32)
      - when execution ends, also at vl = 0
    * - load or store
      - done, or trap
@@ -445,8 +460,14 @@ changes (vstart, vl, vtype, registers and memory keep their values):
   than 000,
 * memory instructions with mew = 1,
 * a write to vl, vtype or vlenb,
-* floating-point instructions whose FP operand EEW is not 32 or 64, or
-  whose rounding mode (dynamic frm 5 to 7, or rm) is reserved,
+* floating-point instructions at SEW 8, except the six conversions
+  vfwcvt.f.x.v, vfwcvt.f.xu.v, vfncvt.x.f.w, vfncvt.xu.f.w,
+  vfncvt.rtz.x.f.w and vfncvt.rtz.xu.f.w, whose FP operand is binary16,
+* widening FP instructions at SEW 64 and narrowing FP instructions whose
+  wide operand would be wider than 64 bits,
+* vfwcvtbf16.f.f.v and vfncvtbf16.f.f.w at any SEW other than 16,
+* floating-point instructions whose rounding mode (dynamic frm 5 to 7) is
+  reserved,
 * reductions, vcompress.vm, viota.m, vcpop.m, vfirst.m, vmsbf.m, vmsif.m
   and vmsof.m with vstart not 0.
 
@@ -468,12 +489,9 @@ The integer pipe, which also holds the multiplier and the divider,
 executes its instructions in order. Independent integer work behind a
 divide therefore starts only after the divide's last EG is written.
 
-Floating-point results that are NaN are the canonical NaN (0x7fc00000 for
-binary32, 0x7ff8000000000000 for binary64). A binary32 scalar operand that
-is not NaN-boxed in its 64-bit register (bits 63 to 32 not all ones) is read
-as the canonical NaN. vfredusum and vfwredusum compute in exactly the order
-of vfredosum and vfwredosum: the running sum starts at element 0 of vs1 and
-adds the active elements in element order.
+vfredusum and vfwredusum compute in exactly the order of vfredosum and
+vfwredosum: the running sum starts at element 0 of vs1 and adds the active
+elements in element order.
 
 For a mask destination the byte enables cover every byte that holds a
 body bit, and the bits of masked-off elements are written with their old
@@ -490,6 +508,82 @@ per-bank signals ``bank_wr_en[3:0]``, ``bank_wr_row[15:0]`` (four bits per bank)
 ``bank_wr_data[511:0]`` and ``bank_wr_be[63:0]`` of module ``kdy_vrf``,
 where bank ``b`` row ``r`` is EG ``4r + b``. Register-file contents are not
 reset.
+
+Floating point
+--------------
+
+FP elements are IEEE 754 binary16 at SEW 16, binary32 at SEW 32 and binary64
+at SEW 64. Every result is rounded once, at the precision and exponent range
+of its destination format, by the instruction's rounding mode (frm, or
+round toward zero for the rtz conversions). Tininess is detected after
+rounding. The flags of every active element are ORed and returned with the
+instruction's response. Subnormal inputs and results are handled in full at
+every width, binary16 included.
+
+NaN results are the canonical NaN of their format:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Canonical NaN
+   * - binary16
+     - 0x7e00
+   * - bfloat16
+     - 0x7fc0
+   * - binary32
+     - 0x7fc00000
+   * - binary64
+     - 0x7ff8000000000000
+
+Sign injection, vfmerge, vfmv.v.f, vfmv.s.f, vfmv.f.s and the FP slides
+copy their operand bits unchanged.
+
+An FP scalar operand comes from the 64-bit f[rs1] on ``dsp_rs1_i``. At SEW
+64 all 64 bits are used. At SEW 32 the operand is bits 31 to 0 when bits 63
+to 32 are all ones, and the canonical binary32 NaN otherwise. At SEW 16 it is
+bits 15 to 0 when bits 63 to 16 are all ones, and 0x7e00 otherwise. The rule
+applies to every scalar FP operand: the .vf and .wf forms (the scalar has
+the SEW width also in .wf forms), vfmerge.vfm, vfmv.v.f, vfmv.s.f,
+vfslide1up.vf and vfslide1down.vf. vfmv.f.s returns the element with every
+bit above it set (bits 63 to 16 at SEW 16, 63 to 32 at SEW 32).
+
+Widening instructions take binary16 sources to binary32 results at SEW 16,
+and narrowing ones binary32 or 32-bit integer sources to binary16 or
+16-bit integers. At SEW 8 the six legal conversions take 8-bit integers to
+binary16 (vfwcvt.f.x.v, vfwcvt.f.xu.v) and binary16 to 8-bit integers
+(vfncvt.x.f.w, vfncvt.xu.f.w and their rtz forms). Integer results that do
+not fit saturate with NV and without NX: a NaN, +inf or too large a value
+gives the largest integer, -inf or too negative a value the most negative
+signed integer or 0 unsigned.
+
+vfncvt.rod.f.f.w (SEW 16 and 32) rounds to odd: the result is the
+round-toward-zero result with its lowest bit ORed with the inexact flag,
+and the flags are those of round toward zero. For example, 0x3F801000 at
+SEW 16 gives 0x3C01 with NX.
+
+vfwcvtbf16.f.f.v converts bfloat16 to binary32 exactly (a signaling NaN
+raises NV). vfncvtbf16.f.f.w rounds binary32 to bfloat16 by frm, with
+overflow, underflow and the flags as IEEE 754 gives for an 8-bit exponent
+and 8-bit precision. Both are legal only at SEW 16.
+
+vfrec7.v and vfrsqrt7.v follow the tables and rules of RVV 1.0 at every
+width, with the binary16 exponent range at SEW 16, so subnormal inputs are
+normalized and vfrec7 returns subnormal results where the specification
+gives them.
+
+The FP reductions at SEW 16 sum or compare binary16 elements, and
+vfwredusum and vfwredosum at SEW 16 widen each binary16 element to binary32
+and add in binary32.
+
+Binary16 work runs at these rates when no operand waits: single-width
+operations four elements per cycle (an EG in two cycles), widening
+operations one binary32 destination EG per cycle, and conversions at
+least four elements per cycle.
+
+The unit holds no FP scalar register. A core that uses the binary16 forms
+needs Zfhmin or Zfh for its own flh, fsh, fmv.x.h and fmv.h.x, so that it
+can NaN-box a binary16 value into f[rs1] and read one back from vfmv.f.s.
 
 Memory accesses
 ---------------
