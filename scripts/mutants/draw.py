@@ -47,7 +47,22 @@ def applicable(text):
     return ops
 
 
-def candidates(only=None):
+def changed_lines(base):
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            first, count = int(added.group(1)), int(added.group(2) or 1)
+            lines.update((path, number) for number in range(first, first + count))
+    return lines
+
+
+def candidates(only=None, changed=None):
     rows = []
     for path in sorted(glob.glob("rtl/*/*.v")):
         if path.startswith(("rtl/top/", "rtl/ram/fakeregfile")):
@@ -57,6 +72,8 @@ def candidates(only=None):
         for number, text in enumerate(open(path), 1):
             text = text.rstrip("\n")
             if SKIP.search(text) or not applicable(text):
+                continue
+            if changed is not None and (path, number) not in changed:
                 continue
             unit = path.split("/")[1]
             kind = "control" if CONTROL.search(text.split("//")[0]) else "data"
@@ -79,10 +96,13 @@ def shuf(lines, count, seed):
 def main():
     seed, control_count, data_count = sys.argv[1], int(sys.argv[2]), int(sys.argv[3])
     first = int(sys.argv[4]) if len(sys.argv) > 4 else 1
-    only = sys.argv[5] if len(sys.argv) > 5 else None
-    rows = candidates(only)
+    only = sys.argv[5] if len(sys.argv) > 5 and sys.argv[5] else None
+    # Keep only the lines added or changed since a revision
+    changed = changed_lines(sys.argv[6]) if len(sys.argv) > 6 else None
+    rows = candidates(only, changed)
     drawn = shuf([r for r in rows if r.startswith("control")], control_count, seed + "-control")
     drawn += shuf([r for r in rows if r.startswith("data")], data_count, seed + "-data")
+    drawn = [row for row in drawn if row]
     for index, row in enumerate(drawn, first):
         kind, unit, path, number, text = row.split("\t", 4)
         ops = applicable(text)
