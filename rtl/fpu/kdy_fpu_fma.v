@@ -6,6 +6,7 @@ module kdy_fpu_fma (
     fma_valid_i,
     fma_hold_i,
     fma_dbl_i,
+    fma_half_i,
     fma_rm_i,
     fma_mode_i,
     fma_a_i,
@@ -29,6 +30,7 @@ module kdy_fpu_fma (
   input wire fma_valid_i;
   input wire fma_hold_i;
   input wire fma_dbl_i;
+  input wire fma_half_i;
   input wire [2:0] fma_rm_i;
   input wire [1:0] fma_mode_i;
   input wire [KDY_ELEN-1:0] fma_a_i;
@@ -60,8 +62,8 @@ module kdy_fpu_fma (
   wire [STAGES-1:0] stage_dbl = {dbl_q[STAGES-1:1], fma_dbl_i};
 
   // Run the lanes
-  // The low lane takes the binary64 operation or the low binary32 one, and
-  // the high lane takes the high binary32 one.
+  // The low lane takes the binary64 operation or the low binary32 or
+  // binary16 one, and the high lane takes the high one.
   wire [52:0] low_sig_a;
   wire [52:0] low_sig_b;
   wire [23:0] high_sig_a;
@@ -79,6 +81,7 @@ module kdy_fpu_fma (
       .clk_i       (clk_i),
       .stage_en_i  (stage_en),
       .dbl_i       (fma_dbl_i),
+      .half_i      (fma_half_i),
       .rm_i        (fma_rm_i),
       .add_i       (mode_add),
       .mul_i       (mode_mul),
@@ -99,6 +102,7 @@ module kdy_fpu_fma (
       .clk_i       (clk_i),
       .stage_en_i  (stage_en & ~stage_dbl),
       .dbl_i       (1'b0),
+      .half_i      (fma_half_i),
       .rm_i        (fma_rm_i),
       .add_i       (mode_add),
       .mul_i       (mode_mul),

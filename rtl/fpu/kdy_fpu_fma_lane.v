@@ -4,6 +4,7 @@ module kdy_fpu_fma_lane (
     clk_i,
     stage_en_i,
     dbl_i,
+    half_i,
     rm_i,
     add_i,
     mul_i,
@@ -18,7 +19,8 @@ module kdy_fpu_fma_lane (
     flags_o
 );
 
-  // SIG_W 53 runs binary64 or one binary32, and SIG_W 24 runs binary32 only
+  // SIG_W 53 runs binary64, one binary32 or one binary16, and SIG_W 24 runs
+  // binary32 or binary16
   parameter SIG_W = 53;
 
   localparam EXP_W = 13;
@@ -26,6 +28,7 @@ module kdy_fpu_fma_lane (
   localparam ACC_W = 3 * SIG_W + 2;
   localparam SHIFT_W = 8;
   localparam FIELD_W = SIG_W + 2;
+  localparam SINGLE_FIELD_W = 26;
   localparam RES_W = (SIG_W > 24) ? 64 : 32;
 
   localparam [2:0] RM_RNE = 3'd0;
@@ -37,6 +40,7 @@ module kdy_fpu_fma_lane (
   input wire clk_i;
   input wire [4:0] stage_en_i;
   input wire dbl_i;
+  input wire half_i;
   input wire [2:0] rm_i;
   input wire add_i;
   input wire mul_i;
@@ -101,6 +105,7 @@ module kdy_fpu_fma_lane (
       .EXP_W(EXP_W)
   ) u_unpack_a (
       .dbl_i (dbl_i),
+      .half_i(half_i),
       .raw_i (a_i),
       .sign_o(sign_a),
       .exp_o (exp_a),
@@ -117,6 +122,7 @@ module kdy_fpu_fma_lane (
       .EXP_W(EXP_W)
   ) u_unpack_b (
       .dbl_i (dbl_i),
+      .half_i(half_i),
       .raw_i (b_i),
       .sign_o(sign_b_raw),
       .exp_o (exp_b_raw),
@@ -135,6 +141,7 @@ module kdy_fpu_fma_lane (
       .NORM (0)
   ) u_unpack_c (
       .dbl_i (dbl_i),
+      .half_i(half_i),
       .raw_i (c_i),
       .sign_o(sign_c_raw),
       .exp_o (exp_c_raw),
@@ -178,23 +185,22 @@ module kdy_fpu_fma_lane (
   wire inf_res = (inf_p | inf_c) & ~nan_res;
   wire inf_sign = inf_p ? sign_p : sign_c;
 
-  // Align the addend in the unpack stage, where the exponents are known
+  // Find the alignment of the addend in the unpack stage
   // The accumulator holds the product in bits PROD_W-1:0 and the addend from
   // the top down. An addend that dwarfs the product stops at the top, two bits
   // clear of the product, which then counts only as sticky weight. The sums
   // without the leading-zero counts settle while the counts are formed.
-  wire signed [EXP_W-1:0] bias = dbl_i ? 13'sd1023 : 13'sd127;
   wire signed [EXP_W-1:0] prod_exp = exp_a + exp_b + (SIG_W + 3);
   wire signed [EXP_W-1:0] prod_gap = prod_exp - exp_c;
   wire signed [EXP_W-1:0] far_gap = prod_gap - ACC_W;
-  wire signed [EXP_W-1:0] prod_top = prod_exp + bias;
-  wire signed [EXP_W-1:0] addend_top = exp_c + bias;
   wire [6:0] lead_sum = {1'b0, lead_a} + {1'b0, lead_b};
 
-  // Clamp the shift at the top and below the accumulator
+  // Decide the clamps at the top and below the accumulator
   // The shift is prod_gap less lead_sum, and lead_sum is below 128. A gap
   // outside 0 to 127 decides each clamp alone, so only seven bits of the gap
-  // meet the late count, and the shift itself needs only its low bits.
+  // meet the late count, and the shift itself needs only its low bits. The
+  // clamps and the exponent of the accumulator top are applied in the next
+  // stage, to keep their selects off the unpack path.
   wire gap_near = ~prod_gap[EXP_W-1] & ~|prod_gap[EXP_W-2:7];
   wire far_near = ~far_gap[EXP_W-1] & ~|far_gap[EXP_W-2:7];
   wire shift_low = prod_gap[EXP_W-1] | (gap_near & (prod_gap[6:0] <= lead_sum));
@@ -202,18 +208,15 @@ module kdy_fpu_fma_lane (
   wire c_at_top = ~zero_c & (zero_p | shift_low);
   wire c_gone = zero_c | (~zero_p & shift_high);
   wire [SHIFT_W-1:0] shift_raw = prod_gap[SHIFT_W-1:0] - {{(SHIFT_W - 7) {1'b0}}, lead_sum};
-  wire [SHIFT_W-1:0] c_shift = c_gone ? ACC_W[SHIFT_W-1:0] : c_at_top ? {SHIFT_W{1'b0}} : shift_raw;
-
-  // Take the exponent of the accumulator top bit, biased
-  // The count is subtracted in the next stage, off the unpack path.
-  wire signed [EXP_W-1:0] top_base = c_at_top ? addend_top : prod_top;
-  wire [6:0] top_lead = c_at_top ? 7'd0 : lead_sum;
 
   reg [SIG_W-1:0] up_sig_a_q;
   reg [SIG_W-1:0] up_sig_b_q;
   reg [SIG_W-1:0] up_sig_c_q;
   reg [SHIFT_W-1:0] up_shift_q;
-  reg signed [EXP_W-1:0] up_exp_q;
+  reg up_at_top_q;
+  reg up_gone_q;
+  reg signed [EXP_W-1:0] up_prod_exp_q;
+  reg signed [EXP_W-1:0] up_exp_c_q;
   reg [6:0] up_lead_q;
   reg up_sign_p_q;
   reg up_sign_c_q;
@@ -223,6 +226,7 @@ module kdy_fpu_fma_lane (
   reg up_inf_q;
   reg up_inf_sign_q;
   reg up_dbl_q;
+  reg up_half_q;
   reg [2:0] up_rm_q;
 
   always @(posedge clk_i) begin
@@ -230,9 +234,12 @@ module kdy_fpu_fma_lane (
       up_sig_a_q    <= sig_a;
       up_sig_b_q    <= sig_b;
       up_sig_c_q    <= sig_c;
-      up_shift_q    <= c_shift;
-      up_exp_q      <= top_base;
-      up_lead_q     <= top_lead;
+      up_shift_q    <= shift_raw;
+      up_at_top_q   <= c_at_top;
+      up_gone_q     <= c_gone;
+      up_prod_exp_q <= prod_exp;
+      up_exp_c_q    <= exp_c;
+      up_lead_q     <= lead_sum;
       up_sign_p_q   <= sign_p;
       up_sign_c_q   <= sign_c;
       up_sub_q      <= subtract;
@@ -241,6 +248,7 @@ module kdy_fpu_fma_lane (
       up_inf_q      <= inf_res;
       up_inf_sign_q <= inf_sign;
       up_dbl_q      <= dbl_i;
+      up_half_q     <= half_i & ~dbl_i;
       up_rm_q       <= rm_i;
     end
   end
@@ -248,12 +256,21 @@ module kdy_fpu_fma_lane (
   assign sig_a_o = up_sig_a_q;
   assign sig_b_o = up_sig_b_q;
 
+  // Clamp the addend shift
+  wire [SHIFT_W-1:0] c_shift = up_gone_q ? ACC_W[SHIFT_W-1:0] : up_at_top_q ? {SHIFT_W{1'b0}} : up_shift_q;
+
+  // Take the biased exponent of the accumulator top bit
+  wire signed [EXP_W-1:0] bias = up_dbl_q ? 13'sd1023 : up_half_q ? 13'sd15 : 13'sd127;
+  wire signed [EXP_W-1:0] top_exp = up_at_top_q ? up_exp_c_q : up_prod_exp_q - $signed(
+      {{(EXP_W - 7) {1'b0}}, up_lead_q}
+  );
+
   // Shift the addend into place
   wire [ACC_W-1:0] c_wide = {up_sig_c_q, {(ACC_W - SIG_W) {1'b0}}};
-  wire [ACC_W-1:0] c_placed = c_wide >> up_shift_q;
+  wire [ACC_W-1:0] c_placed = c_wide >> c_shift;
 
   // Collect the addend bits shifted out below the product
-  wire [SHIFT_W-1:0] c_lost = (up_shift_q > 2 * SIG_W + 2) ? up_shift_q - (2 * SIG_W + 2) : {SHIFT_W{1'b0}};
+  wire [SHIFT_W-1:0] c_lost = (c_shift > 2 * SIG_W + 2) ? c_shift - (2 * SIG_W + 2) : {SHIFT_W{1'b0}};
   wire [SIG_W-1:0] c_lost_mask = ~({SIG_W{1'b1}} << c_lost);
   wire c_sticky = |(up_sig_c_q & c_lost_mask);
 
@@ -275,6 +292,7 @@ module kdy_fpu_fma_lane (
   reg ml_inf_q;
   reg ml_inf_sign_q;
   reg ml_dbl_q;
+  reg ml_half_q;
   reg [2:0] ml_rm_q;
 
   always @(posedge clk_i) begin
@@ -282,7 +300,7 @@ module kdy_fpu_fma_lane (
       ml_sum_q      <= csa_sum;
       ml_carry_q    <= {csa_major, 1'b0};
       ml_sticky_q   <= c_sticky;
-      ml_exp_q      <= up_exp_q - $signed({{(EXP_W - 7) {1'b0}}, up_lead_q});
+      ml_exp_q      <= top_exp + bias;
       ml_sign_p_q   <= up_sign_p_q;
       ml_sign_c_q   <= up_sign_c_q;
       ml_sub_q      <= up_sub_q;
@@ -291,6 +309,7 @@ module kdy_fpu_fma_lane (
       ml_inf_q      <= up_inf_q;
       ml_inf_sign_q <= up_inf_sign_q;
       ml_dbl_q      <= up_dbl_q;
+      ml_half_q     <= up_half_q;
       ml_rm_q       <= up_rm_q;
     end
   end
@@ -374,6 +393,7 @@ module kdy_fpu_fma_lane (
   reg ad_inf_q;
   reg ad_inf_sign_q;
   reg ad_dbl_q;
+  reg ad_half_q;
   reg [2:0] ad_rm_q;
 
   always @(posedge clk_i) begin
@@ -392,6 +412,7 @@ module kdy_fpu_fma_lane (
       ad_inf_q          <= ml_inf_q;
       ad_inf_sign_q     <= ml_inf_sign_q;
       ad_dbl_q          <= ml_dbl_q;
+      ad_half_q         <= ml_half_q;
       ad_rm_q           <= ml_rm_q;
     end
   end
@@ -429,7 +450,7 @@ module kdy_fpu_fma_lane (
       field = normalized[ACC_W-1-:FIELD_W];
     end else begin
       field = {FIELD_W{1'b0}};
-      field[25:0] = normalized[ACC_W-1-:26];
+      field[SINGLE_FIELD_W-1:0] = normalized[ACC_W-1-:SINGLE_FIELD_W];
     end
   end
 
@@ -438,7 +459,7 @@ module kdy_fpu_fma_lane (
   // which an OR scan from the top marks without waiting for the count. A
   // right shift drops the bits below the field moved up by the shift.
   localparam [ACC_W-1:0] BELOW_WIDE = {ACC_W{1'b1}} >> FIELD_W;
-  localparam [ACC_W-1:0] BELOW_NARROW = {ACC_W{1'b1}} >> 26;
+  localparam [ACC_W-1:0] BELOW_SINGLE = {ACC_W{1'b1}} >> SINGLE_FIELD_W;
   wire [ACC_W-1:0] lead_seen;
 
   // Waive the propagate outputs, constant ones in an OR scan
@@ -456,8 +477,8 @@ module kdy_fpu_fma_lane (
       .prop_o(scan_prop)
   );
 
-  wire [ACC_W-1:0] left_lost = wide_field ? (lead_seen >> FIELD_W) : (lead_seen >> 26);
-  wire [ACC_W-1:0] below_field = wide_field ? BELOW_WIDE : BELOW_NARROW;
+  wire [ACC_W-1:0] left_lost = wide_field ? (lead_seen >> FIELD_W) : (lead_seen >> SINGLE_FIELD_W);
+  wire [ACC_W-1:0] below_field = wide_field ? BELOW_WIDE : BELOW_SINGLE;
   wire [ACC_W-1:0] right_lost = ~(~below_field << ad_right_amount_q);
   wire field_sticky = |(ad_mag_q & (ad_right_q ? right_lost : left_lost));
 
@@ -472,6 +493,7 @@ module kdy_fpu_fma_lane (
   reg nm_inf_q;
   reg nm_inf_sign_q;
   reg nm_dbl_q;
+  reg nm_half_q;
   reg [2:0] nm_rm_q;
 
   always @(posedge clk_i) begin
@@ -487,18 +509,22 @@ module kdy_fpu_fma_lane (
       nm_inf_q       <= ad_inf_q;
       nm_inf_sign_q  <= ad_inf_sign_q;
       nm_dbl_q       <= ad_dbl_q;
+      nm_half_q      <= ad_half_q;
       nm_rm_q        <= ad_rm_q;
     end
   end
 
   // Split the rounding field
-  wire [SIG_W-1:0] sig = nm_field_q[FIELD_W-1:2];
-  wire guard = nm_field_q[1];
-  wire round = nm_field_q[0];
-  wire sticky = nm_sticky_q;
+  // Binary16 keeps the binary32 field, so its guard and round bits sit
+  // eleven and twelve bits below the leading one, and the rest of the field
+  // joins sticky.
+  wire [SIG_W-1:0] sig = nm_half_q ? {{(SIG_W - 11) {1'b0}}, nm_field_q[25:15]} : nm_field_q[FIELD_W-1:2];
+  wire guard = nm_half_q ? nm_field_q[14] : nm_field_q[1];
+  wire round = nm_half_q ? nm_field_q[13] : nm_field_q[0];
+  wire sticky = nm_sticky_q | (nm_half_q & (|nm_field_q[12:0]));
   wire inexact = guard | round | sticky;
-  wire hidden = nm_dbl_q ? sig[SIG_W-1] : sig[23];
-  wire frac_ones = nm_dbl_q ? (&sig[SIG_W-2:0]) : (&sig[22:0]);
+  wire hidden = nm_dbl_q ? sig[SIG_W-1] : nm_half_q ? sig[10] : sig[23];
+  wire frac_ones = nm_dbl_q ? (&sig[SIG_W-2:0]) : nm_half_q ? (&sig[9:0]) : (&sig[22:0]);
   wire sign = nm_sign_q;
 
   // Decide the increment, and the one at one more bit for tininess
@@ -539,8 +565,20 @@ module kdy_fpu_fma_lane (
   end
 
   wire [10:0] exp_field = hidden ? nm_exp_q[10:0] : 11'd0;
-  wire exp_over = hidden & (nm_exp_q >= (nm_dbl_q ? 13'sd2047 : 13'sd255));
-  wire [62:0] unrounded = nm_dbl_q ? {exp_field, frac_wide} : {32'd0, exp_field[7:0], frac_wide[22:0]};
+  wire signed [EXP_W-1:0] exp_limit = nm_dbl_q ? 13'sd2047 : nm_half_q ? 13'sd31 : 13'sd255;
+  wire exp_over = hidden & (nm_exp_q >= exp_limit);
+  reg [62:0] unrounded;
+
+  always @* begin
+    unrounded = 63'd0;
+    if (nm_dbl_q) begin
+      unrounded = {exp_field, frac_wide};
+    end else if (nm_half_q) begin
+      unrounded[14:0] = {exp_field[4:0], frac_wide[9:0]};
+    end else begin
+      unrounded[30:0] = {exp_field[7:0], frac_wide[22:0]};
+    end
+  end
 
   // Increment beside the rounding decision, which only selects
   wire [63:0] kept;
@@ -560,8 +598,9 @@ module kdy_fpu_fma_lane (
   wire unused_round = (|kept) | incremented[63];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [62:0] rounded = round_up ? incremented[62:0] : unrounded;
-  wire over_kept = nm_dbl_q ? (&unrounded[62:52]) : (&unrounded[30:23]);
-  wire over_incremented = nm_dbl_q ? (&incremented[62:52]) : (&incremented[30:23]);
+  wire over_kept = nm_dbl_q ? (&unrounded[62:52]) : nm_half_q ? (&unrounded[14:10]) : (&unrounded[30:23]);
+  wire over_incremented = nm_dbl_q ? (&incremented[62:52]) :
+                          nm_half_q ? (&incremented[14:10]) : (&incremented[30:23]);
   wire overflow = exp_over | (round_up ? over_incremented : over_kept);
   wire tiny = ~hidden & ~(frac_ones & guard & round_up_wider);
   wire underflow = tiny & inexact;
@@ -569,9 +608,11 @@ module kdy_fpu_fma_lane (
   // Saturate an overflow to infinity or the largest finite number
   wire to_inf = (nm_rm_q == RM_RNE) | (nm_rm_q == RM_RMM) | (nm_rm_q > RM_RMM) |
                 ((nm_rm_q == RM_RUP) & ~sign) | ((nm_rm_q == RM_RDN) & sign);
-  wire [62:0] inf_mag = nm_dbl_q ? {11'h7ff, 52'd0} : {32'd0, 8'hff, 23'd0};
-  wire [62:0] max_mag = nm_dbl_q ? {11'h7fe, {52{1'b1}}} : {32'd0, 8'hfe, {23{1'b1}}};
-  wire [62:0] nan_mag = nm_dbl_q ? {11'h7ff, 1'b1, 51'd0} : {32'd0, 8'hff, 1'b1, 22'd0};
+  wire [62:0] inf_mag = nm_dbl_q ? {11'h7ff, 52'd0} : nm_half_q ? {48'd0, 5'h1f, 10'd0} : {32'd0, 8'hff, 23'd0};
+  wire [62:0] max_mag = nm_dbl_q ? {11'h7fe, {52{1'b1}}} :
+                        nm_half_q ? {48'd0, 5'h1e, {10{1'b1}}} : {32'd0, 8'hfe, {23{1'b1}}};
+  wire [62:0] nan_mag = nm_dbl_q ? {11'h7ff, 1'b1, 51'd0} :
+                        nm_half_q ? {48'd0, 5'h1f, 1'b1, 9'd0} : {32'd0, 8'hff, 1'b1, 22'd0};
 
   // Select the result and its flags
   reg res_sign;
@@ -608,9 +649,23 @@ module kdy_fpu_fma_lane (
   reg [RES_W-1:0] rd_res_q;
   reg [4:0] rd_flags_q;
 
+  // Place the result at the bottom of its slot, with the bits above it zero
+  reg [RES_W-1:0] res_word;
+
+  always @* begin
+    res_word = {RES_W{1'b0}};
+    if (nm_dbl_q) begin
+      res_word = {res_sign, res_mag[RES_W-2:0]};
+    end else if (nm_half_q) begin
+      res_word[15:0] = {res_sign, res_mag[14:0]};
+    end else begin
+      res_word[31:0] = {res_sign, res_mag[30:0]};
+    end
+  end
+
   always @(posedge clk_i) begin
     if (stage_en_i[4]) begin
-      rd_res_q   <= nm_dbl_q ? {res_sign, res_mag[RES_W-2:0]} : {{(RES_W - 32) {1'b0}}, res_sign, res_mag[30:0]};
+      rd_res_q   <= res_word;
       rd_flags_q <= res_flags;
     end
   end

@@ -2,6 +2,7 @@
 
 module kdy_fpu_fma_unpack (
     dbl_i,
+    half_i,
     raw_i,
     sign_o,
     exp_o,
@@ -13,8 +14,9 @@ module kdy_fpu_fma_unpack (
     snan_o
 );
 
-  // SIG_W 53 takes both formats, with binary32 at the top of the field, and
-  // SIG_W 24 takes binary32 only
+  // SIG_W 53 also takes binary64, with the binary32 fields at the top, and
+  // SIG_W 24 takes the binary32 fields only. Binary16 uses the binary32
+  // fields, and binary64 wins over it.
   parameter SIG_W = 53;
   parameter EXP_W = 13;
 
@@ -22,6 +24,7 @@ module kdy_fpu_fma_unpack (
   parameter NORM = 1;
 
   input wire dbl_i;
+  input wire half_i;
   input wire [63:0] raw_i;
   output wire sign_o;
   output wire [EXP_W-1:0] exp_o;
@@ -32,11 +35,16 @@ module kdy_fpu_fma_unpack (
   output wire nan_o;
   output wire snan_o;
 
-  // Unpack as binary32
-  wire single_exp_zero = (raw_i[30:23] == 8'd0);
-  wire single_exp_ones = &raw_i[30:23];
-  wire single_frac_zero = (raw_i[22:0] == 23'd0);
-  wire [23:0] single_sig_raw = {~single_exp_zero, raw_i[22:0]};
+  // Unpack as binary32, or move binary16 into the binary32 fields
+  // A binary16 exponent of 1 to 30 gains 112 by copying its top bit down
+  // through three inverted bits, so no adder joins the exponent path.
+  wire half_exp_zero = (raw_i[14:10] == 5'd0);
+  wire single_exp_zero = half_i ? half_exp_zero : (raw_i[30:23] == 8'd0);
+  wire single_exp_ones = half_i ? (&raw_i[14:10]) : (&raw_i[30:23]);
+  wire [7:0] single_exp_raw = half_i ? {raw_i[14], {3{~raw_i[14]}}, raw_i[13:10]} : raw_i[30:23];
+  wire [22:0] single_frac = half_i ? {raw_i[9:0], 13'd0} : raw_i[22:0];
+  wire single_frac_zero = (single_frac == 23'd0);
+  wire [23:0] single_sig_raw = {~single_exp_zero, single_frac};
   wire [4:0] single_lead;
 
   generate
@@ -55,13 +63,14 @@ module kdy_fpu_fma_unpack (
 
   // Give subnormals the smallest normal exponent
   // The shift count leaves separately, so that no exponent waits for it.
-  wire [EXP_W-1:0] single_exp = {{(EXP_W - 8) {1'b0}}, raw_i[30:23] | {7'd0, single_exp_zero}} - 127;
+  wire [EXP_W-1:0] single_exp = {{(EXP_W - 8) {1'b0}}, single_exp_raw | {7'd0, single_exp_zero}} - 127;
   wire [23:0] single_sig = single_sig_raw << single_lead;
 
   wire single_zero = single_exp_zero & single_frac_zero;
   wire single_inf = single_exp_ones & single_frac_zero;
   wire single_nan = single_exp_ones & ~single_frac_zero;
-  wire single_snan = single_nan & ~raw_i[22];
+  wire single_snan = single_nan & ~single_frac[22];
+  wire single_sign = half_i ? raw_i[15] : raw_i[31];
 
   generate
     if (SIG_W > 24) begin : g_double
@@ -93,7 +102,7 @@ module kdy_fpu_fma_unpack (
       wire double_nan = double_exp_ones & ~double_frac_zero;
       wire double_snan = double_nan & ~raw_i[51];
 
-      assign sign_o = dbl_i ? raw_i[63] : raw_i[31];
+      assign sign_o = dbl_i ? raw_i[63] : single_sign;
       assign exp_o  = dbl_i ? double_exp : single_exp;
       assign lead_o = dbl_i ? double_lead : {1'b0, single_lead};
       assign sig_o  = dbl_i ? double_sig : {single_sig, {(SIG_W - 24) {1'b0}}};
@@ -107,7 +116,7 @@ module kdy_fpu_fma_unpack (
       wire unused_inputs = dbl_i | (|raw_i[63:32]);
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign sign_o = raw_i[31];
+      assign sign_o = single_sign;
       assign exp_o  = single_exp;
       assign lead_o = {1'b0, single_lead};
       assign sig_o  = single_sig;

@@ -46,6 +46,10 @@ class Format:
 
 F32 = Format(32, 8, sf.Float32, sf.f32_mul_add, sf.f32_mul, sf.f32_add, 0x7FC00000)
 F64 = Format(64, 11, sf.Float64, sf.f64_mul_add, sf.f64_mul, sf.f64_add, 0x7FF8000000000000)
+F16 = Format(16, 5, sf.Float16, sf.f16_mul_add, sf.f16_mul, sf.f16_add, 0x7E00)
+
+# Format codes of the vector file
+FORMAT_CODE = {F32: 0, F64: 1, F16: 2}
 
 
 def special(rng, fmt):
@@ -146,7 +150,7 @@ def directed(rng):
     vectors = []
 
     # Every pair of special operands, under every mode and rounding mode
-    for fmt in (F64, F32):
+    for fmt in (F64, F32, F16):
         top = (1 << fmt.exponent_bits) - 1
         values = [
             fmt.pack(0, 0, 0), fmt.pack(1, 0, 0),
@@ -166,7 +170,7 @@ def directed(rng):
 
     # Results just below the smallest normal, where tininess after rounding
     # differs from tininess before it
-    for fmt in (F64, F32):
+    for fmt in (F64, F32, F16):
         precision = fmt.fraction_bits + 1
         for rm in range(5):
             for sign in (0, 1):
@@ -175,27 +179,77 @@ def directed(rng):
                     b = fmt.pack(sign ^ 1, fmt.bias - precision - 1, fraction)
                     c = fmt.pack(sign, 1, rng.choice([0, 0, 1]))
                     vectors.append((fmt, rm, MODE_FMA, [a, b, c]))
+    vectors += directed_half(rng)
     return vectors
 
 
-def pack_vector(rm, mode, lanes):
+def directed_half(rng):
+    fmt = F16
+    vectors = []
+    largest = fmt.pack(0, 30, 0x3FF)
+    one = fmt.pack(0, fmt.bias, 0)
+
+    for rm in range(5):
+        # Exact zeros of every sign combination
+        for signs in range(8):
+            zeros = [fmt.pack((signs >> k) & 1, 0, 0) for k in range(3)]
+            for mode in range(3):
+                vectors.append((fmt, rm, mode, zeros))
+
+        # Cancellation to an exact zero, whose sign follows the rounding mode,
+        # whenever the product fits binary16
+        for _ in range(8):
+            a = fmt.pack(rng.getrandbits(1), rng.randint(1, 30), rng.getrandbits(5) << 5)
+            b = fmt.pack(rng.getrandbits(1), rng.randint(10, 20), rng.getrandbits(4) << 6)
+            sf.set_rounding_mode(ROUNDING[0])
+            product = fmt.to_bits(fmt.mul(fmt.to_float(a), fmt.to_float(b)))
+            vectors.append((fmt, rm, MODE_FMA, [a, b, product ^ 0x8000]))
+            vectors.append((fmt, rm, MODE_ADD, [a, b, a ^ 0x8000]))
+
+        # Overflow at the top of the range, and results that just avoid it
+        for sign in (0, 1):
+            top = largest | (sign << 15)
+            for c in (0x4C00, 0x4BFF, 0x4C01, 0x4800, 0x5000, 0x0001):
+                vectors.append((fmt, rm, MODE_FMA, [top, one, c | (sign << 15)]))
+                vectors.append((fmt, rm, MODE_ADD, [top, one, c | (sign << 15)]))
+            vectors.append((fmt, rm, MODE_MUL, [top, largest, 0]))
+            vectors.append((fmt, rm, MODE_MUL, [top, fmt.pack(0, 15, 1), 0]))
+            vectors.append((fmt, rm, MODE_FMA, [top, fmt.pack(0, 15, 1), top ^ 0x8000]))
+
+        # Subnormal operands and results, down to below the smallest subnormal
+        for _ in range(16):
+            a = fmt.pack(rng.getrandbits(1), 0, rng.randrange(1, 1 << 10))
+            b = fmt.pack(rng.getrandbits(1), rng.randint(0, 30), rng.getrandbits(10))
+            c = fmt.pack(rng.getrandbits(1), rng.randint(0, 2), rng.getrandbits(10))
+            vectors.append((fmt, rm, rng.randrange(3), [a, b, c]))
+            tiny = fmt.pack(rng.getrandbits(1), rng.randint(0, 3), rng.getrandbits(10))
+            vectors.append((fmt, rm, MODE_MUL, [tiny, fmt.pack(0, rng.randint(1, 6), rng.getrandbits(10)), 0]))
+    return vectors
+
+
+def pack_vector(rm, mode, lanes, rng):
     if len(lanes) == 1:
         fmt, (a, b, c) = lanes[0]
         result, flags = evaluate(fmt, rm, mode, a, b, c)
-        return (1, rm, mode, a, b, c, result, flags)
+        return (FORMAT_CODE[fmt], rm, mode, a, b, c, result, flags)
     words = [0, 0, 0]
     result = flags = 0
     for lane, (fmt, ops) in enumerate(lanes):
         for k in range(3):
-            words[k] |= ops[k] << (32 * lane)
+            # Fill the unused top of a binary16 slot, which the FMA ignores
+            filler = rng.getrandbits(32 - fmt.width) << fmt.width if fmt.width < 32 else 0
+            words[k] |= (ops[k] | filler) << (32 * lane)
         lane_result, lane_flags = evaluate(fmt, rm, mode, *ops)
         result |= lane_result << (32 * lane)
         flags |= lane_flags << (5 * lane)
-    return (0, rm, mode, words[0], words[1], words[2], result, flags)
+    return (FORMAT_CODE[lanes[0][0]], rm, mode, words[0], words[1], words[2], result, flags)
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write FMA vectors (dbl rm mode a b c result flags, in hex)")
+    parser = argparse.ArgumentParser(
+        description="Write FMA vectors (format rm mode a b c result flags, in hex; format 0 binary32, "
+        "1 binary64, 2 binary16)"
+    )
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=40000)
     parser.add_argument("output")
@@ -205,29 +259,30 @@ def main():
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     lines = []
 
-    # Directed cases, binary32 ones placed in a random lane
+    # Directed cases, binary32 and binary16 ones placed in a random lane
     for fmt, rm, mode, ops in directed(rng):
         if fmt is F64:
-            lines.append(pack_vector(rm, mode, [(F64, ops)]))
+            lines.append(pack_vector(rm, mode, [(F64, ops)], rng))
         else:
-            other = (F32, operands(rng, F32, rm))
-            pair = [(F32, ops), other] if rng.getrandbits(1) else [other, (F32, ops)]
-            lines.append(pack_vector(rm, mode, pair))
+            other = (fmt, operands(rng, fmt, rm))
+            pair = [(fmt, ops), other] if rng.getrandbits(1) else [other, (fmt, ops)]
+            lines.append(pack_vector(rm, mode, pair, rng))
     print(f"gen_vectors: {len(lines)} directed vectors", file=sys.stderr)
 
-    # Random cases, both formats, every mode and rounding mode
+    # Random cases, every format, mode and rounding mode
     for _ in range(args.count):
         rm = rng.randrange(5)
         mode = rng.choice([MODE_FMA, MODE_FMA, MODE_MUL, MODE_ADD])
-        if rng.getrandbits(1):
-            lines.append(pack_vector(rm, mode, [(F64, operands(rng, F64, rm))]))
+        fmt = rng.choice([F64, F32, F16])
+        if fmt is F64:
+            lines.append(pack_vector(rm, mode, [(F64, operands(rng, F64, rm))], rng))
         else:
-            lines.append(pack_vector(rm, mode, [(F32, operands(rng, F32, rm)), (F32, operands(rng, F32, rm))]))
+            lines.append(pack_vector(rm, mode, [(fmt, operands(rng, fmt, rm)), (fmt, operands(rng, fmt, rm))], rng))
     rng.shuffle(lines)
 
     with open(args.output, "w") as out:
-        for dbl, rm, mode, a, b, c, result, flags in lines:
-            out.write(f"{dbl:x} {rm:x} {mode:x} {a:016x} {b:016x} {c:016x} {result:016x} {flags:03x}\n")
+        for code, rm, mode, a, b, c, result, flags in lines:
+            out.write(f"{code:x} {rm:x} {mode:x} {a:016x} {b:016x} {c:016x} {result:016x} {flags:03x}\n")
     print(f"gen_vectors: wrote {len(lines)} vectors to {args.output}", file=sys.stderr)
 
 

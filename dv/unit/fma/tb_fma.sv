@@ -8,6 +8,7 @@ module tb_fma;
 
   typedef struct packed {
     logic        dbl;
+    logic        half;
     logic [2:0]  rm;
     logic [1:0]  mode;
     logic [63:0] a;
@@ -22,6 +23,7 @@ module tb_fma;
   logic        fma_valid_i;
   logic        fma_hold_i;
   logic        fma_dbl_i;
+  logic        fma_half_i;
   logic [ 2:0] fma_rm_i;
   logic [ 1:0] fma_mode_i;
   logic [63:0] fma_a_i;
@@ -37,6 +39,7 @@ module tb_fma;
       .fma_valid_i(fma_valid_i),
       .fma_hold_i (fma_hold_i),
       .fma_dbl_i  (fma_dbl_i),
+      .fma_half_i (fma_half_i),
       .fma_rm_i   (fma_rm_i),
       .fma_mode_i (fma_mode_i),
       .fma_a_i    (fma_a_i),
@@ -67,8 +70,10 @@ module tb_fma;
     string path;
     int    fd;
     int    fields;
-    logic [63:0] dbl, rm, mode, a, b, c, result, flags;
+    logic [63:0] format, rm, mode, a, b, c, result, flags;
     vector_t v;
+    int double_count = 0;
+    int half_count = 0;
     if (!$value$plusargs("vectors=%s", path)) begin
       $display("tb_fma: FAIL no +vectors= file given");
       $fatal(1);
@@ -80,9 +85,10 @@ module tb_fma;
     end
     vector_count = 0;
     while (!$feof(fd) && vector_count < MAX_VECTORS) begin
-      fields = $fscanf(fd, "%h %h %h %h %h %h %h %h\n", dbl, rm, mode, a, b, c, result, flags);
+      fields = $fscanf(fd, "%h %h %h %h %h %h %h %h\n", format, rm, mode, a, b, c, result, flags);
       if (fields == 8) begin
-        v.dbl = dbl[0];
+        v.dbl = format[0];
+        v.half = format[1];
         v.rm = rm[2:0];
         v.mode = mode[1:0];
         v.a = a;
@@ -92,6 +98,8 @@ module tb_fma;
         v.flags = flags[9:0];
         vectors[vector_count] = v;
         vector_count++;
+        double_count += int'(v.dbl);
+        half_count += int'(v.half);
       end else if (fields > 0) begin
         $display("tb_fma: FAIL unparsed line after vector %0d", vector_count);
         $fatal(1);
@@ -104,7 +112,8 @@ module tb_fma;
       $display("tb_fma: FAIL no vectors in %s", path);
       $fatal(1);
     end
-    $display("tb_fma: %0d vectors from %s", vector_count, path);
+    $display("tb_fma: %0d vectors from %s (%0d binary64, %0d binary16 pairs)", vector_count, path,
+             double_count, half_count);
   endtask
 
   // Compare one result with its vector
@@ -117,8 +126,8 @@ module tb_fma;
       errors++;
       if (errors <= 20)
         $display(
-            "tb_fma: mismatch vector %0d dbl %0d rm %0d mode %0d a %h b %h c %h: want %h flags %b, seen %h flags %b",
-            index, v.dbl, v.rm, v.mode, v.a, v.b, v.c, v.result, want_flags, fma_res_o, fma_flags_o);
+            "tb_fma: mismatch vector %0d dbl %0d half %0d rm %0d mode %0d a %h b %h c %h: want %h flags %b, seen %h flags %b",
+            index, v.dbl, v.half, v.rm, v.mode, v.a, v.b, v.c, v.result, want_flags, fma_res_o, fma_flags_o);
     end
   endtask
 
@@ -127,6 +136,7 @@ module tb_fma;
     fma_hold_i  = ($urandom_range(0, 9) == 0);
     fma_valid_i = fma_hold_i ? 1'($urandom_range(0, 1)) : 1'b0;
     fma_dbl_i   = 1'($urandom_range(0, 1));
+    fma_half_i  = 1'($urandom_range(0, 1));
     fma_rm_i    = 3'($urandom_range(0, 4));
     fma_mode_i  = 2'($urandom_range(0, 2));
     fma_a_i     = {$urandom, $urandom};
@@ -136,6 +146,8 @@ module tb_fma;
       vector_t v = vectors[next_vector];
       fma_valid_i = 1'b1;
       fma_dbl_i   = v.dbl;
+      // Binary64 must win over a stray binary16 select
+      fma_half_i  = v.dbl ? 1'($urandom_range(0, 1)) : v.half;
       fma_rm_i    = v.rm;
       fma_mode_i  = v.mode;
       fma_a_i     = v.a;
@@ -169,6 +181,7 @@ module tb_fma;
     fma_valid_i = 1'b0;
     fma_hold_i = 1'b0;
     fma_dbl_i = 1'b0;
+    fma_half_i = 1'b0;
     fma_rm_i = 3'd0;
     fma_mode_i = 2'd0;
     fma_a_i = '0;
