@@ -7,6 +7,7 @@ module kdy_fpu_div (
     fdiv_ready_o,
     fdiv_sqrt_i,
     fdiv_dbl_i,
+    fdiv_half_i,
     fdiv_rm_i,
     fdiv_a_i,
     fdiv_b_i,
@@ -48,6 +49,7 @@ module kdy_fpu_div (
   output wire fdiv_ready_o;
   input wire fdiv_sqrt_i;
   input wire fdiv_dbl_i;
+  input wire fdiv_half_i;
   input wire [2:0] fdiv_rm_i;
   input wire [KDY_ELEN-1:0] fdiv_a_i;
   input wire [KDY_ELEN-1:0] fdiv_b_i;
@@ -60,6 +62,7 @@ module kdy_fpu_div (
   reg [STEP_W-1:0] step_q;
   reg sqrt_q;
   reg dbl_q;
+  reg half_q;
   reg [2:0] rm_q;
   reg [KDY_ELEN-1:0] a_q;
   reg [KDY_ELEN-1:0] b_q;
@@ -84,6 +87,7 @@ module kdy_fpu_div (
 
   kdy_fpu_div_unpack u_unpack_a (
       .dbl_i  (dbl_q),
+      .half_i (half_q),
       .value_i(a_q),
       .sign_o (a_sign),
       .exp_o  (a_exp),
@@ -96,6 +100,7 @@ module kdy_fpu_div (
 
   kdy_fpu_div_unpack u_unpack_b (
       .dbl_i  (dbl_q),
+      .half_i (half_q),
       .value_i(b_q),
       .sign_o (b_sign),
       .exp_o  (b_exp),
@@ -107,9 +112,26 @@ module kdy_fpu_div (
   );
 
   // Settle the special operands
-  wire [KDY_ELEN-1:0] qnan = dbl_q ? 64'h7ff8000000000000 : 64'h000000007fc00000;
-  wire [KDY_ELEN-1:0] infinity = dbl_q ? 64'h7ff0000000000000 : 64'h000000007f800000;
-  wire [KDY_ELEN-1:0] sign_bit = dbl_q ? 64'h8000000000000000 : 64'h0000000080000000;
+  reg [KDY_ELEN-1:0] qnan;
+  reg [KDY_ELEN-1:0] infinity;
+  reg [KDY_ELEN-1:0] sign_bit;
+
+  always @* begin
+    if (dbl_q) begin
+      qnan     = 64'h7ff8000000000000;
+      infinity = 64'h7ff0000000000000;
+      sign_bit = 64'h8000000000000000;
+    end else if (half_q) begin
+      qnan     = 64'h0000000000007e00;
+      infinity = 64'h0000000000007c00;
+      sign_bit = 64'h0000000000008000;
+    end else begin
+      qnan     = 64'h000000007fc00000;
+      infinity = 64'h000000007f800000;
+      sign_bit = 64'h0000000080000000;
+    end
+  end
+
   wire quotient_sign = a_sign ^ b_sign;
 
   reg special;
@@ -187,7 +209,8 @@ module kdy_fpu_div (
   wire result_bit = ~difference[REM_W+2];
   wire [REM_W-1:0] kept = result_bit ? difference[REM_W-1:0] : minuend_q[REM_W-1:0];
 
-  wire [STEP_W-1:0] last_step = dbl_q ? 6'd53 : 6'd24;
+  // Stop after the significand and one round bit of the format
+  wire [STEP_W-1:0] last_step = dbl_q ? 6'd53 : (half_q ? 6'd11 : 6'd24);
   wire step_done = (state_q == ST_STEP) && (step_q == last_step);
 
   // Sequence one operation
@@ -197,6 +220,7 @@ module kdy_fpu_div (
       step_q  <= {STEP_W{1'b0}};
       sqrt_q  <= 1'b0;
       dbl_q   <= 1'b0;
+      half_q  <= 1'b0;
       rm_q    <= 3'd0;
     end else begin
       case (state_q)
@@ -204,6 +228,7 @@ module kdy_fpu_div (
           if (accept) begin
             sqrt_q  <= fdiv_sqrt_i;
             dbl_q   <= fdiv_dbl_i;
+            half_q  <= fdiv_half_i & ~fdiv_dbl_i;
             rm_q    <= fdiv_rm_i;
             state_q <= ST_UNPACK;
           end
@@ -242,11 +267,19 @@ module kdy_fpu_div (
     end
   end
 
-  // Hold the operands, a binary32 one in the binary64 field positions
+  // Hold the operands, a narrow one in the binary64 field positions
   always @(posedge clk_i) begin
     if (accept) begin
-      a_q <= fdiv_dbl_i ? fdiv_a_i : {fdiv_a_i[31], 3'd0, fdiv_a_i[30:0], 29'd0};
-      b_q <= fdiv_dbl_i ? fdiv_b_i : {fdiv_b_i[31], 3'd0, fdiv_b_i[30:0], 29'd0};
+      if (fdiv_dbl_i) begin
+        a_q <= fdiv_a_i;
+        b_q <= fdiv_b_i;
+      end else if (fdiv_half_i) begin
+        a_q <= {fdiv_a_i[15], 6'd0, fdiv_a_i[14:0], 42'd0};
+        b_q <= {fdiv_b_i[15], 6'd0, fdiv_b_i[14:0], 42'd0};
+      end else begin
+        a_q <= {fdiv_a_i[31], 3'd0, fdiv_a_i[30:0], 29'd0};
+        b_q <= {fdiv_b_i[31], 3'd0, fdiv_b_i[30:0], 29'd0};
+      end
     end
   end
 
@@ -288,9 +321,26 @@ module kdy_fpu_div (
   end
 
   // Judge the exponent while the iterations run
-  wire [EXP_W-1:0] exp_min = dbl_q ? -13'sd1022 : -13'sd126;
-  wire [10:0] exp_bias = dbl_q ? 11'd1023 : 11'd127;
-  wire [EXP_W-1:0] exp_max = dbl_q ? 13'd1023 : 13'd127;
+  reg [EXP_W-1:0] exp_min;
+  reg [10:0] exp_bias;
+  reg [EXP_W-1:0] exp_max;
+
+  always @* begin
+    if (dbl_q) begin
+      exp_min  = -13'sd1022;
+      exp_bias = 11'd1023;
+      exp_max  = 13'd1023;
+    end else if (half_q) begin
+      exp_min  = -13'sd14;
+      exp_bias = 11'd15;
+      exp_max  = 13'd15;
+    end else begin
+      exp_min  = -13'sd126;
+      exp_bias = 11'd127;
+      exp_max  = 13'd127;
+    end
+  end
+
   wire [EXP_W-1:0] shift_full = exp_min - exp_q;
 
   reg below_min_q;
@@ -308,7 +358,18 @@ module kdy_fpu_div (
   end
 
   // Shift a tiny result down to the subnormal range
-  wire [ROOT_W-1:0] aligned = dbl_q ? root_q : {root_q[24:0], 29'd0};
+  reg [ROOT_W-1:0] aligned;
+
+  always @* begin
+    if (dbl_q) begin
+      aligned = root_q;
+    end else if (half_q) begin
+      aligned = {root_q[11:0], 42'd0};
+    end else begin
+      aligned = {root_q[24:0], 29'd0};
+    end
+  end
+
   wire [ROOT_W-1:0] shifted = below_min_q ? (aligned >> shift_q) : aligned;
   wire [ROOT_W-1:0] lost_mask = ~({ROOT_W{1'b1}} << shift_q);
   wire lost = below_min_q & ((aligned & lost_mask) != {ROOT_W{1'b0}});
@@ -334,11 +395,27 @@ module kdy_fpu_div (
   localparam [2:0] RM_RUP = 3'd3;
   localparam [2:0] RM_RMM = 3'd4;
 
-  wire lsb = dbl_q ? mant_q[1] : mant_q[30];
-  wire round = dbl_q ? mant_q[0] : mant_q[29];
-  wire sticky = dbl_q ? sticky_q : (sticky_q | (mant_q[28:0] != 29'd0));
+  reg lsb;
+  reg round;
+  reg sticky;
 
-  reg  increment;
+  always @* begin
+    if (dbl_q) begin
+      lsb    = mant_q[1];
+      round  = mant_q[0];
+      sticky = sticky_q;
+    end else if (half_q) begin
+      lsb    = mant_q[43];
+      round  = mant_q[42];
+      sticky = sticky_q | (mant_q[41:0] != 42'd0);
+    end else begin
+      lsb    = mant_q[30];
+      round  = mant_q[29];
+      sticky = sticky_q | (mant_q[28:0] != 29'd0);
+    end
+  end
+
+  reg increment;
 
   always @* begin
     case (rm_q)
@@ -353,8 +430,19 @@ module kdy_fpu_div (
 
   // Pack both rounding choices, the rounded-up one a cycle ahead
   wire [10:0] exp_pack = below_min_q ? 11'd0 : exp_field_q;
-  wire [62:0] packed_down = dbl_q ? {exp_pack, mant_q[MANT_W-1:1]} :
-                                    {32'd0, exp_pack[7:0], mant_q[MANT_W-1:30]};
+  reg  [62:0] packed_down;
+
+  always @* begin
+    if (dbl_q) begin
+      packed_down = {exp_pack, mant_q[MANT_W-1:1]};
+    end else if (half_q) begin
+      packed_down = {48'd0, exp_pack[4:0], mant_q[MANT_W-1:43]};
+    end else begin
+      packed_down = {32'd0, exp_pack[7:0], mant_q[MANT_W-1:30]};
+    end
+  end
+
+
   // Increment the halves apart and join them after the register, because
   // a single 63-bit chain misses the cycle
   wire [31:0] packed_up_low = packed_down[31:0] + 32'd1;
@@ -384,6 +472,7 @@ module kdy_fpu_div (
 
   kdy_fpu_div_round u_round (
       .dbl_i      (dbl_q),
+      .half_i     (half_q),
       .rm_i       (rm_q),
       .sign_i     (sign_q),
       .packed_i   (packed_down),

@@ -2,6 +2,7 @@
 
 module kdy_fpu_div_round (
     dbl_i,
+    half_i,
     rm_i,
     sign_i,
     packed_i,
@@ -21,6 +22,7 @@ module kdy_fpu_div_round (
   localparam [2:0] RM_RMM = 3'd4;
 
   input wire dbl_i;
+  input wire half_i;
   input wire [2:0] rm_i;
   input wire sign_i;
   input wire [62:0] packed_i;
@@ -34,7 +36,9 @@ module kdy_fpu_div_round (
 
   // Take the rounded-up form, whose carry has already moved into the exponent
   wire [62:0] chosen = increment_i ? packed_up_i : packed_i;
-  wire overflow = huge_i | (dbl_i ? (chosen[62:52] == 11'h7ff) : (chosen[30:23] == 8'hff));
+  wire exp_full = dbl_i ? (chosen[62:52] == 11'h7ff) :
+                          (half_i ? (chosen[14:10] == 5'h1f) : (chosen[30:23] == 8'hff));
+  wire overflow = huge_i | exp_full;
 
   // Overflow goes to infinity or to the largest finite value
   wire to_inf = (rm_i == RM_RNE) | (rm_i == RM_RMM) | ((rm_i == RM_RDN) & sign_i) |
@@ -46,6 +50,12 @@ module kdy_fpu_div_round (
         res_o = to_inf ? {sign_i, 11'h7ff, 52'd0} : {sign_i, 11'h7fe, {52{1'b1}}};
       end else begin
         res_o = {sign_i, chosen};
+      end
+    end else if (half_i) begin
+      if (overflow) begin
+        res_o = to_inf ? {48'd0, sign_i, 5'h1f, 10'd0} : {48'd0, sign_i, 5'h1e, {10{1'b1}}};
+      end else begin
+        res_o = {48'd0, sign_i, chosen[14:0]};
       end
     end else begin
       if (overflow) begin

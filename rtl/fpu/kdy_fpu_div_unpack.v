@@ -2,6 +2,7 @@
 
 module kdy_fpu_div_unpack (
     dbl_i,
+    half_i,
     value_i,
     sign_o,
     exp_o,
@@ -16,6 +17,7 @@ module kdy_fpu_div_unpack (
   localparam MANT_W = 53;
 
   input wire dbl_i;
+  input wire half_i;
   input wire [63:0] value_i;
   output wire sign_o;
   output reg [EXP_W-1:0] exp_o;
@@ -25,11 +27,12 @@ module kdy_fpu_div_unpack (
   output wire nan_o;
   output wire snan_o;
 
-  // Split the fields, with a binary32 operand already in binary64 positions
+  // Split the fields, with a narrow operand already in binary64 positions
   wire [10:0] exp_field = value_i[62:52];
   wire [51:0] frac_top = value_i[51:0];
   wire exp_zero = (exp_field == 11'd0);
-  wire exp_ones = (exp_field[7:0] == 8'hff) & (!dbl_i | (exp_field[10:8] == 3'h7));
+  wire exp_ones = half_i ? (exp_field[4:0] == 5'h1f) :
+                           ((exp_field[7:0] == 8'hff) & (!dbl_i | (exp_field[10:8] == 3'h7)));
   wire frac_zero = (frac_top == 52'd0);
 
   assign sign_o = value_i[63];
@@ -51,8 +54,8 @@ module kdy_fpu_div_unpack (
       .count_o(lead_zeros)
   );
 
-  wire [EXP_W-1:0] bias = dbl_i ? 13'd1023 : 13'd127;
-  wire [EXP_W-1:0] sub_base = dbl_i ? -13'sd1022 : -13'sd126;
+  wire [EXP_W-1:0] bias = dbl_i ? 13'd1023 : (half_i ? 13'd15 : 13'd127);
+  wire [EXP_W-1:0] sub_base = dbl_i ? -13'sd1022 : (half_i ? -13'sd14 : -13'sd126);
   wire [EXP_W-1:0] sub_exp = frac_zero ? {EXP_W{1'b0}} : sub_base - {7'd0, lead_zeros};
 
   always @* begin

@@ -6,6 +6,7 @@ module kdy_fpu_elem #(
 ) (
     clk_i,
     elem_en_i,
+    elem_half_i,
     elem_op_i,
     elem_rm_i,
     elem_a_i,
@@ -22,10 +23,13 @@ module kdy_fpu_elem #(
 
   localparam W = 1 + EXP_W + MAN_W;
   localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
-  localparam [EXP_W+1:0] BIAS = {3'b000, {(EXP_W - 1) {1'b1}}};
+  localparam [EXP_W+1:0] BIAS_WIDE = {3'b000, {(EXP_W - 1) {1'b1}}};
+  localparam [EXP_W+1:0] BIAS_HALF = 15;
+  localparam HAS_HALF = (EXP_W == 8);
 
   input wire clk_i;
   input wire elem_en_i;
+  input wire elem_half_i;
   input wire [3:0] elem_op_i;
   input wire [2:0] elem_rm_i;
   input wire [W-1:0] elem_a_i;
@@ -37,13 +41,27 @@ module kdy_fpu_elem #(
   output reg [W-1:0] elem_est_res_o;
   output reg [4:0] elem_est_flags_o;
 
+  // Take binary16 on the binary32 units only
+  // The binary64 unit drops the select here, so its binary16 logic and the
+  // estimate's format register are removed in synthesis.
+  wire half = HAS_HALF & elem_half_i;
+
+  // Lift binary16 fields into the wide field positions
+  // A binary16 exponent of all ones fills the upper exponent bits, so the
+  // special classes and the order of the fields stay as in the wide format.
+  wire [4:0] a_exp_half = elem_a_i[14:10];
+  wire [4:0] b_exp_half = elem_b_i[14:10];
+  wire [EXP_W-6:0] a_exp_fill = {(EXP_W - 5) {&a_exp_half}};
+  wire [EXP_W-6:0] b_exp_fill = {(EXP_W - 5) {&b_exp_half}};
+
+  wire a_sign = half ? elem_a_i[15] : elem_a_i[W-1];
+  wire b_sign = half ? elem_b_i[15] : elem_b_i[W-1];
+  wire [EXP_W-1:0] a_exp = half ? {a_exp_fill, a_exp_half} : elem_a_i[W-2:MAN_W];
+  wire [EXP_W-1:0] b_exp = half ? {b_exp_fill, b_exp_half} : elem_b_i[W-2:MAN_W];
+  wire [MAN_W-1:0] a_frac = half ? {elem_a_i[9:0], {(MAN_W - 10) {1'b0}}} : elem_a_i[MAN_W-1:0];
+  wire [MAN_W-1:0] b_frac = half ? {elem_b_i[9:0], {(MAN_W - 10) {1'b0}}} : elem_b_i[MAN_W-1:0];
+
   // Classify both operands
-  wire a_sign = elem_a_i[W-1];
-  wire b_sign = elem_b_i[W-1];
-  wire [EXP_W-1:0] a_exp = elem_a_i[W-2:MAN_W];
-  wire [EXP_W-1:0] b_exp = elem_b_i[W-2:MAN_W];
-  wire [MAN_W-1:0] a_frac = elem_a_i[MAN_W-1:0];
-  wire [MAN_W-1:0] b_frac = elem_b_i[MAN_W-1:0];
   wire a_nan = (a_exp == EXP_ONES) & (a_frac != {MAN_W{1'b0}});
   wire b_nan = (b_exp == EXP_ONES) & (b_frac != {MAN_W{1'b0}});
   wire a_snan = a_nan & ~a_frac[MAN_W-1];
@@ -54,13 +72,23 @@ module kdy_fpu_elem #(
   wire b_zero = (b_exp == {EXP_W{1'b0}}) & (b_frac == {MAN_W{1'b0}});
   wire any_nan = a_nan | b_nan;
   wire any_snan = a_snan | b_snan;
-  wire [W-1:0] qnan = {1'b0, EXP_ONES, 1'b1, {(MAN_W - 1) {1'b0}}};
+  wire [W-1:0] qnan_wide = {1'b0, EXP_ONES, 1'b1, {(MAN_W - 1) {1'b0}}};
+  wire [W-1:0] qnan = half ? {{(W - 16) {1'b0}}, KDY_FPU_QNAN_H} : qnan_wide;
+
+  // Clear the upper slot bits of binary16 results
+  wire [W-17:0] keep_upper = {(W - 16) {~half}};
+  wire [W-1:0] a_value = {elem_a_i[W-1:16] & keep_upper, elem_a_i[15:0]};
+  wire [W-1:0] b_value = {elem_b_i[W-1:16] & keep_upper, elem_b_i[15:0]};
 
   // Compare magnitudes once and order both ways
-  wire [W-2:0] a_mag = elem_a_i[W-2:0];
-  wire [W-2:0] b_mag = elem_b_i[W-2:0];
-  wire mag_lt = (a_mag < b_mag);
-  wire mag_eq = (a_mag == b_mag);
+  // The low 15 bits hold a whole binary16 magnitude, and a binary16
+  // compare ignores the upper part instead of masking the operands.
+  wire upper_lt = (elem_a_i[W-2:15] < elem_b_i[W-2:15]);
+  wire upper_eq = (elem_a_i[W-2:15] == elem_b_i[W-2:15]);
+  wire lower_lt = (elem_a_i[14:0] < elem_b_i[14:0]);
+  wire lower_eq = (elem_a_i[14:0] == elem_b_i[14:0]);
+  wire mag_lt = (upper_lt & ~half) | ((upper_eq | half) & lower_lt);
+  wire mag_eq = (upper_eq | half) & lower_eq;
   wire both_zero = a_zero & b_zero;
   wire ord_eq = ~any_nan & ((mag_eq & (a_sign == b_sign)) | both_zero);
   wire ord_lt = ~any_nan & ~both_zero &
@@ -94,6 +122,7 @@ module kdy_fpu_elem #(
 
   // Register the normalized input, then finish the estimates a cycle later
   reg est_sqrt_q;
+  reg est_half_q;
   reg est_sign_q;
   reg est_nan_q;
   reg est_snan_q;
@@ -106,14 +135,15 @@ module kdy_fpu_elem #(
   always @(posedge clk_i) begin
     if (elem_en_i) begin
       est_sqrt_q <= (elem_op_i == KDY_FPU_RSQRT7);
+      est_half_q <= half;
       est_sign_q <= a_sign;
-      est_nan_q <= a_nan;
+      est_nan_q  <= a_nan;
       est_snan_q <= a_snan;
-      est_inf_q <= a_inf;
+      est_inf_q  <= a_inf;
       est_zero_q <= a_zero;
-      est_rm_q <= elem_rm_i;
-      est_exp_q <= norm_exp;
-      est_top_q <= norm_top;
+      est_rm_q   <= elem_rm_i;
+      est_exp_q  <= norm_exp;
+      est_top_q  <= norm_top;
     end
   end
 
@@ -127,10 +157,18 @@ module kdy_fpu_elem #(
       .est_value_o(est_value)
   );
 
+  wire est_format_half = HAS_HALF & est_half_q;
+
   // Form the reciprocal estimate
-  wire [EXP_W+1:0] rec_exp = {BIAS[EXP_W:0], 1'b0} - 1'b1 - est_exp_q;
+  // Both biases get their own constant subtract and the format picks one
+  // after it, because a subtract from a selected bias would be a full adder.
+  wire [EXP_W+1:0] rec_exp_wide = {BIAS_WIDE[EXP_W:0], 1'b0} - 1'b1 - est_exp_q;
+  wire [EXP_W+1:0] rec_exp_half = {BIAS_HALF[EXP_W:0], 1'b0} - 1'b1 - est_exp_q;
+  wire [EXP_W+1:0] rec_exp = est_format_half ? rec_exp_half : rec_exp_wide;
   wire rec_ovf = est_exp_q[EXP_W+1] & (est_exp_q != {(EXP_W + 2) {1'b1}});
-  wire rec_sub = (rec_exp == {(EXP_W + 2) {1'b0}}) | (rec_exp == {(EXP_W + 2) {1'b1}});
+  wire rec_sub_wide = (rec_exp_wide == {(EXP_W + 2) {1'b0}}) | (rec_exp_wide == {(EXP_W + 2) {1'b1}});
+  wire rec_sub_half = (rec_exp_half == {(EXP_W + 2) {1'b0}}) | (rec_exp_half == {(EXP_W + 2) {1'b1}});
+  wire rec_sub = est_format_half ? rec_sub_half : rec_sub_wide;
   wire [MAN_W:0] rec_full = {1'b1, est_value, {(MAN_W - 7) {1'b0}}};
   wire [MAN_W:0] rec_shift = rec_exp[EXP_W+1] ? (rec_full >> 2) : (rec_full >> 1);
   wire rec_to_inf = (est_rm_q == KDY_FPU_RNE) | (est_rm_q == KDY_FPU_RMM) |
@@ -142,7 +180,7 @@ module kdy_fpu_elem #(
   always @* begin
     rec_flags = 5'd0;
     if (est_nan_q) begin
-      rec_res = qnan;
+      rec_res = qnan_wide;
       rec_flags[KDY_FPU_NV] = est_snan_q;
     end else if (est_inf_q) begin
       rec_res = {est_sign_q, {(W - 1) {1'b0}}};
@@ -162,8 +200,9 @@ module kdy_fpu_elem #(
   end
 
   // Form the square-root estimate
-  wire [EXP_W+2:0] rsq_sum = {BIAS, 1'b0} + {1'b0, BIAS} - 1'b1 - {est_exp_q[EXP_W+1], est_exp_q};
-  wire [EXP_W-1:0] rsq_exp = rsq_sum[EXP_W:1];
+  wire [EXP_W+2:0] rsq_sum_wide = {BIAS_WIDE, 1'b0} + {1'b0, BIAS_WIDE} - 1'b1 - {est_exp_q[EXP_W+1], est_exp_q};
+  wire [EXP_W+2:0] rsq_sum_half = {BIAS_HALF, 1'b0} + {1'b0, BIAS_HALF} - 1'b1 - {est_exp_q[EXP_W+1], est_exp_q};
+  wire [EXP_W-1:0] rsq_exp = est_format_half ? rsq_sum_half[EXP_W:1] : rsq_sum_wide[EXP_W:1];
 
   reg [W-1:0] rsq_res;
   reg [4:0] rsq_flags;
@@ -171,13 +210,13 @@ module kdy_fpu_elem #(
   always @* begin
     rsq_flags = 5'd0;
     if (est_nan_q) begin
-      rsq_res = qnan;
+      rsq_res = qnan_wide;
       rsq_flags[KDY_FPU_NV] = est_snan_q;
     end else if (est_zero_q) begin
       rsq_res = {est_sign_q, EXP_ONES, {MAN_W{1'b0}}};
       rsq_flags[KDY_FPU_DZ] = 1'b1;
     end else if (est_sign_q) begin
-      rsq_res = qnan;
+      rsq_res = qnan_wide;
       rsq_flags[KDY_FPU_NV] = 1'b1;
     end else if (est_inf_q) begin
       rsq_res = {W{1'b0}};
@@ -186,8 +225,14 @@ module kdy_fpu_elem #(
     end
   end
 
+  // Narrow a binary16 estimate from the wide field positions
+  wire [W-1:0] est_wide = est_sqrt_q ? rsq_res : rec_res;
+  wire [W-1:0] est_narrow = {
+    {(W - 16) {1'b0}}, est_wide[W-1], est_wide[MAN_W+4:MAN_W], est_wide[MAN_W-1-:10]
+  };
+
   always @* begin
-    elem_est_res_o   = est_sqrt_q ? rsq_res : rec_res;
+    elem_est_res_o   = est_format_half ? est_narrow : est_wide;
     elem_est_flags_o = est_sqrt_q ? rsq_flags : rec_flags;
   end
 
@@ -213,25 +258,37 @@ module kdy_fpu_elem #(
   wire pick_a_min = sign_differ ? a_sign : (mag_lt ^ a_sign);
   wire pick_a_max = sign_differ ? b_sign : (mag_lt ^ ~a_sign);
 
+  // Place the injected sign by format
+  reg inject_sign;
+
   always @* begin
-    elem_res_o   = elem_a_i;
+    case (elem_op_i)
+      KDY_FPU_SGNJ: inject_sign = b_sign;
+      KDY_FPU_SGNJN: inject_sign = ~b_sign;
+      default: inject_sign = a_sign ^ b_sign;
+    endcase
+  end
+
+  wire [W-1:0] inject_res = half ? {{(W - 16) {1'b0}}, inject_sign, elem_a_i[14:0]} :
+                                          {inject_sign, elem_a_i[W-2:0]};
+
+  always @* begin
+    elem_res_o   = a_value;
     elem_flags_o = 5'd0;
     elem_cmp_o   = 1'b0;
     case (elem_op_i)
-      KDY_FPU_SGNJ: elem_res_o = {b_sign, elem_a_i[W-2:0]};
-      KDY_FPU_SGNJN: elem_res_o = {~b_sign, elem_a_i[W-2:0]};
-      KDY_FPU_SGNJX: elem_res_o = {a_sign ^ b_sign, elem_a_i[W-2:0]};
+      KDY_FPU_SGNJ, KDY_FPU_SGNJN, KDY_FPU_SGNJX: elem_res_o = inject_res;
       KDY_FPU_MIN, KDY_FPU_MAX: begin
         if (a_nan & b_nan) begin
           elem_res_o = qnan;
         end else if (a_nan) begin
-          elem_res_o = elem_b_i;
+          elem_res_o = b_value;
         end else if (b_nan) begin
-          elem_res_o = elem_a_i;
+          elem_res_o = a_value;
         end else if (elem_op_i == KDY_FPU_MIN) begin
-          elem_res_o = pick_a_min ? elem_a_i : elem_b_i;
+          elem_res_o = pick_a_min ? a_value : b_value;
         end else begin
-          elem_res_o = pick_a_max ? elem_a_i : elem_b_i;
+          elem_res_o = pick_a_max ? a_value : b_value;
         end
         elem_flags_o[KDY_FPU_NV] = any_snan;
       end
@@ -260,14 +317,14 @@ module kdy_fpu_elem #(
         elem_flags_o[KDY_FPU_NV] = any_nan;
       end
       KDY_FPU_CLASS: elem_res_o = {{(W - 10) {1'b0}}, class_bits};
-      KDY_FPU_MERGE: elem_res_o = elem_v0_i ? elem_b_i : elem_a_i;
+      KDY_FPU_MERGE: elem_res_o = elem_v0_i ? b_value : a_value;
       default: ;
     endcase
   end
 
   // Only the table index bits of the fraction and the fitting exponent bits are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, norm_bits, rec_shift, rsq_sum};
+  wire unused_ok = &{1'b0, norm_bits, rec_shift, rsq_sum_wide, rsq_sum_half, est_wide[W-2:MAN_W+5], est_wide[MAN_W-11:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
