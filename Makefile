@@ -71,7 +71,7 @@ test:
 UNIT_VECTORS = $(abspath $(BUILD))/unit/$(1).vectors
 
 # Generate the vectors here, so that the unit and simulator runs share one copy
-unit-tests: $(call UNIT_VECTORS,fma)
+unit-tests: $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
 	@mkdir -p $(BUILD)/unit
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-test-,$(UNIT_TESTS))
 
@@ -114,6 +114,16 @@ $(call UNIT_VECTORS,fma): dv/unit/fma/gen_vectors.py $(PYTHON_VENV)/.installed
 
 unit-test-fma: $(call UNIT_VECTORS,fma)
 
+# Converter vectors with softfloatpy results: every 8- and 16-bit source,
+# random wider ones
+CVT_SEED ?= 1
+
+$(call UNIT_VECTORS,cvt): dv/unit/cvt/gen_vectors.py $(PYTHON_VENV)/.installed
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/unit/cvt/gen_vectors.py --seed $(CVT_SEED) $@
+
+unit-test-cvt: $(call UNIT_VECTORS,cvt)
+
 model-test: $(PYTHON_VENV)/.installed
 	@mkdir -p $(BUILD)/model
 	g++ -std=c++17 -O2 -Wall -Idv/model dv/model/*.cpp -o $(BUILD)/model/test_model
@@ -125,7 +135,7 @@ model-test: $(PYTHON_VENV)/.installed
 top-tests:
 	JOBS=$(JOBS) dv/tb/run_tests.sh $(BUILD)/tb
 
-unit-tests-sim: $(call UNIT_VECTORS,fma)
+unit-tests-sim: $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
 	@set -e; for t in $(UNIT_TESTS); do \
 	  echo "unit test on the simulator: $$t"; \
 	  $(call SIM_UNIT_TEST,$$t,1) +vectors=$(call UNIT_VECTORS,$$t) > $(BUILD)/unit_sim_$$t.log 2>&1 || { tail -20 $(BUILD)/unit_sim_$$t.log; exit 1; }; \
@@ -145,7 +155,7 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_RUNS   = $(shell sed -e 's/[[:space:]].*//' -e '/^\#/d' -e '/^$$/d' dv/tb/tests.txt) \
                   $(addprefix unit_,$(UNIT_TESTS))
 
-coverage: $(BUILD)/$(TOP).flat.f $(call UNIT_VECTORS,fma)
+coverage: $(BUILD)/$(TOP).flat.f $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
 	@rm -rf $(COVERAGE)/data && mkdir -p $(COVERAGE)/data
 	COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)" JOBS=$(JOBS) \
 	  dv/tb/run_tests.sh $(COVERAGE)/tb
@@ -164,7 +174,7 @@ coverage-report: $(BUILD)/$(TOP).flat.f
 	  --exclusions dv/tb/coverage_exclusions.txt --runs $(patsubst %,$(COVERAGE_DATA)/%.dat,$(COVERAGE_RUNS)) \
 	  | tee $(COVERAGE)/report.txt
 
-coverage-unit-%: $(call UNIT_VECTORS,fma)
+coverage-unit-%: $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
 	@echo "coverage unit test: $*"
 	@mkdir -p $(COVERAGE)/unit
 	@$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
