@@ -466,8 +466,9 @@ changes (vstart, vl, vtype, registers and memory keep their values):
 * widening FP instructions at SEW 64 and narrowing FP instructions whose
   wide operand would be wider than 64 bits,
 * vfwcvtbf16.f.f.v and vfncvtbf16.f.f.w at any SEW other than 16,
-* floating-point instructions whose rounding mode (dynamic frm 5 to 7) is
-  reserved,
+* floating-point instructions when frm holds a reserved rounding mode (5
+  to 7), except vfmv.f.s, vfmv.s.f, vfslide1up.vf and vfslide1down.vf,
+  which do not round,
 * reductions, vcompress.vm, viota.m, vcpop.m, vfirst.m, vmsbf.m, vmsif.m
   and vmsof.m with vstart not 0.
 
