@@ -492,7 +492,8 @@ divide therefore starts only after the divide's last EG is written.
 
 vfredusum and vfwredusum compute in exactly the order of vfredosum and
 vfwredosum: the running sum starts at element 0 of vs1 and adds the active
-elements in element order.
+elements in element order. When no element is active, every FP reduction
+writes vs1[0] unchanged, a NaN payload included, and raises no flag.
 
 For a mask destination the byte enables cover every byte that holds a
 body bit, and the bits of masked-off elements are written with their old
