@@ -251,7 +251,15 @@ Floating-point cases
 
 Every FP result and flag is checked against the model, whose arithmetic
 ``make model-test`` compares with softfloatpy over random and special
-operands in every rounding mode. The FMA testbench (``dv/unit/fma``) checks
+operands in every rounding mode, in binary16, binary32 and binary64 and for
+the bfloat16 conversions. softfloatpy has no round-to-odd mode, so the
+expected ``vfncvt.rod.f.f.w`` result is the round-toward-zero result with
+the inexact flag ORed into its lowest bit, with the flags of round toward
+zero. softfloatpy has no estimate instructions either. Every binary16
+operand of ``vfrec7.v`` and ``vfrsqrt7.v`` is therefore checked against the
+binary32 estimate of the same value, which shares its table index and
+unbiased exponent, and a reciprocal past the binary16 range must overflow
+by the rounding mode. The FMA testbench (``dv/unit/fma``) checks
 ``kdy_fpu_fma`` alone against softfloatpy vectors. The top-level tests below
 each target one rule.
 
@@ -269,10 +277,11 @@ each target one rule.
    * - ``fp_eew``
      - every conversion and one instruction of each other kind at e8, e16,
        e32 and e64 and every legal LMUL
-     - ``vfwcvt.f.xu.v``, ``vfwcvt.f.x.v``, ``vfncvt.xu.f.w``,
-       ``vfncvt.x.f.w`` and the ``rtz`` narrowing forms are legal at e16
-       because their FP operand is binary32; an FP operand of 8, 16 or 128
-       bits is illegal
+     - every FP instruction is legal at e16; at e8 only ``vfwcvt.f.x.v``,
+       ``vfwcvt.f.xu.v``, ``vfncvt.x.f.w``, ``vfncvt.xu.f.w`` and their
+       two ``rtz`` forms are, because their FP operand is binary16; the
+       bfloat16 conversions are legal only at e16; an FP operand of 8 or
+       128 bits is illegal
    * - ``fp_frm``
      - six FP instructions under frm 0 to 7, then frm 7 at vl = 0 and frm 6
        with vstart at vl
@@ -321,6 +330,94 @@ each target one rule.
        by a dispatch in the first cycle
      - the dispatch in the first cycle after reset is taken, and every
        later response and register write matches the model
+   * - ``fp16_sweep``
+     - every FP instruction in every form, the reductions included, at e16
+       from mf4 to m8, and the six conversions of e8 from mf8 to m4, masked
+       at random, frm stepping through 0 to 4, with special binary16 values
+       merged into the sources and vstart set now and then
+     - results and flags of the model
+   * - ``fp16_estimate``
+     - ``vfrec7.v`` and ``vfrsqrt7.v`` at e16 m8 on every binary16 bit
+       pattern, 128 at a time, with frm stepping through 0 to 4
+     - every estimate and its flags as the model gives them, subnormal
+       results and overflow by the rounding mode included
+   * - ``random_fp16``, ``random_fp16_red``
+     - generated programs whose FP instructions run mostly at e16 (mf4 to
+       m8) and at e8, where they keep to the six conversions but for a few
+       illegal encodings, with some e32 and e64, masked and unmasked, random
+       frm and vstart, and scalar operands of which about one in twelve is
+       not NaN-boxed (random bits 31 to 16 under a binary32 box, one clear
+       bit anywhere from 16 to 63, or bits 63 to 16 all zero);
+       ``random_fp16_red`` adds the FP reductions
+     - results and flags of the model, the canonical NaN 0x7e00 for a
+       scalar that is not NaN-boxed
+
+Half-precision and bfloat16 cases
+---------------------------------
+
+Binary16 at SEW 16, the six conversions at SEW 8 and the bfloat16
+conversions have the directed tests below. Each is checked against the
+model like every other test. The golden program ``cases_half`` runs the
+same values on Spike (``dv/golden/README.rst``), so the results named here
+are also checked against an ISA simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected outcome
+   * - ``half_byte_convert``
+     - ``vfwcvt.f.x.v``, ``vfwcvt.f.xu.v``, ``vfncvt.x.f.w``,
+       ``vfncvt.xu.f.w`` and both ``rtz`` forms at e8 from mf8 to m4, at
+       VLMAX and masked below it, the ``x.f`` forms under frm 0 to 4, on
+       binary16 values around the int8 and uint8 limits, NaNs and
+       infinities, then ``vfncvt.rtz.x.f.w`` at e8 mf2 on 0xC580
+     - all six are legal at SEW 8; 0xC580 (-5.5) gives 0xFB with NX;
+       out-of-range values saturate with NV and without NX
+   * - ``half_round_odd``
+     - ``vfncvt.rod.f.f.w`` at e16 (mf4 to m4) and e32 (mf2 to m4) under
+       frm 0 to 4, on exact, inexact, overflowing, tiny and NaN sources,
+       starting with 0x3F801000 at e16 mf2
+     - 0x3F801000 gives 0x3C01 with NX; every result is the
+       round-toward-zero result with its lowest bit ORed with the inexact
+       flag, with round-toward-zero flags, whatever frm holds
+   * - ``half_nanbox``
+     - ``vfwadd.wf``, ``vfmerge.vfm``, ``vfadd.vf``, ``vfmv.v.f``,
+       ``vfmv.s.f``, ``vfslide1up.vf``, ``vfslide1down.vf``,
+       ``vfwadd.vf`` and ``vfwmacc.vf`` at e16 with f[rs1] =
+       0x0000_0000_0000_3C00, boxed, boxed only above bit 31, and with
+       one bit of the box clear, then ``vfmv.f.s`` at e16, e32, e64 and
+       at vl = 0
+     - a scalar whose bits 63 to 16 are not all ones reads as 0x7e00;
+       ``vfmv.f.s`` returns element 0 with every bit above it set, also at
+       vl = 0
+   * - ``half_mixed``
+     - e16, e32 and e64 FP instructions chained back to back through the
+       same registers; ``vfredusum``, ``vfredosum``, ``vfredmax`` and
+       ``vfwredusum`` at e16 behind a running ``vfmacc.vv`` at e32 m8; a
+       misaligned load behind ``vfmacc`` e16 m8 and ``vfdiv`` e16 with
+       binary16 work behind it; an FP instruction at e8 and one with frm 7
+       behind binary16 work
+     - every result matches the model; each trap is taken after the older
+       binary16 work finishes and the killed instructions leave no write
+   * - ``half_rate``
+     - ``vfmacc.vv`` and ``vfadd.vv`` at e16 m8, ``vfcvt.f.x.v`` at e16
+       m8, ``vfwmacc.vv`` and ``vfwcvt.f.f.v`` at e16 m4 and
+       ``vfncvt.f.f.w`` at e16 m4, each from a quiet unit with the fixed
+       memory; the test prints the cycles from dispatch to the first and
+       last register-file write and the elements per cycle
+     - at least four elements per cycle from the first to the last write
+       (the first EG's elements left out): an EG every two cycles for
+       single-width work, a binary32 EG every cycle for widening work
+   * - ``half_bfloat``
+     - ``vfncvtbf16.f.f.w`` and ``vfwcvtbf16.f.f.v`` at e16 (mf4 to m4)
+       under frm 0 to 4 on NaNs with payloads, signaling NaNs, the largest
+       binary32 values, ties, bfloat16 subnormals and binary32 values
+       below them, masked and unmasked; then frm 5, e32, e8, and EMUL 16
+     - NaN results are 0x7fc0 (0x7fc00000 for the widening form, with NV
+       for a signaling NaN); overflow and underflow follow frm; frm 5,
+       every SEW other than 16 and EMUL 16 raise illegal instruction
 
 Arithmetic and permute cases
 ----------------------------
@@ -647,7 +744,10 @@ the permute pipe never waited for the FP pipe to take a reduction request.
 The other arms are state-machine and select defaults that no encoding
 reaches, the SEW 8 arm of the multiplier lane's partial-product select,
 three forwarding arms of the scoreboard's v0 check, one store-unit W arm
-and one source select each in the integer and FP fetch.
+and one source select each in the integer and FP fetch. That run was made
+on the release without binary16. The twelve binary16, SEW 8 and bfloat16
+cover points below were added later and have not yet been through a
+coverage run.
 
 Each cover point is one case of the tables above, counted by the harness
 (``dv/tb/tb_cover.cpp``) from the instruction, the model's state before it
@@ -655,8 +755,8 @@ and the model's outcome. A point counts only when the unit has answered the
 instruction as the model did. The rows whose outcome is a measured figure
 (``segment_chain``, ``vluxei32_rate``, ``stride_coalesce``,
 ``div_m8_cycles``, ``div_then_int``, ``permute_rate``), ``fp_chain``,
-``fp_estimate`` and the generated programs have no point of their own,
-because their own test checks them.
+``fp_estimate``, ``fp16_estimate`` and the generated programs have no
+point of their own, because their own test checks them.
 
 .. list-table::
    :header-rows: 1
@@ -731,6 +831,25 @@ because their own test checks them.
      - ``fp_age``
      - an FP instruction dispatched while an FP reduction waits for its
        response, and the reverse
+   * - ``fp16_subnormal``, ``fp16_overflow``, ``fp16_nan``
+     - ``random_fp16``
+     - an FP instruction that computes binary16 results (arithmetic,
+       multiply-add, divide, square root, estimate, min, max, reduction or a
+       conversion to binary16) and writes a subnormal or a NaN element, or
+       raises OF
+   * - ``fp16_scalar_not_boxed``
+     - ``random_fp16``
+     - an FP instruction with a scalar operand at SEW 16 whose bits 63 to
+       16 are not all ones
+   * - ``fp_e8_vfwcvt_f_x``, ``fp_e8_vfwcvt_f_xu``, ``fp_e8_vfncvt_x_f``,
+       ``fp_e8_vfncvt_xu_f``, ``fp_e8_vfncvt_rtz_x_f``,
+       ``fp_e8_vfncvt_rtz_xu_f``
+     - ``fp16_sweep``
+     - that conversion at SEW 8 writing at least one element
+   * - ``fp_bf16_widen``, ``fp_bf16_narrow``
+     - ``fp16_sweep``
+     - ``vfwcvtbf16.f.f.v`` and ``vfncvtbf16.f.f.w`` writing at least one
+       element
    * - ``reset_in_traffic``, ``dispatch_after_reset``
      - ``random_fp_reset``
      - a reset while responses or bus bytes are outstanding, and a dispatch

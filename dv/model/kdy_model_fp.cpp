@@ -45,7 +45,7 @@ const FpEntry kFpTable[] = {
 };
 
 // Conversion kinds of VFUNARY0, by vs1 field
-enum class Cvt { None, FToU, FToI, UToF, IToF, FToF, FToFOdd };
+enum class Cvt { None, FToU, FToI, UToF, IToF, FToF, FToFOdd, BfToF, FToBf };
 
 struct CvtEntry {
   unsigned code;
@@ -63,6 +63,7 @@ const CvtEntry kCvtTable[] = {
     {0x0f, Cvt::FToI, 1, 0, true},   {0x10, Cvt::FToU, 0, 1, false},  {0x11, Cvt::FToI, 0, 1, false},
     {0x12, Cvt::UToF, 0, 1, false},  {0x13, Cvt::IToF, 0, 1, false},  {0x14, Cvt::FToF, 0, 1, false},
     {0x15, Cvt::FToFOdd, 0, 1, false}, {0x16, Cvt::FToU, 0, 1, true}, {0x17, Cvt::FToI, 0, 1, true},
+    {0x0d, Cvt::BfToF, 1, 0, false},   {0x1d, Cvt::FToBf, 0, 1, false},
 };
 
 enum class Un1 { Sqrt, Rsqrt7, Rec7, Class };
@@ -73,7 +74,9 @@ bool is_widening(FpOp op) { return op >= FpOp::Wadd && op <= FpOp::Wnmsac; }
 bool is_wide_fused(FpOp op) { return op >= FpOp::Wmacc && op <= FpOp::Wnmsac; }
 bool is_reduction(FpOp op) { return op >= FpOp::Redusum && op <= FpOp::Wredosum; }
 
-bool fp_width(unsigned bits) { return bits == 32 || bits == 64; }
+bool fp_width(unsigned bits) { return bits == 16 || bits == 32 || bits == 64; }
+
+bool is_bfloat(const CvtEntry* cvt) { return cvt && (cvt->kind == Cvt::BfToF || cvt->kind == Cvt::FToBf); }
 
 // Element bytes, all known or not
 bool element_known(const uint8_t* known, unsigned reg, uint64_t index, unsigned bytes) {
@@ -82,14 +85,16 @@ bool element_known(const uint8_t* known, unsigned reg, uint64_t index, unsigned 
   return true;
 }
 
+// Takes a scalar of SEW bits, the canonical NaN unless every bit above it is set
 uint64_t boxed_scalar(uint64_t value, unsigned bits) {
   if (bits == 64) return value;
-  if ((value >> 32) != 0xffffffffull) return fp::canonical_nan(fp::kF32);
-  return value & 0xffffffffull;
+  if ((value | width_mask(bits)) != ~0ull) return fp::canonical_nan(fp::format_of(bits));
+  return value & width_mask(bits);
 }
 
-uint64_t widen(uint64_t value, uint8_t& flags) {
-  return fp::convert(fp::kF32, fp::kF64, value, fp::RNE, flags);
+// Exact conversion of an element of bits to twice its width
+uint64_t widen(uint64_t value, unsigned bits, uint8_t& flags) {
+  return fp::convert(fp::format_of(bits), fp::format_of(2 * bits), value, fp::RNE, flags);
 }
 
 uint64_t negate(const fp::Format& f, uint64_t value) { return value ^ (1ull << (f.width - 1)); }
@@ -154,6 +159,8 @@ uint64_t convert(const CvtEntry& cvt, unsigned sew, uint64_t a, int rm, uint8_t&
       return fp::convert(fp::format_of(source_bits), fp::format_of(dest_bits), a, mode, flags);
     case Cvt::FToFOdd:
       return fp::convert(fp::format_of(source_bits), fp::format_of(dest_bits), a, fp::ROD, flags);
+    case Cvt::BfToF: return fp::convert(fp::kBF16, fp::kF32, a, mode, flags);
+    case Cvt::FToBf: return fp::convert(fp::kF32, fp::kBF16, a, mode, flags);
     default: return 0;
   }
 }
@@ -215,6 +222,7 @@ Outcome Model::execute_fp(const Dispatch& d) {
   bool uses_scalar_or_vs1 = op != FpOp::Unary0 && op != FpOp::Unary1;
 
   // Check the FP operand EEW and the EMUL of every operand
+  if (is_bfloat(cvt) && sew != 16) return illegal(insn, "bfloat16 conversion SEW");
   if (dest_bits > 64 || source_bits > 64) return illegal(insn, "EEW above ELEN");
   if ((dest_fp && !mask_dest && !fp_width(dest_bits)) || (source_fp && !fp_width(source_bits)) ||
       (uses_scalar_or_vs1 && !fp_width(sew)))
@@ -255,7 +263,7 @@ Outcome Model::execute_fp(const Dispatch& d) {
   bool enabled[sizeof(vrf_)] = {};
 
   const fp::Format& format = fp::format_of(sew);
-  const fp::Format& wide = fp::kF64;
+  const fp::Format& wide = fp::format_of(2 * sew);
   unsigned bytes = sew / 8, dest_bytes = dest_bits / 8, source_bytes = source_bits / 8;
   uint64_t scalar = form == kF ? boxed_scalar(d.rs1, sew) : 0;
   uint8_t flags = 0;
@@ -273,7 +281,7 @@ Outcome Model::execute_fp(const Dispatch& d) {
       if (!vm && !v0) continue;
       uint64_t element = get_elem(data, vs2, i, bytes);
       acc_known = acc_known && element_known(known, vs2, i, bytes);
-      if (wide_reduction) element = widen(element, flags);
+      if (wide_reduction) element = widen(element, sew, flags);
       if (op == FpOp::Redmin) acc = fp::min(acc_format, acc, element, flags);
       else if (op == FpOp::Redmax) acc = fp::max(acc_format, acc, element, flags);
       else acc = fp::add(acc_format, acc, element, rm, flags);
@@ -325,8 +333,8 @@ Outcome Model::execute_fp(const Dispatch& d) {
         case Un1::Class: result = fp::classify(format, a); break;
       }
     } else if (is_widening(op)) {
-      uint64_t wide_a = source_factor ? a : widen(a, flags);
-      uint64_t wide_b = widen(b, flags);
+      uint64_t wide_a = source_factor ? a : widen(a, sew, flags);
+      uint64_t wide_b = widen(b, sew, flags);
       result = arithmetic(op, wide, wide_a, wide_b, c, rm, flags);
     } else {
       result = arithmetic(op, format, a, b, c, rm, flags);

@@ -11,6 +11,7 @@ namespace {
 constexpr unsigned kOpivv = 0, kOpfvv = 1, kOpmvv = 2, kOpivx = 4,
                    kOpfvf = 5, kOpmvx = 6;
 
+constexpr uint64_t kCanonicalNan16 = 0x7e00ull;
 constexpr uint64_t kCanonicalNan32 = 0x7fc00000ull;
 
 struct Snapshot {
@@ -25,8 +26,11 @@ bool whole_known(const uint8_t* known, unsigned reg, uint64_t index, unsigned by
 // Takes an FP scalar of SEW bits, which must be NaN-boxed below 64 bits
 uint64_t fp_scalar(uint64_t value, unsigned sew) {
   if (sew == 64) return value;
-  return (value >> 32) == 0xffffffffull ? value & 0xffffffffull : kCanonicalNan32;
+  if ((value | width_mask(sew)) == ~0ull) return value & width_mask(sew);
+  return sew == 16 ? kCanonicalNan16 : kCanonicalNan32;
 }
+
+bool fp_sew(unsigned sew) { return sew == 16 || sew == 32 || sew == 64; }
 
 int log2_of(unsigned value) {
   int result = 0;
@@ -167,7 +171,7 @@ Outcome Model::execute_slide(const Dispatch& d) {
   // Check vtype, v0, alignment and the slide-up overlap
   VType t = decode_vtype(vtype_);
   if (t.vill) return illegal(insn, "vill");
-  if (floating && t.sew != 32 && t.sew != 64) return illegal(insn, "FP width");
+  if (floating && !fp_sew(t.sew)) return illegal(insn, "FP width");
   unsigned regs = group_regs(t.lmul_log2);
   if (!vm && vd == 0) return illegal(insn, "v0 destination");
   if (!aligned(vd, t.lmul_log2) || !aligned(vs2, t.lmul_log2)) return illegal(insn, "alignment");
@@ -405,7 +409,7 @@ Outcome Model::execute_scalar_move(const Dispatch& d) {
   if (!count_kind && !vm) return illegal(insn, "reserved");
   VType t = decode_vtype(vtype_);
   if (t.vill) return illegal(insn, "vill");
-  if (floating && t.sew != 32 && t.sew != 64) return illegal(insn, "FP width");
+  if (floating && !fp_sew(t.sew)) return illegal(insn, "FP width");
   if (count_kind && vstart_ != 0) return illegal(insn, "vstart");
 
   Outcome out;
@@ -431,8 +435,7 @@ Outcome Model::execute_scalar_move(const Dispatch& d) {
     uint64_t value = get_elem(vrf_, vs2, 0, bytes);
     vstart_ = 0;
     out.rsp.kind = RSP_SCALAR;
-    out.rsp.scalar = floating ? (t.sew == 32 ? value | 0xffffffff00000000ull : value)
-                              : sign_extend(value, t.sew);
+    out.rsp.scalar = floating ? value | ~width_mask(t.sew) : sign_extend(value, t.sew);
     return out;
   }
 

@@ -19,10 +19,15 @@ struct Format {
   unsigned fraction_bits;
 };
 
+constexpr Format kF16 = {16, 5, 10};
+constexpr Format kBF16 = {16, 8, 7};
 constexpr Format kF32 = {32, 8, 23};
 constexpr Format kF64 = {64, 11, 52};
 
-inline const Format& format_of(unsigned width) { return width == 64 ? kF64 : kF32; }
+// IEEE format of an FP element (bfloat16 is always named directly)
+inline const Format& format_of(unsigned width) {
+  return width == 64 ? kF64 : width == 16 ? kF16 : kF32;
+}
 
 uint64_t canonical_nan(const Format& f);
 bool is_nan(const Format& f, uint64_t a);
@@ -42,7 +47,7 @@ bool less(const Format& f, uint64_t a, uint64_t b, uint8_t& flags);
 bool less_equal(const Format& f, uint64_t a, uint64_t b, uint8_t& flags);
 unsigned classify(const Format& f, uint64_t a);
 
-// Integers of int_bits (16, 32 or 64), saturating as RISC-V does
+// Integers of int_bits (8, 16, 32 or 64), saturating as RISC-V does
 uint64_t to_int(const Format& f, uint64_t a, unsigned int_bits, bool is_signed, int rm, uint8_t& flags);
 uint64_t from_int(const Format& f, uint64_t value, unsigned int_bits, bool is_signed, int rm, uint8_t& flags);
 uint64_t convert(const Format& from, const Format& to, uint64_t a, int rm, uint8_t& flags);

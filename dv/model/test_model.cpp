@@ -2298,7 +2298,11 @@ void test_permutes() {
   check_eq(b.elem(8, 32, 0), 0x3f800000, "vfslide1up.vf");
   b.set_vtype(16, 0, 2);
   out = b.run(opv(0x0e, 1, 2, 0, kOpfF, 8), 0);
-  check(is_illegal(out, opv(0x0e, 1, 2, 0, kOpfF, 8)), "vfslide1up at e16 is illegal");
+  check(out.rsp.kind == RSP_DONE && b.elem(8, 16, 0) == 0x7e00,
+        "vfslide1up.vf at e16 takes a bad NaN box as 0x7e00");
+  b.set_vtype(8, 0, 2);
+  out = b.run(opv(0x0e, 1, 2, 0, kOpfF, 8), 0);
+  check(is_illegal(out, opv(0x0e, 1, 2, 0, kOpfF, 8)), "vfslide1up at e8 is illegal");
   b.model.kill();
 
   // Compress the selected elements to the bottom
@@ -2687,7 +2691,10 @@ void test_fp() {
   out = bench.run(opv(0x12, 1, 8, 0x11, 1, 2));
   check(out.rsp.kind == RSP_DONE, "vfncvt.x.f.w at e16 is legal");
   out = bench.run(opv(0x12, 1, 2, 0x03, 1, 8));
-  check(out.rsp.kind == RSP_TRAP, "vfcvt.f.x.v at e16 is illegal");
+  check(out.rsp.kind == RSP_DONE, "vfcvt.f.x.v at e16 is legal");
+  bench.set_vtype(8, 0, 4);
+  out = bench.run(opv(0x12, 1, 2, 0x03, 1, 8));
+  check(out.rsp.kind == RSP_TRAP, "vfcvt.f.x.v at e8 is illegal");
   bench.model.kill();
   bench.set_vtype(32, 0, 4);
   bench.ctx.frm = 5;
@@ -2699,6 +2706,200 @@ void test_fp() {
   bench.set_vstart(1);
   out = bench.run(opv(0x01, 1, 2, 4, 1, 8));
   check(out.rsp.kind == RSP_TRAP, "vfredusum.vs with vstart 1 is illegal");
+}
+
+// Runs one FP instruction on four elements of vs2 (v2, source_sew wide), vs1
+// (v4) and the old destination (v8, dest_sew wide), with v0 = 0x05 and the
+// rest of v8 and v9 at 0x5a
+void fp_width_case(const char* name, unsigned sew, uint32_t insn, unsigned source_sew,
+                   std::initializer_list<uint64_t> a, std::initializer_list<uint64_t> b,
+                   std::initializer_list<uint64_t> c, uint64_t scalar, unsigned dest_sew,
+                   std::initializer_list<uint64_t> want, uint8_t flags, uint8_t frm = 0) {
+  Bench bench;
+  bench.set_vtype(sew, 0, 4);
+  bench.set_elems(2, source_sew, a);
+  bench.set_elems(4, sew, b);
+  bench.set_elems(8, dest_sew, c, 0x5a);
+  bench.fill_reg(9, 0x5a);
+  bench.set_elems(0, 8, {0x05});
+  bench.ctx.frm = frm;
+  Outcome out = bench.run(insn, scalar);
+  check(out.rsp.kind == RSP_DONE, std::string(name) + " answers done");
+  check_eq(out.rsp.fflags, flags, std::string(name) + " flags");
+  unsigned i = 0;
+  for (uint64_t w : want) {
+    check_eq(bench.elem(8, dest_sew, i), w, std::string(name) + " element " + std::to_string(i));
+    ++i;
+  }
+  uint64_t background = dest_sew == 64 ? 0x5a5a5a5a5a5a5a5aull : 0x5a5a5a5a5a5a5a5aull & ((1ull << dest_sew) - 1);
+  check_eq(bench.elem(8, dest_sew, 4), background,
+           std::string(name) + " keeps the first tail element");
+}
+
+// Checks that one encoding under a type executes, or traps as illegal
+void fp_legal_case(unsigned sew, int lmul_log2, uint32_t insn, bool legal, const std::string& what) {
+  Bench bench;
+  bench.set_vtype(sew, lmul_log2, 4);
+  Outcome out = bench.run(insn, ~0ull);
+  if (legal)
+    check(out.rsp.kind == RSP_DONE, what + " is legal");
+  else
+    check(is_illegal(out, insn), what + " is illegal");
+}
+
+void test_fp16() {
+  section("binary16 and bfloat16");
+  const uint64_t box16 = 0xffffffffffff0000ull;
+
+  // Arithmetic, rounding at the binary16 range, tininess after rounding
+  fp_width_case("vfadd.vv e16", 16, opv(0x00, 1, 2, 4, kOpfV, 8), 16, {0x3c00, 0x4000, 0x7c01, 0x7c00},
+                {0x3c00, 0x3800, 0x3c00, 0xfc00}, {}, 0, 16, {0x4000, 0x4100, 0x7e00, 0x7e00}, 0x10);
+  fp_width_case("vfmul.vv e16 overflow", 16, opv(0x24, 1, 2, 4, kOpfV, 8), 16, {0x7bff, 0x0400, 0x0001, 0x0001},
+                {0x4000, 0x3800, 0x3800, 0x3e00}, {}, 0, 16, {0x7c00, 0x0200, 0x0000, 0x0002}, 0x07);
+  fp_width_case("vfmul.vv e16 rtz", 16, opv(0x24, 1, 2, 4, kOpfV, 8), 16, {0x7bff, 0xfbff}, {0x4000, 0x4000},
+                {}, 0, 16, {0x7bff, 0xfbff}, 0x05, 1);
+  fp_width_case("vfmul.vv e16 tiny", 16, opv(0x24, 1, 2, 4, kOpfV, 8), 16, {0x3bff, 0x0400}, {0x0400, 0x3800},
+                {}, 0, 16, {0x0400, 0x0200}, 0x03);
+  fp_width_case("vfdiv.vv e16", 16, opv(0x20, 1, 2, 4, kOpfV, 8), 16, {0x3c00, 0x3c00, 0, 0x8000},
+                {0x4200, 0, 0, 0x3c00}, {}, 0, 16, {0x3555, 0x7c00, 0x7e00, 0x8000}, 0x19);
+  fp_width_case("vfsqrt.v e16", 16, opv(0x13, 1, 2, 0x00, kOpfV, 8), 16, {0x4000, 0x8000, 0xbc00, 0x7c00},
+                {}, {}, 0, 16, {0x3da8, 0x8000, 0x7e00, 0x7c00}, 0x11);
+  fp_width_case("vfmacc.vv e16", 16, opv(0x2c, 1, 2, 4, kOpfV, 8), 16, {0x4200, 0x3c01}, {0x4000, 0x3c01},
+                {0x3c00, 0xbc00}, 0, 16, {0x4700, 0x1800}, 0x01);
+  fp_width_case("vfmin.vv e16", 16, opv(0x04, 1, 2, 4, kOpfV, 8), 16, {0x7c01, 0x8000, 0x7e00, 0xbc00},
+                {0x3c00, 0x0000, 0x7e00, 0x3c00}, {}, 0, 16, {0x3c00, 0x8000, 0x7e00, 0xbc00}, 0x10);
+  fp_width_case("vfsgnjn.vv e16", 16, opv(0x09, 1, 2, 4, kOpfV, 8), 16, {0x3c00, 0x7c01}, {0x3c00, 0x8000},
+                {}, 0, 16, {0xbc00, 0x7c01}, 0x00);
+  fp_width_case("vfclass.v e16", 16, opv(0x13, 1, 2, 0x10, kOpfV, 8), 16, {0xfc00, 0x8000, 0x7e00, 0x0001},
+                {}, {}, 0, 16, {0x001, 0x008, 0x200, 0x020}, 0);
+  fp_width_case("vmflt.vv e16", 16, opv(0x1b, 1, 2, 4, kOpfV, 8), 16, {0x3c00, 0x7e00, 0xbc00, 0x8000},
+                {0x4000, 0x3c00, 0x8000, 0x0000}, {}, 0, 8, {0x55}, 0x10);
+
+  // Scalar operands are NaN-box checked over bits 63 to 16
+  fp_width_case("vfadd.vf e16 boxed", 16, opv(0x00, 1, 2, 10, kOpfF, 8), 16, {0x3c00, 0x8000}, {}, {},
+                box16 | 0x3c00, 16, {0x4000, 0x3c00}, 0);
+  fp_width_case("vfadd.vf e16 unboxed", 16, opv(0x00, 1, 2, 10, kOpfF, 8), 16, {0x3c00, 0x8000}, {}, {},
+                0xffffffff00003c00ull, 16, {0x7e00, 0x7e00}, 0);
+  fp_width_case("vfmerge.vfm e16 unboxed", 16, opv(0x17, 0, 2, 10, kOpfF, 8), 16, {0x1111, 0x2222, 0x3333, 0x4444},
+                {}, {}, 0x3c00, 16, {0x7e00, 0x2222, 0x7e00, 0x4444}, 0);
+  fp_width_case("vfmv.v.f e16", 16, opv(0x17, 1, 0, 10, kOpfF, 8), 16, {}, {}, {}, box16 | 0xbc00, 16,
+                {0xbc00, 0xbc00, 0xbc00, 0xbc00}, 0);
+  fp_width_case("vfwadd.wf e16 unboxed", 16, opv(0x34, 1, 2, 10, kOpfF, 8), 32, {0x3f800000, 0x40000000}, {},
+                {}, 0x3c00, 32, {0x7fc00000, 0x7fc00000}, 0);
+  fp_width_case("vfwadd.wf e16 boxed", 16, opv(0x34, 1, 2, 10, kOpfF, 8), 32, {0x3f800000, 0x40000000}, {},
+                {}, box16 | 0x3c00, 32, {0x40000000, 0x40400000}, 0);
+
+  // Widening arithmetic rounds once, at binary32
+  fp_width_case("vfwadd.vv e16", 16, opv(0x30, 1, 2, 4, kOpfV, 8), 16, {0x3c00, 0x0001, 0x7c01, 0x6800},
+                {0x3c00, 0x0000, 0x3c00, 0x3c00}, {}, 0, 32, {0x40000000, 0x33800000, 0x7fc00000, 0x45001000}, 0x10);
+  fp_width_case("vfwmacc.vv e16", 16, opv(0x3c, 1, 2, 4, kOpfV, 8), 16, {0x3c01, 0x7bff}, {0x3c01, 0x7bff},
+                {0xbf800000, 0}, 0, 32, {0x3b001000, 0x4f7fc004}, 0);
+
+  // Conversions at SEW 16
+  fp_width_case("vfcvt.x.f.v e16", 16, opv(0x12, 1, 2, 0x01, kOpfV, 8), 16, {0x3e00, 0xbe00, 0x4100, 0x7c00},
+                {}, {}, 0, 16, {2, 0xfffe, 2, 0x7fff}, 0x11);
+  fp_width_case("vfcvt.f.x.v e16", 16, opv(0x12, 1, 2, 0x03, kOpfV, 8), 16, {1, 0xffff, 0x7fff, 0x0801}, {},
+                {}, 0, 16, {0x3c00, 0xbc00, 0x7800, 0x6800}, 0x01);
+  fp_width_case("vfcvt.f.xu.v e16", 16, opv(0x12, 1, 2, 0x02, kOpfV, 8), 16, {0xffff, 0xffe0}, {}, {}, 0, 16,
+                {0x7c00, 0x7bff}, 0x05);
+  fp_width_case("vfwcvt.f.f.v e16", 16, opv(0x12, 1, 2, 0x0c, kOpfV, 8), 16, {0x3c00, 0x0001, 0x7c01, 0xfc00},
+                {}, {}, 0, 32, {0x3f800000, 0x33800000, 0x7fc00000, 0xff800000}, 0x10);
+  fp_width_case("vfwcvt.x.f.v e16", 16, opv(0x12, 1, 2, 0x09, kOpfV, 8), 16, {0x7bff, 0xc500, 0xfc00, 0x3800},
+                {}, {}, 0, 32, {0xffe0, 0xfffffffb, 0x80000000, 0}, 0x11);
+  fp_width_case("vfncvt.f.f.w e16", 16, opv(0x12, 1, 2, 0x14, kOpfV, 8), 32,
+                {0x3f801000, 0x477ff000, 0x33000000, 0x7f800001}, {}, {}, 0, 16, {0x3c00, 0x7c00, 0x0000, 0x7e00},
+                0x17);
+  fp_width_case("vfncvt.rod.f.f.w e16", 16, opv(0x12, 1, 2, 0x15, kOpfV, 8), 32,
+                {0x3f801000, 0x477ff000, 0x33000000, 0x3f800000}, {}, {}, 0, 16, {0x3c01, 0x7bff, 0x0001, 0x3c00},
+                0x03);
+  fp_width_case("vfncvt.f.x.w e16", 16, opv(0x12, 1, 2, 0x13, kOpfV, 8), 32, {70000, 0xfffffffd, 2049, 0}, {},
+                {}, 0, 16, {0x7c00, 0xc200, 0x6800, 0}, 0x05);
+
+  // The six conversions of SEW 8
+  fp_width_case("vfwcvt.f.x.v e8", 8, opv(0x12, 1, 2, 0x0b, kOpfV, 8), 8, {0x80, 0x7f, 0xff, 0}, {}, {}, 0, 16,
+                {0xd800, 0x57f0, 0xbc00, 0}, 0);
+  fp_width_case("vfwcvt.f.xu.v e8", 8, opv(0x12, 1, 2, 0x0a, kOpfV, 8), 8, {0x80, 0xff, 1, 0}, {}, {}, 0, 16,
+                {0x5800, 0x5bf8, 0x3c00, 0}, 0);
+  fp_width_case("vfncvt.x.f.w e8", 8, opv(0x12, 1, 2, 0x11, kOpfV, 8), 16, {0xc580, 0x5800, 0xd800, 0x7e00},
+                {}, {}, 0, 8, {0xfa, 0x7f, 0x80, 0x7f}, 0x11);
+  fp_width_case("vfncvt.xu.f.w e8", 8, opv(0x12, 1, 2, 0x10, kOpfV, 8), 16, {0x5c00, 0xbc00, 0x5bf8, 0x3e00},
+                {}, {}, 0, 8, {0xff, 0x00, 0xff, 0x02}, 0x11);
+  fp_width_case("vfncvt.rtz.x.f.w e8", 8, opv(0x12, 1, 2, 0x17, kOpfV, 8), 16, {0xc580, 0x57f0, 0xbc00, 0x3bff},
+                {}, {}, 0, 8, {0xfb, 0x7f, 0xff, 0x00}, 0x01);
+  fp_width_case("vfncvt.rtz.xu.f.w e8", 8, opv(0x12, 1, 2, 0x16, kOpfV, 8), 16, {0x5bf8, 0x3e00, 0xbe00, 0xfc00},
+                {}, {}, 0, 8, {0xff, 0x01, 0x00, 0x00}, 0x11);
+
+  // Zvfbfmin conversions
+  fp_width_case("vfwcvtbf16.f.f.v", 16, opv(0x12, 1, 2, 0x0d, kOpfV, 8), 16, {0x3f80, 0x7f81, 0x0001, 0xff80},
+                {}, {}, 0, 32, {0x3f800000, 0x7fc00000, 0x00010000, 0xff800000}, 0x10);
+  fp_width_case("vfncvtbf16.f.f.w rne", 16, opv(0x12, 1, 2, 0x1d, kOpfV, 8), 32,
+                {0x3f808000, 0x3f818000, 0x7f800001, 0x7f7fffff}, {}, {}, 0, 16, {0x3f80, 0x3f82, 0x7fc0, 0x7f80},
+                0x15);
+  fp_width_case("vfncvtbf16.f.f.w rtz", 16, opv(0x12, 1, 2, 0x1d, kOpfV, 8), 32,
+                {0x3f808000, 0x3f818000, 0x00000001, 0x7f7fffff}, {}, {}, 0, 16, {0x3f80, 0x3f81, 0x0000, 0x7f7f},
+                0x03, 1);
+
+  // Estimates with the binary16 exponent range
+  fp_width_case("vfrec7.v e16", 16, opv(0x13, 1, 2, 0x05, kOpfV, 8), 16, {0x3c00, 0x0200, 0x0001, 0x7800}, {},
+                {}, 0, 16, {0x3bf8, 0x77f8, 0x7c00, 0x01fe}, 0x05);
+  fp_width_case("vfrec7.v e16 rtz", 16, opv(0x13, 1, 2, 0x05, kOpfV, 8), 16, {0x8001, 0x7400, 0x7bff, 0x3800}, {},
+                {}, 0, 16, {0xfbff, 0x03fc, 0x0100, 0x3ff8}, 0x05, 1);
+  fp_width_case("vfrsqrt7.v e16", 16, opv(0x13, 1, 2, 0x04, kOpfV, 8), 16, {0x3c00, 0x4400, 0x0001, 0xbc00}, {},
+                {}, 0, 16, {0x3bf8, 0x37f8, 0x6bf8, 0x7e00}, 0x10);
+
+  // Reductions: binary16 sums round at each step, widening ones at binary32
+  Bench bench;
+  bench.set_vtype(16, 0, 4);
+  bench.set_elems(2, 16, {0x3c00, 0x4000, 0x3800, 0x3400});
+  bench.set_elems(4, 16, {0x3c00});
+  bench.fill_reg(8, 0x5a);
+  Outcome out = bench.run(opv(0x03, 1, 2, 4, kOpfV, 8));
+  check_eq(bench.elem(8, 16, 0), 0x44c0, "vfredosum.vs e16 sum");
+  check_eq(bench.elem(8, 16, 1), 0x5a5a, "vfredosum.vs e16 keeps element 1");
+  bench.set_elems(2, 16, {0x6800, 0x3c00, 0x3c00, 0xe800});
+  bench.set_elems(4, 16, {0x0000});
+  out = bench.run(opv(0x01, 1, 2, 4, kOpfV, 8));
+  check(out.rsp.fflags == 0x01 && bench.elem(8, 16, 0) == 0x0000, "vfredusum.vs e16 rounds each step");
+  bench.set_elems(4, 32, {0x00000000});
+  out = bench.run(opv(0x33, 1, 2, 4, kOpfV, 8));
+  check(out.rsp.fflags == 0 && bench.elem(8, 32, 0) == 0x40000000, "vfwredosum.vs e16 adds in binary32");
+  bench.set_elems(2, 16, {0x7c01, 0x3c00, 0x4000, 0x3800});
+  bench.set_elems(4, 16, {0x3c00});
+  out = bench.run(opv(0x05, 1, 2, 4, kOpfV, 8));
+  check(out.rsp.fflags == 0x10 && bench.elem(8, 16, 0) == 0x3800, "vfredmin.vs e16 skips a signaling NaN");
+
+  // Scalar moves and slides at SEW 16
+  bench.set_elems(2, 16, {0x3c00, 0x4000});
+  out = bench.run(opv(0x10, 1, 2, 0, kOpfV, 5));
+  check(out.rsp.kind == RSP_SCALAR && out.rsp.scalar == 0xffffffffffff3c00ull, "vfmv.f.s e16 sets bits 63 to 16");
+  bench.run(opv(0x10, 1, 0, 0, kOpfF, 8), 0xffffffff0000bc00ull);
+  check_eq(bench.elem(8, 16, 0), 0x7e00, "vfmv.s.f e16 of a bad NaN box");
+  bench.run(opv(0x10, 1, 0, 0, kOpfF, 8), box16 | 0xbc00);
+  check_eq(bench.elem(8, 16, 0), 0xbc00, "vfmv.s.f e16");
+  bench.run(opv(0x0f, 1, 2, 0, kOpfF, 8), box16 | 0x4200);
+  check(bench.elem(8, 16, 0) == 0x4000 && bench.elem(8, 16, 3) == 0x4200, "vfslide1down.vf e16");
+
+  // Legality at SEW 8, 16 and 64
+  fp_legal_case(8, 0, opv(0x00, 1, 2, 4, kOpfV, 8), false, "vfadd.vv at e8");
+  fp_legal_case(8, 0, opv(0x12, 1, 2, 0x0c, kOpfV, 8), false, "vfwcvt.f.f.v at e8");
+  fp_legal_case(8, 0, opv(0x12, 1, 2, 0x09, kOpfV, 8), false, "vfwcvt.x.f.v at e8");
+  fp_legal_case(8, 0, opv(0x12, 1, 2, 0x13, kOpfV, 8), false, "vfncvt.f.x.w at e8");
+  fp_legal_case(8, 0, opv(0x12, 1, 2, 0x14, kOpfV, 8), false, "vfncvt.f.f.w at e8");
+  fp_legal_case(8, 0, opv(0x12, 1, 2, 0x0d, kOpfV, 8), false, "vfwcvtbf16.f.f.v at e8");
+  fp_legal_case(8, 0, opv(0x10, 1, 2, 0, kOpfV, 5), false, "vfmv.f.s at e8");
+  fp_legal_case(8, -3, opv(0x12, 1, 2, 0x0b, kOpfV, 8), true, "vfwcvt.f.x.v at e8 mf8");
+  fp_legal_case(8, 2, opv(0x12, 1, 8, 0x16, kOpfV, 4), true, "vfncvt.rtz.xu.f.w at e8 m4");
+  fp_legal_case(8, 3, opv(0x12, 1, 8, 0x11, kOpfV, 0), false, "vfncvt.x.f.w at e8 m8");
+  fp_legal_case(16, -2, opv(0x30, 1, 2, 4, kOpfV, 8), true, "vfwadd.vv at e16 mf4");
+  fp_legal_case(16, 0, opv(0x12, 1, 2, 0x15, kOpfV, 8), true, "vfncvt.rod.f.f.w at e16");
+  fp_legal_case(32, 0, opv(0x12, 1, 2, 0x0d, kOpfV, 8), false, "vfwcvtbf16.f.f.v at e32");
+  fp_legal_case(32, 0, opv(0x12, 1, 2, 0x1d, kOpfV, 8), false, "vfncvtbf16.f.f.w at e32");
+  fp_legal_case(64, 0, opv(0x12, 1, 2, 0x1d, kOpfV, 8), false, "vfncvtbf16.f.f.w at e64");
+  fp_legal_case(64, 0, opv(0x30, 1, 2, 4, kOpfV, 8), false, "vfwadd.vv at e64");
+  fp_legal_case(64, 0, opv(0x12, 1, 2, 0x0c, kOpfV, 8), false, "vfwcvt.f.f.v at e64");
+  fp_legal_case(64, 0, opv(0x33, 1, 2, 4, kOpfV, 8), false, "vfwredosum.vs at e64");
+  fp_legal_case(16, 0, opv(0x12, 1, 2, 0x1d, kOpfV, 3), false, "vfncvtbf16.f.f.w with vd inside the low half");
+  fp_legal_case(16, 0, opv(0x12, 1, 2, 0x1d, kOpfV, 2), true, "vfncvtbf16.f.f.w with vd = vs2");
 }
 
 // Request numbers of the listed accesses under both readings of a crossing segment
@@ -2786,6 +2987,7 @@ int main() {
   test_coalescing();
   test_access_sweep();
   test_fp();
+  test_fp16();
   test_random_sweep();
   test_fixed_point();
   test_multiply_divide();

@@ -43,6 +43,18 @@ const char* const cover_names[COVER_COUNT] = {
     "fp_reduction_vstart",
     "fp_behind_reduction",
     "reduction_behind_fp",
+    "fp16_subnormal",
+    "fp16_overflow",
+    "fp16_nan",
+    "fp16_scalar_not_boxed",
+    "fp_e8_vfwcvt_f_x",
+    "fp_e8_vfwcvt_f_xu",
+    "fp_e8_vfncvt_x_f",
+    "fp_e8_vfncvt_xu_f",
+    "fp_e8_vfncvt_rtz_x_f",
+    "fp_e8_vfncvt_rtz_xu_f",
+    "fp_bf16_widen",
+    "fp_bf16_narrow",
     "reset_in_traffic",
     "dispatch_after_reset",
     "vxrm_rnu",
@@ -88,8 +100,35 @@ unsigned width_bytes(unsigned width) {
   return width == 0 ? 1 : 1u << (width - 4);
 }
 
+// True when some expected register write enables a byte
+bool changing(const kdy::Outcome& outcome) {
+  for (const kdy::EgWrite& write : outcome.writes)
+    if (write.be) return true;
+  return false;
+}
+
 bool is_fp_reduction(unsigned funct6) {
   return funct6 == 0x01 || funct6 == 0x03 || funct6 == 0x05 || funct6 == 0x07 || funct6 == 0x31 || funct6 == 0x33;
+}
+
+// An FP instruction that computes binary16 results, as opposed to moving
+// bits, comparing or writing another format
+bool half_result(unsigned funct3, unsigned funct6, unsigned vs1, unsigned sew_bytes) {
+  if (funct3 != OPFVV && funct3 != OPFVF) return false;
+  if (sew_bytes == 1) return funct3 == OPFVV && funct6 == 0x12 && (vs1 == 0x0A || vs1 == 0x0B);
+  if (sew_bytes != 2) return false;
+  switch (funct6) {
+    case 0x00: case 0x02: case 0x04: case 0x06: case 0x20: case 0x21: case 0x24: case 0x27:
+      return true;
+    case 0x01: case 0x03: case 0x05: case 0x07:
+      return funct3 == OPFVV;
+    case 0x12:
+      return funct3 == OPFVV && (vs1 == 0x02 || vs1 == 0x03 || (vs1 >= 0x12 && vs1 <= 0x15));
+    case 0x13:
+      return funct3 == OPFVV && (vs1 == 0x00 || vs1 == 0x04 || vs1 == 0x05);
+    default:
+      return funct6 >= 0x28 && funct6 <= 0x2F;
+  }
 }
 
 }  // namespace
@@ -263,6 +302,37 @@ Cover::Profile Cover::classify(const kdy::Dispatch& dispatch, const kdy::Model& 
     if (dispatch.frm >= 5 && illegal) set(COVER_FP_RESERVED_FRM);
     if (funct3 == OPFVF && sew_bytes == 4 && dispatch.rs1 >> 32 != 0xFFFFFFFFull && done)
       set(COVER_FP_SCALAR_NOT_BOXED);
+    if (funct3 == OPFVF && sew_bytes == 2 && dispatch.rs1 >> 16 != 0xFFFFFFFFFFFFull && done)
+      set(COVER_FP16_SCALAR_NOT_BOXED);
+
+    // Subnormal and NaN binary16 elements that an operation wrote, and overflow
+    if (done && half_result(funct3, funct6, vs1, sew_bytes)) {
+      for (const kdy::EgWrite& write : outcome.writes)
+        for (unsigned byte = 0; byte < 16; byte += 2) {
+          if ((write.be >> byte & 3) != 3 || write.known[byte] != 0xFF || write.known[byte + 1] != 0xFF) continue;
+          unsigned value = write.data[byte] | write.data[byte + 1] << 8;
+          unsigned exponent = value >> 10 & 0x1F, fraction = value & 0x3FF;
+          if (exponent == 0 && fraction) set(COVER_FP16_SUBNORMAL);
+          if (exponent == 0x1F && fraction) set(COVER_FP16_NAN);
+        }
+      if (rsp.fflags & 0x04) set(COVER_FP16_OVERFLOW);
+    }
+
+    // Conversions of SEW 8 and of bfloat16 that wrote their destination
+    bool converted = funct3 == OPFVV && funct6 == 0x12 && done && changing(outcome);
+    if (converted && sew_bytes == 1) {
+      switch (vs1) {
+        case 0x0B: set(COVER_FP_E8_VFWCVT_F_X); break;
+        case 0x0A: set(COVER_FP_E8_VFWCVT_F_XU); break;
+        case 0x11: set(COVER_FP_E8_VFNCVT_X_F); break;
+        case 0x10: set(COVER_FP_E8_VFNCVT_XU_F); break;
+        case 0x17: set(COVER_FP_E8_VFNCVT_RTZ_X_F); break;
+        case 0x16: set(COVER_FP_E8_VFNCVT_RTZ_XU_F); break;
+        default: break;
+      }
+    }
+    if (converted && sew_bytes == 2 && vs1 == 0x0D) set(COVER_FP_BF16_WIDEN);
+    if (converted && sew_bytes == 2 && vs1 == 0x1D) set(COVER_FP_BF16_NARROW);
     if (done && (rsp.fflags & 0x10)) set(COVER_FP_FLAG_NV);
     if (done && (rsp.fflags & 0x08)) set(COVER_FP_FLAG_DZ);
     if (done && (rsp.fflags & 0x04)) set(COVER_FP_FLAG_OF);

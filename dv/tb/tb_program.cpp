@@ -1561,6 +1561,10 @@ const std::map<std::string, TestBuilder>& tests() {
          b.program.dispatch_after_reset = true;
          random_fp(b, 600, false);
        }},
+      {"fp16_sweep", test_fp16_sweep},
+      {"fp16_estimate", test_fp16_estimate},
+      {"random_fp16", [](Builder& b) { random_fp16(b, 800, false); }},
+      {"random_fp16_red", [](Builder& b) { random_fp16(b, 600, true); }},
     };
     add_access_tests(entries);
     add_coalesce_tests(entries);
@@ -1568,6 +1572,7 @@ const std::map<std::string, TestBuilder>& tests() {
     add_eew_tests(entries);
     add_datapath_tests(entries);
     add_bus_tests(entries);
+    add_half_tests(entries);
     return entries;
   }();
   return table;

@@ -250,8 +250,14 @@ void add_datapath_tests(std::map<std::string, TestBuilder>& table);
 // Bus backpressure, kills and page crossings under query traffic
 void add_bus_tests(std::map<std::string, TestBuilder>& table);
 
+// Binary16, bfloat16 and SEW 8 conversion cases
+void add_half_tests(std::map<std::string, TestBuilder>& table);
+
 // Floating-point programs
 void random_fp(Builder& builder, unsigned length, bool reductions, bool keep_two_eews = false);
+void random_fp16(Builder& builder, unsigned length, bool reductions);
+void test_fp16_sweep(Builder& builder);
+void test_fp16_estimate(Builder& builder);
 void test_fp_arith(Builder& builder);
 void test_fp_reduction(Builder& builder);
 void test_fp_eew(Builder& builder);

@@ -43,11 +43,20 @@ const Conversion kConversions[] = {
     {0x00, 0, 0}, {0x01, 0, 0}, {0x02, 0, 0}, {0x03, 0, 0}, {0x06, 0, 0}, {0x07, 0, 0}, {0x08, 1, 0},
     {0x09, 1, 0}, {0x0a, 1, 0}, {0x0b, 1, 0}, {0x0c, 1, 0}, {0x0e, 1, 0}, {0x0f, 1, 0}, {0x10, 0, 1},
     {0x11, 0, 1}, {0x12, 0, 1}, {0x13, 0, 1}, {0x14, 0, 1}, {0x15, 0, 1}, {0x16, 0, 1}, {0x17, 0, 1},
+    {0x0d, 1, 0}, {0x1d, 0, 1},
 };
+
+// The conversions that are legal at SEW 8, between 8-bit integers and binary16
+const unsigned kByteConversions[] = {0x0a, 0x0b, 0x10, 0x11, 0x16, 0x17};
 
 const unsigned kUnaryCodes[] = {0x00, 0x04, 0x05, 0x10};
 
 constexpr uint64_t BOX = 0xFFFFFFFF00000000ull;
+constexpr uint64_t BOX16 = 0xFFFFFFFFFFFF0000ull;
+
+const uint16_t kSpecial16[] = {0x0000, 0x8000, 0x0001, 0x83FF, 0x0400, 0x3C00, 0xBC00, 0x3E00, 0x7BFF,
+                               0x7C00, 0xFC00, 0x7E00, 0x7E12, 0x7C01, 0x4200, 0x1400, 0x6801, 0xF800,
+                               0x03FF, 0x3BFF, 0x5BF8, 0xD800, 0x5800, 0x57F0};
 
 const uint32_t kSpecial32[] = {0x00000000, 0x80000000, 0x00000001, 0x807FFFFF, 0x00800000, 0x3F800000,
                                0xBF800000, 0x3FC00000, 0x7F7FFFFF, 0x7F800000, 0xFF800000, 0x7FC00000,
@@ -72,6 +81,11 @@ bool groups_overlap(unsigned a, unsigned a_regs, unsigned b, unsigned b_regs) {
 // An FP value of SEW bits: special, near one or random bits
 uint64_t fp_value(Builder& b, unsigned sew) {
   unsigned roll = unsigned(b.pick(10));
+  if (sew == 16) {
+    if (roll < 4) return kSpecial16[b.pick(sizeof(kSpecial16) / sizeof(kSpecial16[0]))];
+    if (roll < 7) return (uint64_t(0x0C + b.pick(0x08)) << 10) | (b.random()() & 0x3FF) | (b.pick(2) << 15);
+    return b.random()() & 0xFFFFull;
+  }
   if (sew == 64) {
     if (roll < 4) return kSpecial64[b.pick(sizeof(kSpecial64) / sizeof(kSpecial64[0]))];
     if (roll < 7) return (uint64_t(0x3F0 + b.pick(0x20)) << 52) | (b.random()() >> 12) | (b.pick(2) << 63);
@@ -82,10 +96,20 @@ uint64_t fp_value(Builder& b, unsigned sew) {
   return b.random()() & 0xFFFFFFFFull;
 }
 
-// The scalar register: NaN-boxed at SEW 32 but now and then not
+// The scalar register: NaN-boxed below SEW 64 but now and then not
 uint64_t fp_scalar(Builder& b, unsigned sew) {
   uint64_t value = fp_value(b, sew);
   if (sew == 64) return value;
+  if (sew == 16) {
+    if (!b.chance(0.08)) return BOX16 | value;
+
+    // Break the box in bits 31 to 16 only, at one bit, or everywhere
+    switch (b.pick(3)) {
+      case 0: return BOX | (b.random()() & 0xFFFE0000ull) | value;
+      case 1: return (BOX16 & ~(uint64_t(1) << (16 + b.pick(48)))) | value;
+      default: return value;
+    }
+  }
   if (b.chance(0.05)) return (b.random()() & ~BOX) | (uint64_t(b.random()() & 0xFFFFFFFEu) << 32) | value;
   return BOX | value;
 }
@@ -173,7 +197,7 @@ void emit_fp(Builder& b, const FpInsn& insn, unsigned form, unsigned code, const
     use_mask = !masked;
     if (!use_mask) vs2 = 0;
   }
-  uint64_t scalar = form == F ? fp_scalar(b, insn.kind >= WIDEN && insn.kind <= WIDEN_FUSED ? 32 : sew) : 0;
+  uint64_t scalar = form == F ? fp_scalar(b, sew) : 0;
   b.emit(enc::op(insn.funct6, use_mask, vs2, vs1_field, funct3, r.vd), scalar);
 }
 
@@ -181,11 +205,16 @@ struct FpState {
   unsigned sew = 32;
   int lmul_log = 0;
   int recent = -1;
+  bool half = false;
 };
 
+// Draws binary32 and binary64 mostly, or binary16 and the SEW 8 conversions
 void fp_vset(Builder& b, FpState& state) {
   unsigned roll = unsigned(b.pick(20));
-  state.sew = roll < 9 ? 32 : roll < 17 ? 64 : roll < 19 ? 16 : 8;
+  if (state.half)
+    state.sew = roll < 11 ? 16 : roll < 15 ? 8 : roll < 18 ? 32 : 64;
+  else
+    state.sew = roll < 9 ? 32 : roll < 17 ? 64 : roll < 19 ? 16 : 8;
   int lowest = std::max(-3, sew_log_of(state.sew) - 3);
   state.lmul_log = lowest + int(b.pick(unsigned(3 - lowest + 1)));
   uint64_t vlmax = vlmax_of(state.sew, state.lmul_log);
@@ -204,12 +233,28 @@ void pick_rounding(Builder& b) {
   if (b.chance(0.01)) b.context.frm = uint8_t(5 + b.pick(3));
 }
 
+const FpInsn& insn_of(unsigned funct6) {
+  for (const FpInsn& insn : kFpInsns)
+    if (insn.funct6 == funct6) return insn;
+  return kFpInsns[0];
+}
+
+const Conversion& conversion_of(unsigned code) {
+  for (const Conversion& c : kConversions)
+    if (c.code == code) return c;
+  return kConversions[0];
+}
+
 // One random FP instruction under the current type
 void random_fp_insn(Builder& b, FpState& state, bool reductions) {
   const FpInsn* insn;
   bool want_reduction = reductions && b.chance(0.4);
+
+  // Keep to the six conversions at SEW 8 but for a few illegal ones
+  bool byte_conversion = state.sew == 8 && !b.chance(0.05);
+  if (byte_conversion) want_reduction = false;
   for (unsigned attempt = 0;; ++attempt) {
-    insn = &kFpInsns[b.pick(sizeof(kFpInsns) / sizeof(kFpInsns[0]))];
+    insn = byte_conversion ? &insn_of(0x12) : &kFpInsns[b.pick(sizeof(kFpInsns) / sizeof(kFpInsns[0]))];
     if ((insn->kind == REDUCE || insn->kind == WIDE_REDUCE) != want_reduction) continue;
 
     // Keep widening forms at e64 rare, since they are illegal there
@@ -223,9 +268,12 @@ void random_fp_insn(Builder& b, FpState& state, bool reductions) {
   unsigned code = 0;
   if (insn->kind == CONVERT) {
     for (unsigned attempt = 0; attempt < 8; ++attempt) {
-      const Conversion& c = kConversions[b.pick(sizeof(kConversions) / sizeof(kConversions[0]))];
-      code = c.code;
-      int top = std::max(c.dest_factor, c.source_factor);
+      const Conversion* c = &kConversions[b.pick(sizeof(kConversions) / sizeof(kConversions[0]))];
+      if (byte_conversion) c = &conversion_of(kByteConversions[b.pick(6)]);
+      code = c->code;
+      int top = std::max(c->dest_factor, c->source_factor);
+      bool bfloat = code == 0x0d || code == 0x1d;
+      if (bfloat && state.sew != 16 && attempt < 7) continue;
       if (state.lmul_log + top <= 3 && (state.sew << top) <= 64) break;
     }
   }
@@ -261,8 +309,10 @@ void random_fp_neighbour(Builder& b, FpState& state) {
   }
 }
 
-void random_fp_program(Builder& b, unsigned length, bool reductions) {
+void random_fp_program(Builder& b, unsigned length, bool reductions, bool half) {
   FpState state;
+  state.half = half;
+  if (half) state.sew = 16;
   b.set(state.sew, 0, 8);
   for (unsigned index = 0; index < length; ++index) {
     unsigned roll = unsigned(b.pick(100));
@@ -279,12 +329,6 @@ void random_fp_program(Builder& b, unsigned length, bool reductions) {
   b.context.frm = 0;
 }
 
-const FpInsn& insn_of(unsigned funct6) {
-  for (const FpInsn& insn : kFpInsns)
-    if (insn.funct6 == funct6) return insn;
-  return kFpInsns[0];
-}
-
 // Fills a register group with one value per element from the scalar
 void splat(Builder& b, unsigned vd, uint64_t scalar) {
   b.emit(enc::op(0x17, false, 0, 10, enc::OPFVF, vd), scalar);
@@ -295,17 +339,19 @@ void sweep_type(Builder& b, unsigned sew, unsigned lmul_code, bool reductions) {
   uint64_t vlmax = vlmax_of(sew, lmul_log);
   b.set(sew, lmul_code, 1 + b.pick(vlmax));
 
-  // Sprinkle special values over the source registers
+  // Sprinkle special values over the source registers, which SEW 8 cannot
   unsigned regs = regs_of(lmul_log);
-  for (unsigned reg = regs; reg < 32; reg += 4 * regs) {
+  for (unsigned reg = regs; reg < 32 && sew != 8; reg += 4 * regs) {
     b.int_op(VMSLTU, VX, 0, 24, 0, b.random()(), false);
-    b.emit(enc::op(0x17, true, reg, 10, enc::OPFVF, reg), fp_scalar(b, sew) | (sew == 32 ? BOX : 0));
+    uint64_t box = sew == 64 ? 0 : sew == 32 ? BOX : BOX16;
+    b.emit(enc::op(0x17, true, reg, 10, enc::OPFVF, reg), fp_scalar(b, sew) | box);
   }
 
   unsigned step = 0;
   for (const FpInsn& insn : kFpInsns) {
     bool reduction = insn.kind == REDUCE || insn.kind == WIDE_REDUCE;
     if (reduction != reductions) continue;
+    if (sew == 8 && insn.kind != CONVERT) continue;
     for (unsigned form : {V, F}) {
       if (!(insn.forms & form)) continue;
       std::vector<unsigned> codes = {0};
@@ -313,6 +359,7 @@ void sweep_type(Builder& b, unsigned sew, unsigned lmul_code, bool reductions) {
         for (const Conversion& c : kConversions) codes.push_back(c.code);
       if (insn.kind == UNARY) codes.assign(std::begin(kUnaryCodes), std::end(kUnaryCodes));
       if (insn.kind == CONVERT) codes.erase(codes.begin());
+      if (insn.kind == CONVERT && sew == 8) codes.assign(std::begin(kByteConversions), std::end(kByteConversions));
       for (unsigned code : codes) {
         bool masked = insn.kind == MERGE ? true : b.chance(0.5);
         Shape s = shape_of(insn, form, code, lmul_log);
@@ -341,7 +388,35 @@ void sweep_fp(Builder& b, bool reductions) {
 
 void random_fp(Builder& b, unsigned length, bool reductions, bool keep_two_eews) {
   b.avoid_two_eews = !keep_two_eews;
-  random_fp_program(b, length, reductions);
+  random_fp_program(b, length, reductions, false);
+}
+
+void random_fp16(Builder& b, unsigned length, bool reductions) {
+  b.avoid_two_eews = true;
+  random_fp_program(b, length, reductions, true);
+}
+
+// Every binary16 bit pattern through vfrec7 and vfrsqrt7, frm stepping
+void test_fp16_estimate(Builder& b) {
+  b.set(16, 3, 128);
+  for (unsigned start = 0; start < 0x10000; start += 128) {
+    b.context.frm = uint8_t((start / 128) % 5);
+    b.emit(enc::op(0x14, false, 0, 0x11, enc::OPMVV, 8));
+    b.int_op(VADD, VX, 8, 8, 0, start, false);
+    b.emit(enc::op(0x13, false, 8, 0x05, enc::OPFVV, 16));
+    b.emit(enc::op(0x13, false, 8, 0x04, enc::OPFVV, 24));
+  }
+  b.context.frm = 0;
+}
+
+void test_fp16_sweep(Builder& b) {
+  b.avoid_two_eews = true;
+  for (unsigned lmul_code : {6u, 7u, 0u, 1u, 2u, 3u}) {
+    sweep_type(b, 16, lmul_code, false);
+    sweep_type(b, 16, lmul_code, true);
+  }
+  for (unsigned lmul_code : {5u, 6u, 7u, 0u, 1u, 2u}) sweep_type(b, 8, lmul_code, false);
+  b.avoid_two_eews = false;
 }
 
 void test_fp_arith(Builder& b) { sweep_fp(b, false); }

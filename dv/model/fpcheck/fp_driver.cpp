@@ -13,7 +13,8 @@ int main() {
   int rm;
   unsigned long long a, b, c;
 
-  // Read "op width rm a b c" lines and print "result flags"
+  // Read "op width rm a b c" lines and print "result flags", where narrow and
+  // widen give the width of the narrow format
   while (std::scanf("%31s %u %d %llx %llx %llx", name, &width, &rm, &a, &b, &c) == 6) {
     const fp::Format& f = fp::format_of(width);
     uint8_t flags = 0;
@@ -31,9 +32,13 @@ int main() {
     else if (!std::strncmp(name, "tou", 3)) result = fp::to_int(f, a, unsigned(b), false, rm, flags);
     else if (!std::strncmp(name, "fromi", 5)) result = fp::from_int(f, a, unsigned(b), true, rm, flags);
     else if (!std::strncmp(name, "fromu", 5)) result = fp::from_int(f, a, unsigned(b), false, rm, flags);
-    else if (!std::strcmp(name, "narrow")) result = fp::convert(fp::kF64, fp::kF32, a, rm, flags);
-    else if (!std::strcmp(name, "narrow_odd")) result = fp::convert(fp::kF64, fp::kF32, a, fp::ROD, flags);
-    else if (!std::strcmp(name, "widen")) result = fp::convert(fp::kF32, fp::kF64, a, rm, flags);
+    else if (!std::strcmp(name, "narrow")) result = fp::convert(fp::format_of(2 * width), f, a, rm, flags);
+    else if (!std::strcmp(name, "narrow_odd")) result = fp::convert(fp::format_of(2 * width), f, a, fp::ROD, flags);
+    else if (!std::strcmp(name, "widen")) result = fp::convert(f, fp::format_of(2 * width), a, rm, flags);
+    else if (!std::strcmp(name, "bfwiden")) result = fp::convert(fp::kBF16, fp::kF32, a, rm, flags);
+    else if (!std::strcmp(name, "bfnarrow")) result = fp::convert(fp::kF32, fp::kBF16, a, rm, flags);
+    else if (!std::strcmp(name, "rec7")) result = fp::rec7(f, a, rm, flags);
+    else if (!std::strcmp(name, "rsqrt7")) result = fp::rsqrt7(f, a, flags);
     else {
       std::fprintf(stderr, "fp_driver: unknown operation %s\n", name);
       return 1;
