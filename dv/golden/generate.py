@@ -85,6 +85,8 @@ class Generator:
         self.since_check = 0
         self.want_masked = None
         self.eew_turn = None
+        self.turns = {}
+        self.tables = []
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -150,6 +152,14 @@ class Generator:
             return self.random.choice(eews)
         self.eew_turn += 1
         return eews[self.eew_turn % len(eews)]
+
+    # Take the choices in turn during a sweep, so that every one is seen
+    def pick_turn(self, key, choices):
+        if self.eew_turn is None:
+            return self.random.choice(choices)
+        turn = self.turns.get(key, 0)
+        self.turns[key] = turn + 1
+        return choices[turn % len(choices)]
 
     def mask_suffix(self, masked):
         return ", v0.t" if masked else ""
@@ -519,40 +529,69 @@ FP_UNARY_OPS = ("vfsqrt.v", "vfrec7.v", "vfrsqrt7.v", "vfclass.v", "vfcvt.xu.f.v
 FP_COMPARE_OPS = {"vmfeq": "vv vf", "vmfne": "vv vf", "vmflt": "vv vf", "vmfle": "vv vf", "vmfgt": "vf", "vmfge": "vf"}
 
 
-# Load f1 with a NaN-boxed value at SEW 32, now and then with one that is not
-def fp_scalar(g):
+FP_SPECIALS = {
+    16: (0x0000, 0x8000, 0x0001, 0x03FF, 0x0400, 0x3C00, 0xBC00, 0x7BFF, 0x7C00, 0xFC00, 0x7E00, 0x7C01, 0x5800),
+    32: (0x00000000, 0x80000000, 0x00000001, 0x00800000, 0x3F800000, 0xBF800000, 0x7F7FFFFF, 0x7F800000,
+         0xFF800000, 0x7FC00000, 0x7F800001, 0x4B000001),
+    64: (0, 1 << 63, 1, 0x0010000000000000, 0x3FF0000000000000, 0xBFF0000000000000, 0x7FEFFFFFFFFFFFFF,
+         0x7FF0000000000000, 0xFFF0000000000000, 0x7FF8000000000000, 0x7FF0000000000001),
+}
+
+
+# Load f1 with a NaN-boxed value, now and then with one that is not
+def fp_scalar(g, register="f1"):
     rng = g.random
-    g.scalar()
-    boxed = g.sew == 32 and rng.random() < 0.9
-    g.emit(f"fmv.{'w' if boxed else 'd'}.x f1, a1")
-    return "f1"
+    if g.sew != 16:
+        g.scalar()
+        boxed = g.sew == 32 and rng.random() < 0.9
+        g.emit(f"fmv.{'w' if boxed else 'd'}.x {register}, a1")
+        return register
+    value = rng.choice(FP_SPECIALS[16]) if rng.random() < 0.4 else rng.getrandbits(16)
+    roll = rng.random()
+    if roll < 0.85:
+        value |= 0xFFFFFFFFFFFF0000
+    elif roll < 0.9:
+        value |= 0xFFFFFFFF00000000
+    elif roll < 0.95:
+        value |= (0xFFFFFFFFFFFF0000 ^ 1 << rng.randrange(16, 64))
+    g.emit(f"li a1, {value if value < 1 << 63 else value - (1 << 64)}")
+    g.emit(f"fmv.d.x {register}, a1")
+    return register
+
+
+# Set frm in turn during a sweep, now and then otherwise, and clear fflags
+def fp_prepare(g):
+    rng = g.random
+    if g.eew_turn is not None:
+        g.emit(f"csrwi frm, {g.pick_turn('frm', (0, 1, 2, 3, 4))}")
+    elif rng.random() < 0.2:
+        g.emit(f"csrwi frm, {rng.randrange(5)}")
+    g.emit("csrwi fflags, 0")
 
 
 def fp_class(g):
     rng = g.random
-    if g.sew < 32:
+    if g.sew < 16:
         return
-    if rng.random() < 0.2:
-        g.emit(f"csrwi frm, {rng.randrange(5)}")
-    g.emit("csrwi fflags, 0")
+    fp_prepare(g)
     masked = g.masked()
     suffix = g.mask_suffix(masked)
-    kind = rng.choice(("arith", "arith", "fma", "unary", "compare", "move"))
+    kind = g.pick_turn("fp", ("arith", "arith", "fma", "unary", "compare", "move"))
     vd = g.group(g.lmul, mask_register=not masked)
     vs2 = g.group(g.lmul, mask_register=not masked)
     if kind == "arith":
-        op = rng.choice(list(FP_OPS))
+        op = g.pick_turn("fp_arith", list(FP_OPS))
         form = rng.choice(FP_OPS[op].split())
         operand = f"v{g.group(g.lmul, mask_register=not masked)}" if form == "vv" else fp_scalar(g)
         g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{suffix}")
     elif kind == "fma":
         form = rng.choice(("vv", "vf"))
         operand = f"v{g.group(g.lmul, mask_register=not masked)}" if form == "vv" else fp_scalar(g)
-        g.emit(f"{rng.choice(FP_FMA_OPS)}.{form} v{vd}, {operand}, v{vs2}{suffix}")
+        g.emit(f"{g.pick_turn('fp_fma', FP_FMA_OPS)}.{form} v{vd}, {operand}, v{vs2}{suffix}")
     elif kind == "unary":
-        g.emit(f"{rng.choice(FP_UNARY_OPS)} v{vd}, v{vs2}{suffix}")
+        g.emit(f"{g.pick_turn('fp_unary', FP_UNARY_OPS)} v{vd}, v{vs2}{suffix}")
     elif kind == "compare":
-        op = rng.choice(list(FP_COMPARE_OPS))
+        op = g.pick_turn("fp_compare", list(FP_COMPARE_OPS))
         form = rng.choice(FP_COMPARE_OPS[op].split())
         sources = g.span(vs2, g.lmul)
         operand = fp_scalar(g)
@@ -566,6 +605,129 @@ def fp_class(g):
         g.emit(f"vfmerge.vfm v{g.group(g.lmul)}, v{g.group(g.lmul)}, {fp_scalar(g)}, v0")
     else:
         g.emit(f"vfmv.v.f v{g.group(g.lmul, mask_register=True)}, {fp_scalar(g)}")
+
+
+FP_WIDENING_OPS = {
+    "vfwadd": "vv vf wv wf",
+    "vfwsub": "vv vf wv wf",
+    "vfwmul": "vv vf",
+    "vfwmacc": "vv vf",
+    "vfwnmacc": "vv vf",
+    "vfwmsac": "vv vf",
+    "vfwnmsac": "vv vf",
+}
+
+
+# Widening FP arithmetic from binary16 or binary32, sources kept clear of vd
+def fp_widening_class(g):
+    rng = g.random
+    if g.sew not in (16, 32) or g.lmul > 4:
+        return
+    fp_prepare(g)
+    op = g.pick_turn("fp_widening", list(FP_WIDENING_OPS))
+    form = rng.choice(FP_WIDENING_OPS[op].split())
+    masked = g.masked()
+    wide = g.lmul * 2
+    vd = g.group(wide, mask_register=not masked)
+    clear = g.span(vd, wide)
+    if form[0] == "w":
+        vs2 = vd if rng.random() < 0.3 else g.group(wide, avoid=clear, mask_register=not masked)
+        sources = clear + g.span(vs2, wide)
+    else:
+        vs2 = g.group(g.lmul, avoid=clear, mask_register=not masked)
+        sources = clear + g.span(vs2, g.lmul)
+    if form[1] == "v":
+        operand = f"v{g.group(g.lmul, avoid=sources, mask_register=not masked)}"
+    else:
+        operand = fp_scalar(g)
+    if op.startswith("vfwm") and op != "vfwmul" or op.startswith("vfwn"):
+        g.emit(f"{op}.{form} v{vd}, {operand}, v{vs2}{g.mask_suffix(masked)}")
+    else:
+        g.emit(f"{op}.{form} v{vd}, v{vs2}, {operand}{g.mask_suffix(masked)}")
+
+
+# Conversions with their shape and the SEWs at which each is legal
+FP_CONVERSIONS = {
+    "vfcvt.xu.f.v": ("single", (16, 32, 64)),
+    "vfcvt.x.f.v": ("single", (16, 32, 64)),
+    "vfcvt.rtz.xu.f.v": ("single", (16, 32, 64)),
+    "vfcvt.rtz.x.f.v": ("single", (16, 32, 64)),
+    "vfcvt.f.xu.v": ("single", (16, 32, 64)),
+    "vfcvt.f.x.v": ("single", (16, 32, 64)),
+    "vfwcvt.xu.f.v": ("widen", (16, 32)),
+    "vfwcvt.x.f.v": ("widen", (16, 32)),
+    "vfwcvt.rtz.xu.f.v": ("widen", (16, 32)),
+    "vfwcvt.rtz.x.f.v": ("widen", (16, 32)),
+    "vfwcvt.f.xu.v": ("widen", (8, 16, 32)),
+    "vfwcvt.f.x.v": ("widen", (8, 16, 32)),
+    "vfwcvt.f.f.v": ("widen", (16, 32)),
+    "vfwcvtbf16.f.f.v": ("widen", (16,)),
+    "vfncvt.xu.f.w": ("narrow", (8, 16, 32)),
+    "vfncvt.x.f.w": ("narrow", (8, 16, 32)),
+    "vfncvt.rtz.xu.f.w": ("narrow", (8, 16, 32)),
+    "vfncvt.rtz.x.f.w": ("narrow", (8, 16, 32)),
+    "vfncvt.f.xu.w": ("narrow", (16, 32)),
+    "vfncvt.f.x.w": ("narrow", (16, 32)),
+    "vfncvt.f.f.w": ("narrow", (16, 32)),
+    "vfncvt.rod.f.f.w": ("narrow", (16, 32)),
+    "vfncvtbf16.f.f.w": ("narrow", (16,)),
+}
+
+
+def fp_convert_class(g):
+    choices = [name for name, (shape, sews) in FP_CONVERSIONS.items()
+               if g.sew in sews and (shape == "single" or g.lmul <= 4)]
+    if not choices:
+        return
+    fp_prepare(g)
+    name = g.pick_turn(f"fp_convert_{g.sew}", choices)
+    shape = FP_CONVERSIONS[name][0]
+    masked = g.masked()
+    narrow, wide = g.lmul, g.lmul * (1 if shape == "single" else 2)
+    if shape == "single":
+        vd = g.group(narrow, mask_register=not masked)
+        vs2 = g.group(narrow, mask_register=not masked)
+    elif shape == "widen":
+        vd = g.group(wide, mask_register=not masked)
+        vs2 = g.group(narrow, avoid=g.span(vd, wide), mask_register=not masked)
+    else:
+        vs2 = g.group(wide, mask_register=not masked)
+        vd = g.group(narrow, avoid=g.span(vs2, wide), mask_register=not masked)
+    g.emit(f"{name} v{vd}, v{vs2}{g.mask_suffix(masked)}")
+
+
+# Single-width FP reductions, and the widening ones from binary16 and binary32
+def fp_reduction_class(g):
+    if g.sew < 16:
+        return
+    fp_prepare(g)
+    choices = ["vfredusum", "vfredosum", "vfredmin", "vfredmax"]
+    if g.sew <= 32:
+        choices += ["vfwredusum", "vfwredosum"]
+    op = g.pick_turn(f"fp_reduction_{g.sew}", choices)
+    widening = op.startswith("vfw")
+    masked = g.masked()
+    vs2 = g.group(g.lmul, mask_register=not masked)
+    vd = g.group(1, avoid=g.span(vs2, g.lmul), mask_register=not masked)
+    vs1 = g.group(1, avoid=g.span(vs2, g.lmul) if widening else (), mask_register=not masked)
+    g.emit(f"{op}.vs v{vd}, v{vs2}, v{vs1}{g.mask_suffix(masked)}")
+
+
+# Scalar moves and one-element slides with an FP scalar
+def fp_move_class(g):
+    if g.sew < 16:
+        return
+    fp_prepare(g)
+    kind = g.pick_turn("fp_move", ("to_scalar", "from_scalar", "slide1up", "slide1down"))
+    masked = g.masked()
+    if kind == "to_scalar":
+        g.emit(f"vfmv.f.s f2, v{g.random.randrange(32)}")
+    elif kind == "from_scalar":
+        g.emit(f"vfmv.s.f v{g.random.randrange(32)}, {fp_scalar(g)}")
+    else:
+        vs2 = g.group(g.lmul, mask_register=not masked)
+        vd = g.group(g.lmul, avoid=g.span(vs2, g.lmul), mask_register=not masked)
+        g.emit(f"vf{kind}.vf v{vd}, v{vs2}, {fp_scalar(g)}{g.mask_suffix(masked)}")
 
 
 def memory_emul(g, eew):
@@ -749,6 +911,10 @@ CLASSES = {
     "permute": permute_class,
     "mask": mask_class,
     "fp": fp_class,
+    "fp_widening": fp_widening_class,
+    "fp_convert": fp_convert_class,
+    "fp_reduction": fp_reduction_class,
+    "fp_move": fp_move_class,
 }
 
 # Classes the design executes, which every sweep and mix takes; a class
@@ -767,6 +933,10 @@ BUILT = [
     "widening",
     "multiply_divide",
     "fp",
+    "fp_widening",
+    "fp_convert",
+    "fp_reduction",
+    "fp_move",
     "reduction",
     "permute",
     "mask",
@@ -826,8 +996,128 @@ def epilogue(g, data_random):
         for element in range(INDEX_BYTES // (eew // 8)):
             value = 8 * data_random.randrange(limit)
             content[table + element * eew // 8:table + (element + 1) * eew // 8] = value.to_bytes(eew // 8, "little")
+
+    # Place the value tables of the directed cases
+    for address, data in g.tables:
+        content[address - DATA_BASE:address - DATA_BASE + len(data)] = data
     for offset in range(0, DATA_SIZE, 32):
         g.lines.append("  .byte " + ", ".join(f"0x{b:02x}" for b in content[offset:offset + 32]))
+
+
+# Corner values of the directed half-precision cases
+BINARY16_TO_INT8 = (0xC580, 0x5BF8, 0x5C00, 0xD800, 0xD808, 0x7E00, 0x7C01, 0xFC00, 0x7C00, 0x3800, 0x3E00,
+                    0xB800, 0x3C01, 0x0001, 0x8000, 0x57F0, 0xBC00, 0x5A00, 0xD7F8, 0x4170)
+BINARY32_ROUND_ODD = (0x3F801000, 0x3F800000, 0x7F7FFFFF, 0x477FF000, 0x477FEFFF, 0x33000001, 0x387FC000,
+                      0x7F800001, 0xFF800000, 0x80000001, 0x38800000, 0x3F801FFF, 0xC7800000, 0x7FC00000,
+                      0xB3800001, 0x3F802000)
+BINARY64_ROUND_ODD = (0x3FF0000010000000, 0x3FF0000000000000, 0x47EFFFFFF0000000, 0x47F0000000000000,
+                      0x3690000000000001, 0x0000000000000001, 0x7FF0000000000001, 0xFFF0000000000000,
+                      0xBFF0000030000000, 0x380FFFFFF0000000, 0x7FF8000000000000, 0x3FF0000020000001)
+BINARY32_TO_BFLOAT16 = (0x7FC00000, 0x7F800001, 0xFFC12345, 0x7F7FFFFF, 0xFF7FFFFF, 0x7F7F8000, 0x3F808000,
+                        0x3F818000, 0x3F80FFFF, 0x00000001, 0x00400000, 0x007FFFFF, 0x80008000, 0x807F8000,
+                        0x7F800000, 0x00000000, 0xBF80C000, 0x3F7FFFFF, 0x00008000, 0x80000000)
+BFLOAT16_TO_BINARY32 = (0x7F81, 0xFFC0, 0x0001, 0x8001, 0x7F80, 0xFF80, 0x3F80, 0x0000, 0x8000, 0x007F, 0x0080,
+                        0x7F7F, 0xFFFF, 0x7FBF, 0xC2F7, 0x0C01)
+
+
+def value_table(g, values, width):
+    data = b"".join(value.to_bytes(width, "little") for value in values)
+    data = (data * (8 * VLEN // 8 // len(data) + 1))[:8 * VLEN // 8]
+    address = BUFFER_BASE + sum(len(table) for _, table in g.tables)
+    g.tables.append((address, data))
+    return address
+
+
+def vsetvli_max(g, sew, lmul):
+    g.emit(f"vsetvli t1, x0, e{sew}, {LMULS[lmul]}, ta, mu")
+    g.sew, g.lmul, g.vl = sew, lmul, g.vlmax(sew, lmul)
+
+
+# Run one conversion under every rounding mode, each with its own flags
+def convert_each_mode(g, name, vd, vs2, masked=False):
+    for frm in range(5):
+        g.emit(f"csrwi frm, {frm}")
+        g.emit("csrwi fflags, 0")
+        g.emit(f"{name} v{vd}, v{vs2}{g.mask_suffix(masked)}")
+        g.emit("csrr a6, fflags")
+    g.emit("csrwi frm, 0")
+
+
+# Directed cases at SEW 8 and 16 on values with known results
+def half_cases(g):
+    narrow_table = value_table(g, BINARY16_TO_INT8, 2)
+    odd_table = value_table(g, BINARY32_ROUND_ODD, 4)
+    odd_wide_table = value_table(g, BINARY64_ROUND_ODD, 8)
+    bfloat_table = value_table(g, BINARY32_TO_BFLOAT16, 4)
+    widen_table = value_table(g, BFLOAT16_TO_BINARY32, 2)
+
+    # Run each SEW 8 conversion from mf8 to m4
+    for lmul in (Fraction(1, 8), Fraction(1, 4), Fraction(1, 2), Fraction(1), Fraction(2), Fraction(4)):
+        wide = lmul * 2
+        vsetvli_max(g, 16, wide)
+        g.emit(f"li a0, {narrow_table}")
+        g.emit("vle16.v v16, (a0)")
+        vsetvli_max(g, 8, lmul)
+        for name in ("vfncvt.x.f.w", "vfncvt.xu.f.w"):
+            convert_each_mode(g, name, 8, 16)
+        for name in ("vfncvt.rtz.x.f.w", "vfncvt.rtz.xu.f.w", "vfwcvt.f.x.v", "vfwcvt.f.xu.v"):
+            g.emit("csrwi fflags, 0")
+            source = 16 if name.startswith("vfn") else 0
+            g.emit(f"{name} v8, v{source}")
+            g.emit("csrr a6, fflags")
+        g.emit("vfncvt.rtz.x.f.w v8, v16, v0.t")
+
+    # Convert -5.5 to int8 by round toward zero at e8 mf2
+    g.emit("li t0, 0xC580")
+    vsetvli_max(g, 16, Fraction(1))
+    g.emit("vmv.s.x v2, t0")
+    g.emit("vsetivli t1, 1, e8, mf2, ta, mu")
+    g.emit("csrwi fflags, 0")
+    g.emit("vfncvt.rtz.x.f.w v1, v2")
+    g.emit("csrr a6, fflags")
+
+    # Round to odd at SEW 16 and 32
+    for sew, table, width in ((16, odd_table, 32), (32, odd_wide_table, 64)):
+        for lmul in (Fraction(1, 2), Fraction(1), Fraction(4)):
+            if not legal(sew, lmul):
+                continue
+            vsetvli_max(g, width, lmul * 2)
+            g.emit(f"li a0, {table}")
+            g.emit(f"vle{width}.v v16, (a0)")
+            vsetvli_max(g, sew, lmul)
+            convert_each_mode(g, "vfncvt.rod.f.f.w", 8, 16)
+
+    # Use scalars that are not NaN-boxed at SEW 16, and read them back
+    vsetvli_max(g, 16, Fraction(1))
+    for scalar in (0x0000000000003C00, 0xFFFFFFFFFFFF3C00, 0xFFFFFFFF00003C00, 0x7FFFFFFFFFFF3C00):
+        g.emit(f"li a1, {scalar if scalar < 1 << 63 else scalar - (1 << 64)}")
+        g.emit("fmv.d.x f1, a1")
+        g.emit("csrwi fflags, 0")
+        g.emit("vfwadd.wf v4, v8, f1")
+        g.emit("vfmerge.vfm v6, v8, f1, v0")
+        g.emit("vfadd.vf v7, v8, f1")
+        g.emit("vfmv.v.f v10, f1")
+        g.emit("vfmv.s.f v11, f1")
+        g.emit("vfslide1down.vf v12, v8, f1")
+        g.emit("csrr a6, fflags")
+        g.emit("vfmv.f.s f2, v6")
+        g.emit("vfmv.f.s f3, v11")
+    for sew in (32, 64):
+        vsetvli_max(g, sew, Fraction(1))
+        g.emit("vfmv.f.s f2, v6")
+
+    # Convert corner values to and from bfloat16 under every rounding mode
+    for lmul in (Fraction(1, 4), Fraction(1), Fraction(4)):
+        vsetvli_max(g, 32, lmul * 2)
+        g.emit(f"li a0, {bfloat_table}")
+        g.emit("vle32.v v16, (a0)")
+        vsetvli_max(g, 16, lmul)
+        g.emit(f"li a0, {widen_table}")
+        g.emit("vle16.v v4, (a0)")
+        convert_each_mode(g, "vfncvtbf16.f.f.w", 8, 16)
+        convert_each_mode(g, "vfwcvtbf16.f.f.v", 24, 4)
+        g.emit("vfncvtbf16.f.f.w v8, v16, v0.t")
+    g.configure(8, Fraction(1), VLEN // 8)
 
 
 # Walk every legal SEW and LMUL, five vl values and both mask settings
@@ -859,7 +1149,7 @@ def mix(g, classes, length):
 def main():
     parser = argparse.ArgumentParser(description="Write a generated vector program as assembly.")
     parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--mode", choices=("sweep", "mix"), default="mix")
+    parser.add_argument("--mode", choices=("sweep", "mix", "cases"), default="mix")
     parser.add_argument("--classes", default=",".join(BUILT))
     parser.add_argument("--length", type=int, default=300)
     parser.add_argument("--output", required=True)
@@ -874,6 +1164,8 @@ def main():
     prologue(g)
     if arguments.mode == "sweep":
         sweep(g, classes)
+    elif arguments.mode == "cases":
+        half_cases(g)
     else:
         mix(g, classes, arguments.length)
     epilogue(g, random.Random(arguments.seed ^ 0x5EED))

@@ -16,7 +16,8 @@ import generate  # noqa: E402
 
 VLEN_BYTES = generate.VLEN // 8
 CROSS = "riscv64-unknown-elf-"
-ISA = "rv64gcv_zvl256b_zve64d"
+ISA = "rv64gcv_zvl256b_zve64d_zvfh_zvfbfmin"
+MARCH = "rv64gcv_zvfh_zvfbfmin"
 MEMORY = "0x80000000:0x100000"
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 MAX_REPORTS = 10
@@ -28,6 +29,9 @@ def program_table(classes):
     listing = ",".join(classes)
     table = [(f"sweep_{name}", "sweep", 11 + index, name, 0, True) for index, name in enumerate(generate.CLASSES)
              if name in classes]
+    table += [(f"sweep_{name}_2", "sweep", 61 + index, name, 0, False) for index, name in enumerate(generate.CLASSES)
+              if name in classes and name.startswith("fp")]
+    table.append(("cases_half", "cases", 71, listing, 0, True))
     table += [(f"mix_{seed}", "mix", seed, listing, 400, seed <= 1008) for seed in range(1001, 1065)]
     table += [(f"long_{seed}", "mix", seed, listing, 3000, False) for seed in range(2001, 2005)]
     return table
@@ -139,7 +143,10 @@ def parse_log(path):
                     fflags_reads.append((len(steps), value & 0x1F))
                 index += 2
             elif re.fullmatch(r"f\d+", token):
-                fregs[int(token[1:])] = int(tokens[index + 1], 16)
+                value = int(tokens[index + 1], 16)
+                fregs[int(token[1:])] = value
+                if step:
+                    step.rd = value
                 index += 2
             elif re.fullmatch(r"v\d+", token):
                 value = int(tokens[index + 1], 16).to_bytes(VLEN_BYTES, "little")
@@ -180,7 +187,7 @@ def prepare(program, folder, simulator):
     log = os.path.join(folder, name + ".log")
     run([sys.executable, os.path.join(HERE, "generate.py"), "--seed", str(seed), "--mode", mode,
          "--classes", classes, "--length", str(length), "--output", source])
-    run([CROSS + "gcc", "-march=rv64gcv", "-mabi=lp64d", "-nostdlib", "-nostartfiles",
+    run([CROSS + "gcc", f"-march={MARCH}", "-mabi=lp64d", "-nostdlib", "-nostartfiles",
          "-T", os.path.join(folder, "link.ld"), source, "-o", elf])
     data = os.path.join(folder, name + ".data")
     run([CROSS + "objcopy", "-O", "binary", "--only-section=.data", elf, data])
