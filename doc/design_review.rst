@@ -254,3 +254,57 @@ requirements, the architecture, the request plan and the specification.
        merges only enabled bytes.
      - ``segment_coalesce``, ``random_coalesce_*``, the row image testbench
        (``dv/unit/ldu_row``)
+
+Half-precision and bfloat16 review
+----------------------------------
+
+The Zvfh and Zvfbfmin change to the plan was reviewed against the rest of
+the plan and the ratified specifications before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - ``vfncvt.rtz.x.f.w v1, v2`` at e8 mf2 with element 0 = ``0xC580``
+       (-5.5): only two of the six conversions of Zvfh were legal at SEW
+       8, so dispatch trapped where ``0xFB`` with NX is expected.
+     - high
+     - All six SEW 8 conversions are legal (vfwcvt.f.x.v, vfwcvt.f.xu.v,
+       vfncvt.x.f.w, vfncvt.xu.f.w, vfncvt.rtz.x.f.w,
+       vfncvt.rtz.xu.f.w), and the illegal-instruction list names the
+       exception.
+     - ``half_byte_convert`` (each from e8 mf8 to m4), ``fp16_sweep``,
+       the golden program ``cases_half`` (``make golden``), the decoder
+       testbench
+   * - 14
+     - ``vfncvt.rod.f.f.w`` at e16 on ``0x3F801000``: the expected
+       ``0x3C01`` with NX could not come from softfloatpy, which has no
+       round-to-odd mode.
+     - medium
+     - The reference is the round-toward-zero result with the inexact bit
+       ORed into its lowest bit, with the round-toward-zero flags, at SEW
+       16 and 32.
+     - ``half_round_odd``, ``cases_half``, the converter testbench
+       (``dv/unit/cvt``), the model's softfloatpy check
+   * - 15
+     - The budget lines added up to exactly 50,000 µm² with the margin, and
+       the change stated no cost.
+     - low
+     - The feature may take up to 1,500 µm² of the margin, and its cost is
+       measured by ``make synth``.
+     - ``make synth`` (README, Results)
+   * - 16
+     - ``vfwadd.wf`` or ``vfmerge.vfm`` at e16 with f[rs1] =
+       ``0x0000_0000_0000_3C00``: only the .vf forms, vfmv.v.f and
+       vfmv.s.f were NaN-box checked, so 1.0 was used instead of the
+       canonical NaN.
+     - medium
+     - Every FP scalar operand at SEW 16 is NaN-box checked (.vf and .wf
+       forms, vfmerge.vfm, vfmv.v.f, vfmv.s.f and the FP slides).
+     - ``half_nanbox``, ``cases_half``, ``random_fp16_*``
