@@ -145,6 +145,22 @@ module kdy_dsp_sva #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dsp_idle_o |-> dq_empty && !xlt_seen && model_count == 0);
 
+  // FP instructions issue at SEW 16 to 64, the six integer conversions of
+  // Zvfh also at SEW 8, and the bfloat16 conversions at SEW 16 only
+  wire [1:0] iss_sew = dsp_iss_bus_o[KDY_ISS_SEW+:2];
+  wire iss_fp = (insn[6:0] == KDY_OPC_OP_V) &&
+                (insn[14:12] == KDY_F3_OPFVV || insn[14:12] == KDY_F3_OPFVF);
+  wire iss_unary0 = (insn[14:12] == KDY_F3_OPFVV) && (insn[31:26] == 6'b010010);
+  wire iss_bf16 = iss_unary0 && (insn[18:15] == 4'b1101);
+  wire iss_int8 = iss_unary0 && (insn[19:15] == 5'b01010 || insn[19:15] == 5'b01011 ||
+                                 insn[19:15] == 5'b10000 || insn[19:15] == 5'b10001 ||
+                                 insn[19:15] == 5'b10110 || insn[19:15] == 5'b10111);
+
+  a_fp_sew :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && pipe != KDY_PIPE_NONE && iss_fp |->
+                   (iss_bf16 ? iss_sew == KDY_SEW_16[1:0] : (iss_sew != KDY_SEW_8[1:0] || iss_int8)));
+
   function automatic logic insn_is_mem(input logic [31:0] word);
     return (word[6:0] == KDY_OPC_LOAD_FP || word[6:0] == KDY_OPC_STORE_FP) &&
            (word[14:12] == KDY_W_E8 || word[14:12] >= KDY_W_E16);

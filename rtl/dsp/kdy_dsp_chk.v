@@ -265,13 +265,15 @@ module kdy_dsp_chk (
                                 (vd_read && vd == 5'd0 && vd_eew != 3'd0));
   wire eew_fail = src_pair_bad || vd_vs1_bad || vd_vs2_bad || v0_src_bad;
 
-  // Check the FP operand width and rounding mode
+  // Check the FP operand width and rounding mode. The FP_WIDE conversions
+  // keep their FP operand at twice SEW, which makes them legal at SEW 8.
   reg fp_bad;
   always @* begin
     case (chk_fp_width_i)
-      KDY_DSP_FP_WIDE: fp_bad = (sew_log != 2'd1) && (sew_log != 2'd2);
-      KDY_DSP_FP_BOTH: fp_bad = (sew_log != 2'd2);
-      default: fp_bad = (sew_log != 2'd2) && (sew_log != 2'd3);
+      KDY_DSP_FP_WIDE: fp_bad = (sew_log == 2'd3);
+      KDY_DSP_FP_BOTH: fp_bad = (sew_log == 2'd0) || (sew_log == 2'd3);
+      KDY_DSP_FP_BF16: fp_bad = (sew_log != 2'd1);
+      default: fp_bad = (sew_log == 2'd0);
     endcase
     if (chk_frm_i[2] && chk_frm_i[1:0] != 2'b00) fp_bad = 1'b1;
   end

@@ -496,22 +496,28 @@ module kdy_dsp_dec_opv (
           end
         end
         6'b010010: begin
-          // The vs1 field selects a single-width, widening or narrowing conversion
+          // The vs1 field selects a single-width, widening or narrowing
+          // conversion. 01101 and 11101 are the bfloat16 conversions.
           case (vs1[4:3])
             2'b00:   known = form_v && (vs1[2:1] != 2'b10);
-            2'b01:   known = form_v && (vs1[2:0] != 3'b101);
+            2'b01:   known = form_v;
             2'b10:   known = form_v;
-            default: known = 1'b0;
+            default: known = form_v && (vs1[2:0] == 3'b101);
           endcase
           vs1_kind = KDY_DSP_SHAPE_NONE;
           if (vs1[4:3] == 2'b01) begin
             vd_kind = KDY_DSP_SHAPE_WIDE;
             needs_wide = 1'b1;
-            fp_width = (vs1[2:1] == 2'b01) ? KDY_DSP_FP_WIDE : (vs1[2:0] == 3'b100) ? KDY_DSP_FP_BOTH : KDY_DSP_FP_SEW;
+            fp_width = (vs1[2:1] == 2'b01) ? KDY_DSP_FP_WIDE : (vs1[2:0] == 3'b100) ? KDY_DSP_FP_BOTH :
+                       (vs1[2:0] == 3'b101) ? KDY_DSP_FP_BF16 : KDY_DSP_FP_SEW;
           end else if (vs1[4:3] == 2'b10) begin
             vs2_kind = KDY_DSP_SHAPE_WIDE;
             needs_wide = 1'b1;
             fp_width   = (vs1[2:1] == 2'b01) ? KDY_DSP_FP_SEW : (vs1[2:1] == 2'b10) ? KDY_DSP_FP_BOTH : KDY_DSP_FP_WIDE;
+          end else if (vs1[4:3] == 2'b11) begin
+            vs2_kind   = KDY_DSP_SHAPE_WIDE;
+            needs_wide = 1'b1;
+            fp_width   = KDY_DSP_FP_BF16;
           end
         end
         6'b010011: begin

@@ -20,6 +20,7 @@ module tb_dec;
   localparam [1:0] FPOP_SEW = 2'd0;
   localparam [1:0] FPOP_WIDE = 2'd1;
   localparam [1:0] FPOP_BOTH = 2'd2;
+  localparam [1:0] FPOP_BF16 = 2'd3;
 
   // Reference groups
   localparam [3:0] GRP_CFG = 4'd1;
@@ -37,6 +38,9 @@ module tb_dec;
   localparam [2:0] LMUL_1 = 3'b000;
   localparam [2:0] LMUL_2 = 3'b001;
   localparam [2:0] LMUL_4 = 3'b010;
+  localparam [2:0] LMUL_8 = 3'b011;
+  localparam [2:0] LMUL_F8 = 3'b101;
+  localparam [2:0] LMUL_F4 = 3'b110;
   localparam [2:0] LMUL_F2 = 3'b111;
 
   typedef struct packed {
@@ -129,6 +133,7 @@ module tb_dec;
   // Legality check ports
   logic [1:0]  vt_sew;
   logic [2:0]  vt_lmul;
+  logic [2:0]  frm;
   logic        illegal;
 
   kdy_dsp_dec dut (
@@ -178,7 +183,7 @@ module tb_dec;
       .chk_vd_i         (insn[11:7]),
       .chk_rs1_i        (64'd0),
       .chk_rs2_i        (64'd0),
-      .chk_frm_i        (3'd0),
+      .chk_frm_i        (frm),
       .chk_vill_i       (1'b0),
       .chk_sew_i        (vt_sew),
       .chk_vlmul_i      (vt_lmul),
@@ -632,6 +637,11 @@ module tb_dec;
               shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
               fp_op(FPOP_BOTH);
             end
+            5'b01101: begin
+              accept(GRP_FP, 1);
+              shape(SHAPE_WIDE, SHAPE_NONE, SHAPE_SEW);
+              fp_op(FPOP_BF16);
+            end
             5'b10000, 5'b10001, 5'b10110, 5'b10111: begin
               accept(GRP_FP, 1);
               shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
@@ -646,6 +656,11 @@ module tb_dec;
               accept(GRP_FP, 1);
               shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
               fp_op(FPOP_BOTH);
+            end
+            5'b11101: begin
+              accept(GRP_FP, 1);
+              shape(SHAPE_SEW, SHAPE_NONE, SHAPE_WIDE);
+              fp_op(FPOP_BF16);
             end
             default: reserve();
           endcase
@@ -1148,6 +1163,41 @@ module tb_dec;
     end
   endtask
 
+  // SEWs at which an FP encoding is legal, from Zvfh and Zvfbfmin: the
+  // bfloat16 conversions at 16 only, the six integer conversions of 8-bit
+  // elements at 8 to 32, widening and narrowing at 16 and 32, others at 16 to 64
+  function automatic bit fp_sew_legal(input [31:0] word, input [1:0] sew);
+    bit unary0;
+    bit [4:0] sel;
+    unary0 = (word[14:12] == KDY_F3_OPFVV) && (word[31:26] == 6'b010010);
+    sel = word[19:15];
+    if (unary0 && (sel == 5'b01101 || sel == 5'b11101)) return sew == 2'd1;
+    if (unary0 && (sel == 5'b01010 || sel == 5'b01011 || sel == 5'b10000 || sel == 5'b10001 ||
+                   sel == 5'b10110 || sel == 5'b10111))
+      return sew != 2'd3;
+    if ((unary0 && sel[4:3] != 2'b00) || word[31:30] == 2'b11) return sew == 2'd1 || sew == 2'd2;
+    return sew != 2'd0;
+  endfunction
+
+  // Check one word's legality at a held vtype and frm
+  task automatic legality(input string name, input [31:0] word, input [1:0] sew, input [2:0] lmul,
+                          input [2:0] rounding, input bit want_illegal);
+    hold_vtype = 1'b1;
+    vt_sew = sew;
+    vt_lmul = lmul;
+    frm = rounding;
+    apply(word);
+    hold_vtype = 1'b0;
+    frm = 3'd0;
+    checks++;
+    group_checks++;
+    if (illegal !== want_illegal) begin
+      errors++;
+      $display("MISMATCH %s insn %08h e%0d vlmul %b frm %0d expected illegal %0d seen %0d", name,
+               word, 8 << sew, lmul, rounding, want_illegal, illegal);
+    end
+  endtask
+
   // Report one finished group
   task automatic close_group(input string name);
     $display("  %s: %0d checks", name, group_checks);
@@ -1175,6 +1225,7 @@ module tb_dec;
     eew_cases = 0;
     case_count = 0;
     hold_vtype = 1'b0;
+    frm = 3'd0;
     insn = '0;
 
     // Follow most illegal cases with a legal twin that moves the shared register away
@@ -1299,6 +1350,153 @@ module tb_dec;
       directed(case_name[index], case_word[index], case_sew[index], case_lmul[index],
                case_illegal[index]);
     close_group("two-EEW cases");
+
+    $display("Applying directed cases of the FP SEWs");
+    legality("vfadd.vv e16", opv_word(6'b000000, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd1), 2'd1, LMUL_1,
+             3'd0, 0);
+    legality("vfadd.vf e8", opv_word(6'b000000, 1, 5'd2, 5'd3, KDY_F3_OPFVF, 5'd1), 2'd0, LMUL_1,
+             3'd0, 1);
+    legality("vfadd.vv e16 frm 5", opv_word(6'b000000, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd1), 2'd1,
+             LMUL_1, 3'd5, 1);
+    legality("vfadd.vv e16 frm 4", opv_word(6'b000000, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd1), 2'd1,
+             LMUL_1, 3'd4, 0);
+    legality("vfwadd.vv e16", opv_word(6'b110000, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd4), 2'd1, LMUL_1,
+             3'd0, 0);
+    legality("vfwadd.vv e16 vs2 in low half of vd", opv_word(6'b110000, 1, 5'd4, 5'd3, KDY_F3_OPFVV,
+                                                         5'd4), 2'd1, LMUL_1, 3'd0, 1);
+    legality("vfwadd.vv e16 vs2 in high half of vd", opv_word(6'b110000, 1, 5'd5, 5'd3,
+                                                          KDY_F3_OPFVV, 5'd4), 2'd1, LMUL_1, 3'd0, 0);
+    legality("vfwadd.vv e16 mf2 vs2 in vd", opv_word(6'b110000, 1, 5'd4, 5'd3, KDY_F3_OPFVV, 5'd4),
+             2'd1, LMUL_F2, 3'd0, 1);
+    legality("vfwadd.vv e16 odd vd", opv_word(6'b110000, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd5), 2'd1,
+             LMUL_1, 3'd0, 1);
+    legality("vfwadd.vv e16 m8", opv_word(6'b110000, 1, 5'd8, 5'd16, KDY_F3_OPFVV, 5'd0), 2'd1,
+             LMUL_8, 3'd0, 1);
+    legality("vfwadd.vv e16 m4", opv_word(6'b110000, 1, 5'd16, 5'd20, KDY_F3_OPFVV, 5'd8), 2'd1,
+             LMUL_4, 3'd0, 0);
+    legality("vfwadd.vv e64", opv_word(6'b110000, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd4), 2'd3, LMUL_1,
+             3'd0, 1);
+    legality("vfwadd.wv e16 vs2 misaligned", opv_word(6'b110100, 1, 5'd3, 5'd6, KDY_F3_OPFVV, 5'd4),
+             2'd1, LMUL_1, 3'd0, 1);
+    legality("vfwmacc.vf e16", opv_word(6'b111100, 1, 5'd2, 5'd1, KDY_F3_OPFVF, 5'd4), 2'd1, LMUL_1,
+             3'd0, 0);
+    legality("vfwcvt.f.f.v e16", opv_word(6'b010010, 1, 5'd2, 5'b01100, KDY_F3_OPFVV, 5'd4), 2'd1,
+             LMUL_1, 3'd0, 0);
+    legality("vfwcvt.f.f.v e8", opv_word(6'b010010, 1, 5'd2, 5'b01100, KDY_F3_OPFVV, 5'd4), 2'd0,
+             LMUL_1, 3'd0, 1);
+    legality("vfncvt.f.f.w e16 vd in low half of vs2", opv_word(6'b010010, 1, 5'd2, 5'b10100,
+                                                            KDY_F3_OPFVV, 5'd2), 2'd1, LMUL_1, 3'd0, 0);
+    legality("vfncvt.f.f.w e16 vd in high half of vs2", opv_word(6'b010010, 1, 5'd2, 5'b10100,
+                                                             KDY_F3_OPFVV, 5'd3), 2'd1, LMUL_1, 3'd0,
+             1);
+    legality("vfncvt.rod.f.f.w e16", opv_word(6'b010010, 1, 5'd4, 5'b10101, KDY_F3_OPFVV, 5'd1), 2'd1,
+             LMUL_1, 3'd0, 0);
+    legality("vfncvt.f.x.w e8", opv_word(6'b010010, 1, 5'd4, 5'b10011, KDY_F3_OPFVV, 5'd1), 2'd0,
+             LMUL_1, 3'd0, 1);
+    legality("vfwcvt.f.x.v e8 mf8", opv_word(6'b010010, 1, 5'd2, 5'b01011, KDY_F3_OPFVV, 5'd4), 2'd0,
+             LMUL_F8, 3'd0, 0);
+    legality("vfwcvt.f.xu.v e8 m4", opv_word(6'b010010, 1, 5'd4, 5'b01010, KDY_F3_OPFVV, 5'd8), 2'd0,
+             LMUL_4, 3'd0, 0);
+    legality("vfwcvt.f.x.v e8 m8", opv_word(6'b010010, 1, 5'd8, 5'b01011, KDY_F3_OPFVV, 5'd16), 2'd0,
+             LMUL_8, 3'd0, 1);
+    legality("vfwcvt.f.x.v e8 vs2 in low half of vd", opv_word(6'b010010, 1, 5'd4, 5'b01011,
+                                                           KDY_F3_OPFVV, 5'd4), 2'd0, LMUL_1, 3'd0, 1);
+    legality("vfwcvt.f.x.v e8 vs2 in high half of vd", opv_word(6'b010010, 1, 5'd5, 5'b01011,
+                                                            KDY_F3_OPFVV, 5'd4), 2'd0, LMUL_1, 3'd0,
+             0);
+    legality("vfwcvt.f.x.v e8 masked vs2 = v0", opv_word(6'b010010, 0, 5'd0, 5'b01011, KDY_F3_OPFVV,
+                                                     5'd4), 2'd0, LMUL_1, 3'd0, 1);
+    legality("vfwcvt.f.x.v e8 frm 7", opv_word(6'b010010, 1, 5'd2, 5'b01011, KDY_F3_OPFVV, 5'd4), 2'd0,
+             LMUL_1, 3'd7, 1);
+    legality("vfwcvt.x.f.v e8", opv_word(6'b010010, 1, 5'd2, 5'b01001, KDY_F3_OPFVV, 5'd4), 2'd0,
+             LMUL_1, 3'd0, 1);
+    legality("vfncvt.rtz.x.f.w e8 mf2", opv_word(6'b010010, 1, 5'd2, 5'b10111, KDY_F3_OPFVV, 5'd1),
+             2'd0, LMUL_F2, 3'd0, 0);
+    legality("vfncvt.rtz.xu.f.w e8 m4", opv_word(6'b010010, 1, 5'd8, 5'b10110, KDY_F3_OPFVV, 5'd4),
+             2'd0, LMUL_4, 3'd0, 0);
+    legality("vfncvt.x.f.w e8 m2 vd misaligned", opv_word(6'b010010, 1, 5'd8, 5'b10001, KDY_F3_OPFVV,
+                                                      5'd3), 2'd0, LMUL_2, 3'd0, 1);
+    legality("vfncvt.xu.f.w e8 mf4 vd = vs2", opv_word(6'b010010, 1, 5'd2, 5'b10000, KDY_F3_OPFVV,
+                                                   5'd2), 2'd0, LMUL_F4, 3'd0, 0);
+    legality("vfncvt.xu.f.w e8 mf4 vd after vs2", opv_word(6'b010010, 1, 5'd2, 5'b10000,
+                                                       KDY_F3_OPFVV, 5'd3), 2'd0, LMUL_F4, 3'd0, 0);
+    legality("vfncvt.x.f.w e8 m1 vd = vs2", opv_word(6'b010010, 1, 5'd2, 5'b10001, KDY_F3_OPFVV,
+                                                 5'd2), 2'd0, LMUL_1, 3'd0, 0);
+    legality("vfncvt.x.f.w e8 m8", opv_word(6'b010010, 1, 5'd16, 5'b10001, KDY_F3_OPFVV, 5'd8), 2'd0,
+             LMUL_8, 3'd0, 1);
+    legality("vfwcvtbf16.f.f.v e16", opv_word(6'b010010, 1, 5'd2, 5'b01101, KDY_F3_OPFVV, 5'd4), 2'd1,
+             LMUL_1, 3'd0, 0);
+    legality("vfwcvtbf16.f.f.v e8", opv_word(6'b010010, 1, 5'd2, 5'b01101, KDY_F3_OPFVV, 5'd4), 2'd0,
+             LMUL_1, 3'd0, 1);
+    legality("vfwcvtbf16.f.f.v e32", opv_word(6'b010010, 1, 5'd2, 5'b01101, KDY_F3_OPFVV, 5'd4), 2'd2,
+             LMUL_1, 3'd0, 1);
+    legality("vfwcvtbf16.f.f.v e16 m8", opv_word(6'b010010, 1, 5'd8, 5'b01101, KDY_F3_OPFVV, 5'd16),
+             2'd1, LMUL_8, 3'd0, 1);
+    legality("vfncvtbf16.f.f.w e16", opv_word(6'b010010, 1, 5'd2, 5'b11101, KDY_F3_OPFVV, 5'd2), 2'd1,
+             LMUL_1, 3'd0, 0);
+    legality("vfncvtbf16.f.f.w e16 vd in high half of vs2", opv_word(6'b010010, 1, 5'd2, 5'b11101,
+                                                                 KDY_F3_OPFVV, 5'd3), 2'd1, LMUL_1,
+             3'd0, 1);
+    legality("vfncvtbf16.f.f.w e32", opv_word(6'b010010, 1, 5'd2, 5'b11101, KDY_F3_OPFVV, 5'd1), 2'd2,
+             LMUL_1, 3'd0, 1);
+    legality("vfncvtbf16.f.f.w e64", opv_word(6'b010010, 1, 5'd2, 5'b11101, KDY_F3_OPFVV, 5'd1), 2'd3,
+             LMUL_1, 3'd0, 1);
+    legality("vfncvtbf16.f.f.w e16 frm 6", opv_word(6'b010010, 1, 5'd2, 5'b11101, KDY_F3_OPFVV, 5'd2),
+             2'd1, LMUL_1, 3'd6, 1);
+    legality("vfredosum.vs e16", opv_word(6'b000011, 1, 5'd8, 5'd1, KDY_F3_OPFVV, 5'd1), 2'd1, LMUL_8,
+             3'd0, 0);
+    legality("vfredmax.vs e8", opv_word(6'b000111, 1, 5'd8, 5'd1, KDY_F3_OPFVV, 5'd1), 2'd0, LMUL_1,
+             3'd0, 1);
+    legality("vfwredusum.vs e16 m8", opv_word(6'b110001, 1, 5'd8, 5'd1, KDY_F3_OPFVV, 5'd1), 2'd1,
+             LMUL_8, 3'd0, 0);
+    legality("vfwredosum.vs e8", opv_word(6'b110011, 1, 5'd8, 5'd1, KDY_F3_OPFVV, 5'd1), 2'd0, LMUL_1,
+             3'd0, 1);
+    legality("vfwredosum.vs e64", opv_word(6'b110011, 1, 5'd8, 5'd1, KDY_F3_OPFVV, 5'd1), 2'd3, LMUL_1,
+             3'd0, 1);
+    legality("vfmv.f.s e16", opv_word(6'b010000, 1, 5'd8, 5'd0, KDY_F3_OPFVV, 5'd1), 2'd1, LMUL_1,
+             3'd0, 0);
+    legality("vfmv.f.s e8", opv_word(6'b010000, 1, 5'd8, 5'd0, KDY_F3_OPFVV, 5'd1), 2'd0, LMUL_1,
+             3'd0, 1);
+    legality("vfmv.s.f e16", opv_word(6'b010000, 1, 5'd0, 5'd1, KDY_F3_OPFVF, 5'd8), 2'd1, LMUL_1,
+             3'd0, 0);
+    legality("vfslide1up.vf e16 vd = vs2", opv_word(6'b001110, 1, 5'd8, 5'd1, KDY_F3_OPFVF, 5'd8),
+             2'd1, LMUL_1, 3'd0, 1);
+    legality("vfslide1down.vf e16", opv_word(6'b001111, 1, 5'd8, 5'd1, KDY_F3_OPFVF, 5'd8), 2'd1,
+             LMUL_1, 3'd0, 0);
+    legality("vfslide1down.vf e8", opv_word(6'b001111, 1, 5'd8, 5'd1, KDY_F3_OPFVF, 5'd16), 2'd0,
+             LMUL_1, 3'd0, 1);
+    legality("vfmerge.vfm e16 vd = v0", opv_word(6'b010111, 0, 5'd8, 5'd1, KDY_F3_OPFVF, 5'd0), 2'd1,
+             LMUL_1, 3'd0, 1);
+    legality("vmfeq.vf e16 vd = v0 masked", opv_word(6'b011000, 0, 5'd8, 5'd1, KDY_F3_OPFVF, 5'd0),
+             2'd1, LMUL_1, 3'd0, 0);
+    close_group("FP SEW cases");
+
+    // Every FP encoding at every vtype, on registers that no group rule can
+    // reject except for the EMUL of 16 that a wide operand takes at LMUL 8
+    $display("Sweeping FP encodings over SEW, LMUL and frm");
+    for (int f6 = 0; f6 < 64; f6++)
+      for (int form = 0; form < 2; form++)
+        for (int sel = 0; sel < 32; sel++)
+          for (int vs2 = 0; vs2 < 2; vs2++)
+            for (int sew = 0; sew < 4; sew++)
+              for (int lmul = 0; lmul < 8; lmul++) begin
+                bit want;
+                bit [2:0] rounding;
+                if (lmul == 3'b100) continue;
+                if (lmul == LMUL_F8 && sew != 0) continue;
+                if (lmul == LMUL_F4 && sew > 1) continue;
+                if (lmul == LMUL_F2 && sew > 2) continue;
+                if (sel != 24 && !(f6 == 6'b010000 || f6 == 6'b010010 || f6 == 6'b010011)) continue;
+                word = opv_word(f6, 1, vs2 ? 5'd16 : 5'd0, sel, form ? KDY_F3_OPFVF : KDY_F3_OPFVV,
+                                5'd8);
+                rounding = $urandom;
+                model(word);
+                if (!exp.known || exp.bad) continue;
+                want = !fp_sew_legal(word, sew) || (rounding > 3'd4) ||
+                       ((exp.vd_kind == SHAPE_WIDE || exp.vs2_kind == SHAPE_WIDE) && lmul == LMUL_8);
+                legality("FP sweep", word, sew, lmul, rounding, want);
+              end
+    close_group("FP SEW sweep");
 
     $display("Sweeping funct6 x funct3 x vm x vs1");
     for (int f6 = 0; f6 < 64; f6++)
