@@ -30,6 +30,8 @@ module kdy_prm_sva (
     input logic         fpu_req_valid,
     input logic         fpu_req_ready,
     input logic [  1:0] fpu_req_op,
+    input logic         fpu_req_dbl,
+    input logic         fpu_req_half,
     input logic [ 63:0] fpu_req_a,
     input logic [ 63:0] fpu_req_b,
     input logic         fpu_rsp_valid,
@@ -97,6 +99,10 @@ module kdy_prm_sva (
                    fpu_req_valid && !fpu_req_ready |=> fpu_req_valid && $stable(
       fpu_req_op
   ) && $stable(
+      fpu_req_dbl
+  ) && $stable(
+      fpu_req_half
+  ) && $stable(
       fpu_req_a
   ) && $stable(
       fpu_req_b
@@ -105,6 +111,10 @@ module kdy_prm_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_rsp_valid |-> x_phase == PH_FWAIT);
   a_fpu_after_age :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_req_valid |-> x_phase != PH_AGE);
+
+  // A request names one format
+  a_fpu_req_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_req_valid |-> !(fpu_req_dbl && fpu_req_half));
 
   // Each integer reduction step consumes exactly the mask taken ahead of it
   a_red_mask_room :
@@ -151,6 +161,8 @@ bind kdy_prm kdy_prm_sva u_prm_sva (
     .fpu_req_valid (prm_fpu_req_valid_o),
     .fpu_req_ready (fpu_prm_req_ready_i),
     .fpu_req_op    (prm_fpu_req_op_o),
+    .fpu_req_dbl   (prm_fpu_req_dbl_o),
+    .fpu_req_half  (prm_fpu_req_half_o),
     .fpu_req_a     (prm_fpu_req_a_o),
     .fpu_req_b     (prm_fpu_req_b_o),
     .fpu_rsp_valid (fpu_prm_rsp_valid_i),

@@ -39,6 +39,7 @@ module kdy_prm (
     fpu_prm_req_ready_i,
     prm_fpu_req_op_o,
     prm_fpu_req_dbl_o,
+    prm_fpu_req_half_o,
     prm_fpu_req_rm_o,
     prm_fpu_req_a_o,
     prm_fpu_req_b_o,
@@ -92,6 +93,7 @@ module kdy_prm (
   input wire fpu_prm_req_ready_i;
   output wire [1:0] prm_fpu_req_op_o;
   output wire prm_fpu_req_dbl_o;
+  output wire prm_fpu_req_half_o;
   output wire [2:0] prm_fpu_req_rm_o;
   output wire [KDY_ELEN-1:0] prm_fpu_req_a_o;
   output wire [KDY_ELEN-1:0] prm_fpu_req_b_o;
@@ -322,6 +324,7 @@ module kdy_prm (
       .fpu_req_ready_i(fpu_prm_req_ready_i),
       .fpu_req_op_o(prm_fpu_req_op_o),
       .fpu_req_dbl_o(prm_fpu_req_dbl_o),
+      .fpu_req_half_o(prm_fpu_req_half_o),
       .fpu_req_rm_o(prm_fpu_req_rm_o),
       .fpu_req_a_o(prm_fpu_req_a_o),
       .fpu_req_b_o(prm_fpu_req_b_o),

@@ -167,11 +167,14 @@ module kdy_prm_dec (
   wire [VL_W-1:0] offset_eg = offset >> epe_log;
   wire [3:0] offset_rem = offset[3:0] & epe_low;
 
-  // Replace a binary32 scalar that is not NaN-boxed by the canonical NaN
+  // Replace a binary32 or binary16 scalar that is not NaN-boxed by the canonical NaN
   always @* begin
     dec_scalar_o = scalar;
     if (fp_form && sew == 2'd2 && scalar[63:32] != 32'hffff_ffff) begin
       dec_scalar_o = {32'hffff_ffff, 32'h7fc0_0000};
+    end
+    if (fp_form && sew == 2'd1 && scalar[63:16] != 48'hffff_ffff_ffff) begin
+      dec_scalar_o = {48'hffff_ffff_ffff, 16'h7e00};
     end
   end
 

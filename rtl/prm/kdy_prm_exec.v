@@ -79,6 +79,7 @@ module kdy_prm_exec (
     fpu_req_ready_i,
     fpu_req_op_o,
     fpu_req_dbl_o,
+    fpu_req_half_o,
     fpu_req_rm_o,
     fpu_req_a_o,
     fpu_req_b_o,
@@ -179,6 +180,7 @@ module kdy_prm_exec (
   input wire fpu_req_ready_i;
   output wire [1:0] fpu_req_op_o;
   output wire fpu_req_dbl_o;
+  output wire fpu_req_half_o;
   output wire [2:0] fpu_req_rm_o;
   output wire [63:0] fpu_req_a_o;
   output wire [63:0] fpu_req_b_o;
@@ -510,6 +512,7 @@ module kdy_prm_exec (
       .fpu_req_valid_o(fpu_req_valid_o),
       .fpu_req_op_o(fpu_req_op_o),
       .fpu_req_dbl_o(fpu_req_dbl_o),
+      .fpu_req_half_o(fpu_req_half_o),
       .fpu_req_rm_o(fpu_req_rm_o),
       .fpu_req_a_o(fpu_req_a_o),
       .fpu_req_b_o(fpu_req_b_o)

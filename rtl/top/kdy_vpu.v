@@ -321,6 +321,7 @@ module kdy_vpu (
   wire                              fpu_prm_req_ready;
   wire [1:0]                        prm_fpu_req_op;
   wire                              prm_fpu_req_dbl;
+  wire                              prm_fpu_req_half;
   wire [2:0]                        prm_fpu_req_rm;
   wire [63:0]                       prm_fpu_req_a;
   wire [63:0]                       prm_fpu_req_b;
@@ -580,6 +581,7 @@ module kdy_vpu (
       .fpu_prm_req_ready_o (fpu_prm_req_ready),
       .prm_fpu_req_op_i    (prm_fpu_req_op),
       .prm_fpu_req_dbl_i   (prm_fpu_req_dbl),
+      .prm_fpu_req_half_i  (prm_fpu_req_half),
       .prm_fpu_req_rm_i    (prm_fpu_req_rm),
       .prm_fpu_req_a_i     (prm_fpu_req_a),
       .prm_fpu_req_b_i     (prm_fpu_req_b),
@@ -627,6 +629,7 @@ module kdy_vpu (
       .fpu_prm_req_ready_i (fpu_prm_req_ready),
       .prm_fpu_req_op_o    (prm_fpu_req_op),
       .prm_fpu_req_dbl_o   (prm_fpu_req_dbl),
+      .prm_fpu_req_half_o  (prm_fpu_req_half),
       .prm_fpu_req_rm_o    (prm_fpu_req_rm),
       .prm_fpu_req_a_o     (prm_fpu_req_a),
       .prm_fpu_req_b_o     (prm_fpu_req_b),
