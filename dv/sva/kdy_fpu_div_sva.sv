@@ -9,6 +9,7 @@ module kdy_fpu_div_sva #(
     input logic        fdiv_ready_o,
     input logic        fdiv_sqrt_i,
     input logic        fdiv_dbl_i,
+    input logic        fdiv_half_i,
     input logic [ 2:0] fdiv_rm_i,
     input logic        fdiv_valid_o,
     input logic        fdiv_ready_i,
@@ -54,8 +55,10 @@ module kdy_fpu_div_sva #(
   ) && !$isunknown(
       fdiv_ready_i
   ) && (fdiv_valid_i -> !$isunknown(
-      {fdiv_sqrt_i, fdiv_dbl_i, fdiv_rm_i}
+      {fdiv_sqrt_i, fdiv_dbl_i, fdiv_half_i, fdiv_rm_i}
   )));
+  a_one_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fdiv_valid_i |-> !(fdiv_dbl_i && fdiv_half_i));
   a_rounding_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fdiv_valid_i |-> fdiv_rm_i <= 3'd4);
 
@@ -73,6 +76,7 @@ bind kdy_fpu_div kdy_fpu_div_sva u_fpu_div_sva (
     .fdiv_ready_o(fdiv_ready_o),
     .fdiv_sqrt_i(fdiv_sqrt_i),
     .fdiv_dbl_i(fdiv_dbl_i),
+    .fdiv_half_i(fdiv_half_i),
     .fdiv_rm_i(fdiv_rm_i),
     .fdiv_valid_o(fdiv_valid_o),
     .fdiv_ready_i(fdiv_ready_i),

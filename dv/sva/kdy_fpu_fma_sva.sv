@@ -6,6 +6,7 @@ module kdy_fpu_fma_sva (
     input logic        fma_valid_i,
     input logic        fma_hold_i,
     input logic        fma_dbl_i,
+    input logic        fma_half_i,
     input logic        fma_valid_o,
     input logic [63:0] fma_res_o,
     input logic [ 9:0] fma_flags_o
@@ -17,16 +18,19 @@ module kdy_fpu_fma_sva (
   // Track the operations in flight and the format of each
   logic [4:0] model_valid;
   logic [4:0] model_dbl;
+  logic [4:0] model_half;
   logic [2:0] in_flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       model_valid <= 5'd0;
       model_dbl   <= 5'd0;
+      model_half  <= 5'd0;
       in_flight   <= 3'd0;
     end else if (!fma_hold_i) begin
       model_valid <= {model_valid[3:0], fma_valid_i};
       model_dbl   <= {model_dbl[3:0], fma_dbl_i};
+      model_half  <= {model_half[3:0], fma_half_i & ~fma_dbl_i};
       in_flight   <= in_flight + 3'(accept) - 3'(deliver);
     end
   end
@@ -75,6 +79,19 @@ module kdy_fpu_fma_sva (
                    fma_valid_o && !model_dbl[4] && fma_res_o[62:55] == 8'hff && fma_res_o[54:32] != 23'd0
                    |-> fma_res_o[63:32] == 32'h7fc0_0000);
 
+  // Keep binary16 results in the low bits of each half, with canonical NaNs
+  a_half_upper_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fma_valid_o && model_half[4] |-> fma_res_o[31:16] == 16'd0 && fma_res_o[63:48] == 16'd0);
+  a_nan_half_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fma_valid_o && model_half[4] && fma_res_o[14:10] == 5'h1f && fma_res_o[9:0] != 10'd0
+                   |-> fma_res_o[15:0] == 16'h7e00);
+  a_nan_half_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fma_valid_o && model_half[4] && fma_res_o[46:42] == 5'h1f && fma_res_o[41:32] != 10'd0
+                   |-> fma_res_o[47:32] == 16'h7e00);
+
   // Require inexact with overflow and underflow
   a_flags_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -91,6 +108,7 @@ bind kdy_fpu_fma kdy_fpu_fma_sva u_kdy_fpu_fma_sva (
     .fma_valid_i(fma_valid_i),
     .fma_hold_i (fma_hold_i),
     .fma_dbl_i  (fma_dbl_i),
+    .fma_half_i (fma_half_i),
     .fma_valid_o(fma_valid_o),
     .fma_res_o  (fma_res_o),
     .fma_flags_o(fma_flags_o)

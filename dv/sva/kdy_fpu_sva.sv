@@ -10,8 +10,13 @@ module kdy_fpu_sva (
     input logic [  2:0] opq_pop,
     input logic [  2:0] opq_head_valid,
     input logic         x_go,
+    input logic         x_last,
+    input logic [  2:0] x_need,
     input logic         hold,
     input logic         xr_load,
+    input logic         xr_valid,
+    input logic         xr_dbl,
+    input logic         xr_half,
     input logic [  5:1] tag_valid,
     input logic [  1:0] tag_unit,
     input logic         tag_rsp,
@@ -37,7 +42,12 @@ module kdy_fpu_sva (
     input logic         fdiv_ready,
     input logic [ 63:0] fdiv_a,
     input logic [ 63:0] fdiv_b,
+    input logic         fdiv_dbl,
+    input logic         fdiv_half,
+    input logic         gather_push,
+    input logic [  1:0] gather_kind,
     input logic         prm_req_fire,
+    input logic         prm_req_half,
     input logic         prm_rsp_valid
 );
 
@@ -48,6 +58,16 @@ module kdy_fpu_sva (
   // Operand queues pop only a present head
   a_opq_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (opq_pop & ~opq_head_valid) == 3'b000);
+
+  // The last micro-op of an instruction pops every operand queue it reads
+  a_last_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_go && x_last |-> opq_pop == x_need);
+
+  // Binary16 and binary64 never share a micro-op or a divider element
+  a_lane_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xr_valid |-> !(xr_half && xr_dbl));
+  a_fdiv_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fdiv_valid |-> !(fdiv_half && fdiv_dbl));
 
   // Nothing enters the operand stage during a write stall
   a_no_load_in_hold :
@@ -118,6 +138,16 @@ module kdy_fpu_sva (
   c_prm :
   cover property (@(posedge clk_i) disable iff (!rst_ni) prm_rsp_valid);
 
+  // Cover binary16 work and the gathers of 16-bit and 8-bit results
+  c_half :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) xr_valid && xr_half);
+  c_prm_half :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) prm_req_fire && prm_req_half);
+  c_gather_16 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gather_push && gather_kind == 2'd2);
+  c_gather_8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gather_push && gather_kind == 2'd3);
+
 endmodule
 
 bind kdy_fpu kdy_fpu_sva u_fpu_sva (
@@ -130,8 +160,13 @@ bind kdy_fpu kdy_fpu_sva u_fpu_sva (
     .opq_pop({c_pop, b_pop, a_pop}),
     .opq_head_valid({c_head_valid, b_head_valid, a_head_valid}),
     .x_go(x_go),
+    .x_last(x_last),
+    .x_need({x_need_c_q, x_need_b_q, x_need_a_q}),
     .hold(hold),
     .xr_load(u_exec.xr_load),
+    .xr_valid(u_exec.xr_valid_q),
+    .xr_dbl(u_exec.xr_dbl_q),
+    .xr_half(u_exec.xr_half_q),
     .tag_valid(u_exec.tag_valid_q),
     .tag_unit(u_exec.tag_unit_q[5]),
     .tag_rsp(u_exec.tag_rsp_q[5]),
@@ -157,6 +192,11 @@ bind kdy_fpu kdy_fpu_sva u_fpu_sva (
     .fdiv_ready(u_exec.fdiv_ready),
     .fdiv_a(u_exec.fdiv_a),
     .fdiv_b(u_exec.fdiv_b),
+    .fdiv_dbl(u_exec.fdiv_dbl),
+    .fdiv_half(u_exec.fdiv_half),
+    .gather_push(u_exec.u_wb.w_push && u_exec.u_wb.gather),
+    .gather_kind(u_exec.u_wb.wb_gather_i),
     .prm_req_fire(u_exec.prm_fire),
+    .prm_req_half(prm_fpu_req_half_i),
     .prm_rsp_valid(fpu_prm_rsp_valid_o)
 );

@@ -38,6 +38,7 @@ module kdy_fpu (
     fpu_prm_req_ready_o,
     prm_fpu_req_op_i,
     prm_fpu_req_dbl_i,
+    prm_fpu_req_half_i,
     prm_fpu_req_rm_i,
     prm_fpu_req_a_i,
     prm_fpu_req_b_i,
@@ -90,6 +91,7 @@ module kdy_fpu (
   output wire fpu_prm_req_ready_o;
   input wire [1:0] prm_fpu_req_op_i;
   input wire prm_fpu_req_dbl_i;
+  input wire prm_fpu_req_half_i;
   input wire [2:0] prm_fpu_req_rm_i;
   input wire [63:0] prm_fpu_req_a_i;
   input wire [63:0] prm_fpu_req_b_i;
@@ -98,6 +100,7 @@ module kdy_fpu (
   output wire [4:0] fpu_prm_rsp_flags_o;
 
   localparam IDX_W = 4;
+  localparam UOP_W = 5;
   localparam ID_W = KDY_IFT_ID_W;
   localparam EG_W = KDY_EG_W;
   localparam DATA_W = KDY_DLEN;
@@ -165,19 +168,47 @@ module kdy_fpu (
   );
   wire [1:0] iss_ulog = iss_sew + {1'b0, iss_wide};
 
-  // Micro-ops cover four elements at 32 bits and two at 64 bits
-  wire [7:0] iss_vl_m1 = iss_vl - 1'b1;
-  wire iss_pair = (iss_ulog == 2'd2);
-  wire [IDX_W-1:0] iss_first = iss_pair ? iss_vstart[5:2] : iss_vstart[4:1];
-  wire [IDX_W-1:0] iss_last = iss_pair ? iss_vl_m1[5:2] : iss_vl_m1[4:1];
-  wire [1:0] iss_first_low = iss_pair ? iss_vstart[1:0] : {1'b0, iss_vstart[0]};
-  wire [1:0] iss_last_low = iss_pair ? iss_vl_m1[1:0] : {1'b0, iss_vl_m1[0]};
-  wire [IDX_W-1:0] iss_a_first = iss_a_narrow ? (iss_first >> 1) : iss_first;
-  wire [IDX_W-1:0] iss_b_first = iss_b_narrow ? (iss_first >> 1) : iss_first;
-  wire [IDX_W-1:0] iss_c_first = iss_mask_dst ? {IDX_W{1'b0}} : iss_first;
+  // Find the EG of a micro-op in an operand that takes 1, 2 or 4 micro-ops
+  // per EG
+  function [IDX_W-1:0] source_eg;
+    input [UOP_W-1:0] uop;
+    input [1:0] shift;
+    begin
+      case (shift)
+        2'd0: source_eg = uop[3:0];
+        2'd1: source_eg = uop[4:1];
+        default: source_eg = {1'b0, uop[4:2]};
+      endcase
+    end
+  endfunction
 
-  // A binary32 scalar that is not NaN-boxed reads as the canonical NaN
+  // Micro-ops cover two elements when one side is binary64 and four
+  // otherwise. Binary16 and 8-bit elements take one 32-bit slot each.
+  wire [7:0] iss_vl_m1 = iss_vl - 1'b1;
+  wire iss_dbl = (iss_ulog == 2'd3);
+  wire iss_half = (iss_sew == 2'd1) & ~iss_wide;
+  wire [UOP_W-1:0] iss_first = iss_dbl ? iss_vstart[5:1] : iss_vstart[6:2];
+  wire [UOP_W-1:0] iss_last = iss_dbl ? iss_vl_m1[5:1] : iss_vl_m1[6:2];
+  wire [1:0] iss_first_low = iss_dbl ? {1'b0, iss_vstart[0]} : iss_vstart[1:0];
+  wire [1:0] iss_last_low = iss_dbl ? {1'b0, iss_vl_m1[0]} : iss_vl_m1[1:0];
+
+  // Count the micro-ops per EG of each operand as a shift: the slot width
+  // of the micro-op over the element width of the operand
+  wire [1:0] iss_slot_log = iss_dbl ? 2'd3 : 2'd2;
+  wire [1:0] iss_a_shift = iss_slot_log - iss_sew - {1'b0, iss_wide & ~iss_a_narrow};
+  wire [1:0] iss_b_shift = iss_slot_log - iss_sew - {1'b0, iss_wide & ~iss_b_narrow};
+  wire [1:0] iss_dst_shift = iss_slot_log - iss_sew - {1'b0, iss_wide & ~iss_dst_narrow};
+  wire [IDX_W-1:0] iss_a_first = source_eg(iss_first, iss_a_shift);
+  wire [IDX_W-1:0] iss_b_first = source_eg(iss_first, iss_b_shift);
+  wire [IDX_W-1:0] iss_c_first = iss_mask_dst ? {IDX_W{1'b0}} : source_eg(iss_first, iss_dst_shift);
+
+  // A scalar that is not NaN-boxed reads as the canonical NaN. A binary16
+  // scalar is kept with bits 31:16 clear, the slot layout of the lanes.
   wire [31:0] iss_scalar_s = (&iss_scalar[63:32]) ? iss_scalar[31:0] : KDY_FPU_QNAN_S;
+  wire [15:0] iss_scalar_h = (&iss_scalar[63:16]) ? iss_scalar[15:0] : KDY_FPU_QNAN_H;
+  wire [63:0] iss_scalar_boxed = (iss_sew == 2'd3) ? iss_scalar :
+                                 (iss_sew == 2'd1) ? {32'hffff_ffff, 16'd0, iss_scalar_h} :
+                                                     {32'hffff_ffff, iss_scalar_s};
 
   // Pipe queue
   reg [1:0] pq_valid_q;
@@ -194,20 +225,23 @@ module kdy_fpu (
   reg pq_vv_q[0:1];
   reg pq_vm_q[0:1];
   reg [1:0] pq_sew_q[0:1];
-  reg [1:0] pq_ulog_q[0:1];
+  reg [1:0] pq_half_q;
+  reg [1:0] pq_dbl_q;
+  reg [1:0] pq_a_shift_q[0:1];
+  reg [1:0] pq_b_shift_q[0:1];
+  reg [1:0] pq_dst_shift_q[0:1];
   reg [4:0] pq_code_q[0:1];
   reg [2:0] pq_rm_q[0:1];
   reg [63:0] pq_scalar_q[0:1];
   reg [EG_W-1:0] pq_dst_base_q[0:1];
   reg [EG_W-1:0] pq_s1_base_q[0:1];
   reg [EG_W-1:0] pq_s2_base_q[0:1];
-  reg [IDX_W-1:0] pq_first_q[0:1];
-  reg [IDX_W-1:0] pq_last_q[0:1];
+  reg [UOP_W-1:0] pq_first_q[0:1];
+  reg [UOP_W-1:0] pq_last_q[0:1];
   reg [1:0] pq_first_low_q[0:1];
   reg [1:0] pq_last_low_q[0:1];
   reg [1:0] pq_a_narrow_q;
   reg [1:0] pq_b_narrow_q;
-  reg [1:0] pq_dst_narrow_q;
   reg [1:0] pq_mask_dst_q;
   reg [1:0] pq_need_a_q;
   reg [1:0] pq_need_b_q;
@@ -227,7 +261,6 @@ module kdy_fpu (
       pq_tail_q <= 1'b0;
       pq_a_narrow_q <= 2'b00;
       pq_b_narrow_q <= 2'b00;
-      pq_dst_narrow_q <= 2'b00;
       pq_mask_dst_q <= 2'b00;
       pq_need_a_q <= 2'b00;
       pq_need_b_q <= 2'b00;
@@ -243,7 +276,6 @@ module kdy_fpu (
         pq_tail_q <= ~pq_tail_q;
         pq_a_narrow_q[pq_tail_q] <= iss_a_narrow;
         pq_b_narrow_q[pq_tail_q] <= iss_b_narrow;
-        pq_dst_narrow_q[pq_tail_q] <= iss_dst_narrow;
         pq_mask_dst_q[pq_tail_q] <= iss_mask_dst;
         pq_need_a_q[pq_tail_q] <= iss_need_a;
         pq_need_b_q[pq_tail_q] <= iss_need_b;
@@ -267,10 +299,14 @@ module kdy_fpu (
       pq_vv_q[pq_tail_q] <= iss_vv;
       pq_vm_q[pq_tail_q] <= iss_vm;
       pq_sew_q[pq_tail_q] <= iss_sew;
-      pq_ulog_q[pq_tail_q] <= iss_ulog;
+      pq_half_q[pq_tail_q] <= iss_half;
+      pq_dbl_q[pq_tail_q] <= iss_dbl;
+      pq_a_shift_q[pq_tail_q] <= iss_a_shift;
+      pq_b_shift_q[pq_tail_q] <= iss_b_shift;
+      pq_dst_shift_q[pq_tail_q] <= iss_dst_shift;
       pq_code_q[pq_tail_q] <= iss_code;
       pq_rm_q[pq_tail_q] <= iss_frm;
-      pq_scalar_q[pq_tail_q] <= (iss_sew == 2'd3) ? iss_scalar : {32'hffff_ffff, iss_scalar_s};
+      pq_scalar_q[pq_tail_q] <= iss_scalar_boxed;
       pq_dst_base_q[pq_tail_q] <= iss_dst_base;
       pq_s1_base_q[pq_tail_q] <= iss_s1_base;
       pq_s2_base_q[pq_tail_q] <= iss_s2_base;
@@ -309,8 +345,9 @@ module kdy_fpu (
       .fetch_need_a_i       (pq_need_a_q),
       .fetch_need_b_i       (pq_need_b_q),
       .fetch_need_c_i       (pq_need_c_q),
-      .fetch_a_narrow_i     (pq_a_narrow_q),
-      .fetch_b_narrow_i     (pq_b_narrow_q),
+      .fetch_a_shift_i      ({pq_a_shift_q[1], pq_a_shift_q[0]}),
+      .fetch_b_shift_i      ({pq_b_shift_q[1], pq_b_shift_q[0]}),
+      .fetch_c_shift_i      ({pq_dst_shift_q[1], pq_dst_shift_q[0]}),
       .fetch_mask_dst_i     (pq_mask_dst_q),
       .fetch_first_i        ({pq_first_q[1], pq_first_q[0]}),
       .fetch_last_i         ({pq_last_q[1], pq_last_q[0]}),
@@ -338,7 +375,7 @@ module kdy_fpu (
 
   // Execute slot position
   reg x_slot_q;
-  reg [IDX_W-1:0] x_idx_q;
+  reg [UOP_W-1:0] x_idx_q;
   reg x_first_q;
   reg x_need_a_q;
   reg x_need_b_q;
@@ -357,17 +394,20 @@ module kdy_fpu (
   reg x_vv_q;
   reg x_vm_q;
   reg [1:0] x_sew_q;
-  reg [1:0] x_ulog_q;
+  reg x_half_q;
+  reg x_dbl_q;
+  reg [1:0] x_a_shift_q;
+  reg [1:0] x_b_shift_q;
+  reg [1:0] x_dst_shift_q;
   reg [4:0] x_code_q;
   reg [2:0] x_rm_q;
   reg [63:0] x_scalar_q;
   reg [EG_W-1:0] x_dst_base_q;
-  reg [IDX_W-1:0] x_end_q;
+  reg [UOP_W-1:0] x_end_q;
   reg [1:0] x_first_low_q;
   reg [1:0] x_last_low_q;
   reg x_a_narrow_q;
   reg x_b_narrow_q;
-  reg x_dst_narrow_q;
   reg x_mask_dst_q;
 
   // A slot whose micro-ops have all issued stays valid until its last write,
@@ -375,9 +415,7 @@ module kdy_fpu (
   reg [1:0] pq_issued_q;
   wire x_live = pq_valid_q[x_slot_q] & ~pq_issued_q[x_slot_q];
   wire x_last = (x_idx_q == x_end_q);
-  wire x_pair = (x_ulog_q == 2'd2);
-  wire x_dbl = ~x_pair;
-  wire [5:0] x_elem = x_pair ? {x_idx_q, 2'b00} : {1'b0, x_idx_q, 1'b0};
+  wire [6:0] x_elem = x_dbl_q ? {1'b0, x_idx_q, 1'b0} : {x_idx_q, 2'b00};
   wire x_is_div = (x_unit_q == KDY_FPU_UNIT_DIV);
 
   // Operand stage status
@@ -395,13 +433,21 @@ module kdy_fpu (
               (~x_need_c_q | c_ready) &
               (~x_need_v0_q | fpu_chk_ok_i[CHK_V0]);
 
-  assign a_pop = x_go & x_need_a_q & (~x_a_narrow_q | x_last | x_idx_q[0]);
-  assign b_pop = x_go & x_need_b_q & (~x_b_narrow_q | x_last | x_idx_q[0]);
-  assign c_pop = x_go & x_need_c_q & (~x_mask_dst_q | x_last);
+  // Pop a source EG at its last micro-op
+  wire [1:0] a_part_mask = {x_a_shift_q[1], |x_a_shift_q};
+  wire [1:0] b_part_mask = {x_b_shift_q[1], |x_b_shift_q};
+  wire [1:0] c_part_mask = {x_dst_shift_q[1], |x_dst_shift_q};
+  wire a_eg_end = ((x_idx_q[1:0] & a_part_mask) == a_part_mask);
+  wire b_eg_end = ((x_idx_q[1:0] & b_part_mask) == b_part_mask);
+  wire c_eg_end = ~x_mask_dst_q & ((x_idx_q[1:0] & c_part_mask) == c_part_mask);
+
+  assign a_pop = x_go & x_need_a_q & (a_eg_end | x_last);
+  assign b_pop = x_go & x_need_b_q & (b_eg_end | x_last);
+  assign c_pop = x_go & x_need_c_q & (c_eg_end | x_last);
 
   assign fpu_age_id_o = x_id_q;
 
-  // Check v0 before reading its mask bits. FP bodies end below element 64,
+  // Check v0 before reading its mask bits. FP bodies end below element 128,
   // so v0 EG 0 holds every bit they need.
   assign fpu_chk_valid_o[CHK_V0] = x_live & x_need_v0_q;
   assign fpu_chk_id_o[CHK_V0*ID_W+:ID_W] = x_id_q;
@@ -430,7 +476,7 @@ module kdy_fpu (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       x_slot_q <= 1'b0;
-      x_idx_q <= {IDX_W{1'b0}};
+      x_idx_q <= {UOP_W{1'b0}};
       x_first_q <= 1'b1;
       x_need_a_q <= 1'b0;
       x_need_b_q <= 1'b0;
@@ -477,17 +523,20 @@ module kdy_fpu (
         x_vv_q <= iss_vv;
         x_vm_q <= iss_vm;
         x_sew_q <= iss_sew;
-        x_ulog_q <= iss_ulog;
+        x_half_q <= iss_half;
+        x_dbl_q <= iss_dbl;
+        x_a_shift_q <= iss_a_shift;
+        x_b_shift_q <= iss_b_shift;
+        x_dst_shift_q <= iss_dst_shift;
         x_code_q <= iss_code;
         x_rm_q <= iss_frm;
-        x_scalar_q <= (iss_sew == 2'd3) ? iss_scalar : {32'hffff_ffff, iss_scalar_s};
+        x_scalar_q <= iss_scalar_boxed;
         x_dst_base_q <= iss_dst_base;
         x_end_q <= iss_last;
         x_first_low_q <= iss_first_low;
         x_last_low_q <= iss_last_low;
         x_a_narrow_q <= iss_a_narrow;
         x_b_narrow_q <= iss_b_narrow;
-        x_dst_narrow_q <= iss_dst_narrow;
         x_mask_dst_q <= iss_mask_dst;
       end else begin
         x_id_q <= pq_id_q[x_other];
@@ -501,7 +550,11 @@ module kdy_fpu (
         x_vv_q <= pq_vv_q[x_other];
         x_vm_q <= pq_vm_q[x_other];
         x_sew_q <= pq_sew_q[x_other];
-        x_ulog_q <= pq_ulog_q[x_other];
+        x_half_q <= pq_half_q[x_other];
+        x_dbl_q <= pq_dbl_q[x_other];
+        x_a_shift_q <= pq_a_shift_q[x_other];
+        x_b_shift_q <= pq_b_shift_q[x_other];
+        x_dst_shift_q <= pq_dst_shift_q[x_other];
         x_code_q <= pq_code_q[x_other];
         x_rm_q <= pq_rm_q[x_other];
         x_scalar_q <= pq_scalar_q[x_other];
@@ -511,15 +564,14 @@ module kdy_fpu (
         x_last_low_q <= pq_last_low_q[x_other];
         x_a_narrow_q <= pq_a_narrow_q[x_other];
         x_b_narrow_q <= pq_b_narrow_q[x_other];
-        x_dst_narrow_q <= pq_dst_narrow_q[x_other];
         x_mask_dst_q <= pq_mask_dst_q[x_other];
       end
     end
   end
 
   // Mark the body and active elements of the micro-op
-  wire [63:0] v0_shifted = vrf_v0_i[63:0] >> x_elem;
-  wire [3:0] v0_bits = v0_shifted[3:0];
+  wire [3:0] v0_bits = x_dbl_q ? {2'b00, vrf_v0_i[{2'b00, x_idx_q, 1'b0}+:2]} :
+                                 vrf_v0_i[{1'b0, x_idx_q, 2'b00}+:4];
   wire x_merge = (x_op_q == KDY_FPU_MERGE) & (x_unit_q == KDY_FPU_UNIT_MISC);
   reg [3:0] x_body;
   reg [3:0] x_active;
@@ -527,26 +579,37 @@ module kdy_fpu (
 
   always @* begin
     for (elem = 0; elem < 4; elem = elem + 1) begin
-      x_body[elem] = (x_pair | (elem < 2)) &
+      x_body[elem] = (~x_dbl_q | (elem < 2)) &
                      ~(x_first_q & (elem[1:0] < x_first_low_q)) &
                      ~(x_last & (elem[1:0] > x_last_low_q));
       x_active[elem] = x_body[elem] & (x_vm_q | x_merge | v0_bits[elem]);
     end
   end
 
-  // Byte enables of a full and of a narrowed result
+  // Byte enables of the result, placed in the destination EG. A narrow
+  // result fills the half or quarter of the EG that its micro-op writes.
+  reg [15:0] x_full_be;
+  reg [7:0] x_chunk_be;
   reg [15:0] x_be;
-  reg [7:0] x_half_be;
   integer byte_idx;
 
   always @* begin
     for (byte_idx = 0; byte_idx < 16; byte_idx = byte_idx + 1) begin
-      x_be[byte_idx] = x_pair ? x_active[byte_idx/4] : x_active[byte_idx/8];
+      x_full_be[byte_idx] = x_dbl_q ? x_active[byte_idx/8] : x_active[byte_idx/4];
     end
     for (byte_idx = 0; byte_idx < 8; byte_idx = byte_idx + 1) begin
-      x_half_be[byte_idx] = x_pair ? x_active[byte_idx/2] : x_active[byte_idx/4];
+      x_chunk_be[byte_idx] = x_dbl_q ? x_active[byte_idx/4] : x_active[byte_idx/2];
     end
+    case (x_dst_shift_q)
+      2'd0: x_be = x_full_be;
+      2'd1: x_be = x_idx_q[0] ? {x_chunk_be, 8'd0} : {8'd0, x_chunk_be};
+      default: x_be = {12'd0, x_active} << {x_idx_q[1:0], 2'b00};
+    endcase
   end
+
+  // Name the gather of a narrow destination for the write stage
+  wire [1:0] x_gather = (x_mask_dst_q | (x_dst_shift_q == 2'd0)) ? 2'd0 :
+                        (x_dst_shift_q == 2'd2) ? 2'd3 : x_dbl_q ? 2'd1 : 2'd2;
 
   // Prepare the operands of each unit
   wire [127:0] opnd_a;
@@ -558,11 +621,15 @@ module kdy_fpu (
       .opnd_b_head_i  (b_head),
       .opnd_c_head_i  (c_head),
       .opnd_scalar_i  (x_scalar_q),
-      .opnd_part_i    (x_idx_q[0]),
+      .opnd_idx_i     (x_idx_q[1:0]),
+      .opnd_a_shift_i (x_a_shift_q),
+      .opnd_b_shift_i (x_b_shift_q),
+      .opnd_c_shift_i (x_dst_shift_q),
       .opnd_a_narrow_i(x_a_narrow_q),
       .opnd_b_narrow_i(x_b_narrow_q),
       .opnd_vv_i      (x_vv_q),
-      .opnd_dbl_i     (x_dbl),
+      .opnd_dbl_i     (x_dbl_q),
+      .opnd_half_i    (x_half_q),
       .opnd_unit_i    (x_unit_q),
       .opnd_route_i   (x_route_q),
       .opnd_neg_i     (x_neg_q),
@@ -574,7 +641,7 @@ module kdy_fpu (
 
   // Select the v0 bits of each lane for vfmerge
   wire [3:0] merge_sel = x_vm_q ? 4'hf : v0_bits;
-  wire [3:0] lane_v0 = x_pair ? merge_sel : {1'b0, merge_sel[1], 1'b0, merge_sel[0]};
+  wire [3:0] lane_v0 = x_dbl_q ? {1'b0, merge_sel[1], 1'b0, merge_sel[0]} : merge_sel;
 
   // Operand stage, lanes, divider and write stage
   kdy_fpu_exec u_exec (
@@ -584,7 +651,8 @@ module kdy_fpu (
       .exe_unit_i         (x_unit_q),
       .exe_op_i           (x_op_q),
       .exe_mode_i         (x_mode_q),
-      .exe_dbl_i          (x_dbl),
+      .exe_dbl_i          (x_dbl_q),
+      .exe_half_i         (x_half_q),
       .exe_sqrt_i         (x_sqrt_q),
       .exe_code_i         (x_code_q),
       .exe_sew_i          (x_sew_q),
@@ -595,13 +663,13 @@ module kdy_fpu (
       .exe_c_i            (opnd_c),
       .exe_last_i         (x_last),
       .exe_mask_dst_i     (x_mask_dst_q),
-      .exe_dst_narrow_i   (x_dst_narrow_q),
+      .exe_dst_shift_i    (x_dst_shift_q),
+      .exe_gather_i       (x_gather),
       .exe_idx_i          (x_idx_q),
       .exe_elem_i         (x_elem),
       .exe_active_i       (x_active),
       .exe_body_i         (x_body),
       .exe_be_i           (x_be),
-      .exe_half_be_i      (x_half_be),
       .exe_id_i           (x_id_q),
       .exe_dst_base_i     (x_dst_base_q),
       .exe_mask_load_i    (c_pop & x_mask_dst_q),
@@ -629,6 +697,7 @@ module kdy_fpu (
       .fpu_prm_req_ready_o(fpu_prm_req_ready_o),
       .prm_fpu_req_op_i   (prm_fpu_req_op_i),
       .prm_fpu_req_dbl_i  (prm_fpu_req_dbl_i),
+      .prm_fpu_req_half_i (prm_fpu_req_half_i),
       .prm_fpu_req_rm_i   (prm_fpu_req_rm_i),
       .prm_fpu_req_a_i    (prm_fpu_req_a_i),
       .prm_fpu_req_b_i    (prm_fpu_req_b_i),
@@ -640,10 +709,10 @@ module kdy_fpu (
   assign done_fire = fpu_done_valid_o;
   assign fpu_chk_write_o = 5'b10000;
 
-  // FP bodies stay below element 64 and vstart 64
+  // FP bodies stay below element 128 and vstart 128
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, vrf_v0_i[255:64], iss_insn[25:20], iss_insn[14:0], iss_vstart[7:6],
-                     iss_vl_m1[7:6], v0_shifted[63:4]};
+  wire unused_ok = &{1'b0, vrf_v0_i[255:128], iss_insn[25:20], iss_insn[14:0], iss_vstart[7],
+                     iss_vl_m1[7]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

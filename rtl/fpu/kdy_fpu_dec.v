@@ -92,7 +92,7 @@ module kdy_fpu_dec (
         unary = 1'b1;
         dec_wide_o = (dec_code_i[4:3] != 2'b00);
         dec_a_narrow_o = (dec_code_i[4:3] == 2'b01);
-        dec_dst_narrow_o = (dec_code_i[4:3] == 2'b10);
+        dec_dst_narrow_o = dec_code_i[4];
       end
       6'b010011: begin
         unary = 1'b1;
@@ -191,7 +191,7 @@ module kdy_fpu_dec (
         dec_a_narrow_o = 1'b1;
         dec_b_narrow_o = 1'b1;
       end
-      default: ;
+      default:   ;
     endcase
   end
 

@@ -5,6 +5,7 @@ module kdy_fpu_dseq (
     rst_ni,
     dseq_load_i,
     dseq_dbl_i,
+    dseq_half_i,
     dseq_sqrt_i,
     dseq_rm_i,
     dseq_active_i,
@@ -19,6 +20,7 @@ module kdy_fpu_dseq (
     fdiv_ready_i,
     fdiv_sqrt_o,
     fdiv_dbl_o,
+    fdiv_half_o,
     fdiv_rm_o,
     fdiv_a_o,
     fdiv_b_o,
@@ -32,6 +34,7 @@ module kdy_fpu_dseq (
   input wire rst_ni;
   input wire dseq_load_i;
   input wire dseq_dbl_i;
+  input wire dseq_half_i;
   input wire dseq_sqrt_i;
   input wire [2:0] dseq_rm_i;
   input wire [3:0] dseq_active_i;
@@ -46,6 +49,7 @@ module kdy_fpu_dseq (
   input wire fdiv_ready_i;
   output wire fdiv_sqrt_o;
   output wire fdiv_dbl_o;
+  output wire fdiv_half_o;
   output wire [2:0] fdiv_rm_o;
   output wire [63:0] fdiv_a_o;
   output wire [63:0] fdiv_b_o;
@@ -60,6 +64,7 @@ module kdy_fpu_dseq (
   reg [1:0] elem_q;
   reg [4:0] flags_q;
   reg dbl_q;
+  reg half_q;
   reg sqrt_q;
   reg [2:0] rm_q;
   reg [127:0] a_q;
@@ -80,6 +85,7 @@ module kdy_fpu_dseq (
   assign fdiv_valid_o = send;
   assign fdiv_sqrt_o = sqrt_q;
   assign fdiv_dbl_o = dbl_q;
+  assign fdiv_half_o = half_q;
   assign fdiv_rm_o = rm_q;
   assign fdiv_a_o = dbl_q ? a_q[64*next_elem[0]+:64] : {32'd0, a_q[32*next_elem+:32]};
   assign fdiv_b_o = dbl_q ? b_q[64*next_elem[0]+:64] : {32'd0, b_q[32*next_elem+:32]};
@@ -116,6 +122,7 @@ module kdy_fpu_dseq (
   always @(posedge clk_i) begin
     if (dseq_load_i) begin
       dbl_q  <= dseq_dbl_i;
+      half_q <= dseq_half_i;
       sqrt_q <= dseq_sqrt_i;
       rm_q   <= dseq_rm_i;
       a_q    <= dseq_a_i;

@@ -8,6 +8,7 @@ module kdy_fpu_exec (
     exe_op_i,
     exe_mode_i,
     exe_dbl_i,
+    exe_half_i,
     exe_sqrt_i,
     exe_code_i,
     exe_sew_i,
@@ -18,13 +19,13 @@ module kdy_fpu_exec (
     exe_c_i,
     exe_last_i,
     exe_mask_dst_i,
-    exe_dst_narrow_i,
+    exe_dst_shift_i,
+    exe_gather_i,
     exe_idx_i,
     exe_elem_i,
     exe_active_i,
     exe_body_i,
     exe_be_i,
-    exe_half_be_i,
     exe_id_i,
     exe_dst_base_i,
     exe_mask_load_i,
@@ -52,6 +53,7 @@ module kdy_fpu_exec (
     fpu_prm_req_ready_o,
     prm_fpu_req_op_i,
     prm_fpu_req_dbl_i,
+    prm_fpu_req_half_i,
     prm_fpu_req_rm_i,
     prm_fpu_req_a_i,
     prm_fpu_req_b_i,
@@ -68,6 +70,7 @@ module kdy_fpu_exec (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = 4;
+  localparam UOP_W = 5;
   localparam PROG_W = KDY_EGCNT_W;
   localparam ID_W = KDY_IFT_ID_W;
   localparam EG_W = KDY_EG_W;
@@ -83,6 +86,7 @@ module kdy_fpu_exec (
   input wire [3:0] exe_op_i;
   input wire [1:0] exe_mode_i;
   input wire exe_dbl_i;
+  input wire exe_half_i;
   input wire exe_sqrt_i;
   input wire [4:0] exe_code_i;
   input wire [1:0] exe_sew_i;
@@ -93,13 +97,13 @@ module kdy_fpu_exec (
   input wire [DATA_W-1:0] exe_c_i;
   input wire exe_last_i;
   input wire exe_mask_dst_i;
-  input wire exe_dst_narrow_i;
-  input wire [IDX_W-1:0] exe_idx_i;
-  input wire [5:0] exe_elem_i;
+  input wire [1:0] exe_dst_shift_i;
+  input wire [1:0] exe_gather_i;
+  input wire [UOP_W-1:0] exe_idx_i;
+  input wire [6:0] exe_elem_i;
   input wire [3:0] exe_active_i;
   input wire [3:0] exe_body_i;
   input wire [KDY_EG_BYTES-1:0] exe_be_i;
-  input wire [KDY_EG_BYTES/2-1:0] exe_half_be_i;
   input wire [ID_W-1:0] exe_id_i;
   input wire [EG_W-1:0] exe_dst_base_i;
   input wire exe_mask_load_i;
@@ -127,6 +131,7 @@ module kdy_fpu_exec (
   output wire fpu_prm_req_ready_o;
   input wire [1:0] prm_fpu_req_op_i;
   input wire prm_fpu_req_dbl_i;
+  input wire prm_fpu_req_half_i;
   input wire [2:0] prm_fpu_req_rm_i;
   input wire [63:0] prm_fpu_req_a_i;
   input wire [63:0] prm_fpu_req_b_i;
@@ -152,6 +157,7 @@ module kdy_fpu_exec (
   reg [3:0] xr_op_q;
   reg [1:0] xr_mode_q;
   reg xr_dbl_q;
+  reg xr_half_q;
   reg xr_sqrt_q;
   reg [4:0] xr_code_q;
   reg [1:0] xr_sew_q;
@@ -165,14 +171,14 @@ module kdy_fpu_exec (
   reg tag_rsp_q[0:5];
   reg tag_last_q[0:5];
   reg tag_mask_q[0:5];
-  reg tag_narrow_q[0:5];
-  reg tag_part_q[0:5];
+  reg [1:0] tag_gather_q[0:5];
+  reg [1:0] tag_part_q[0:5];
   reg tag_dbl_q[0:5];
   reg [1:0] tag_unit_q[0:5];
   reg [ID_W-1:0] tag_id_q[0:5];
   reg [EG_W-1:0] tag_eg_q[0:5];
   reg [IDX_W-1:0] tag_idx_q[0:5];
-  reg [5:0] tag_elem_q[0:5];
+  reg [6:0] tag_elem_q[0:5];
   reg [3:0] tag_active_q[0:5];
   reg [3:0] tag_body_q[0:5];
   reg [15:0] tag_be_q[0:5];
@@ -185,8 +191,20 @@ module kdy_fpu_exec (
   assign fpu_prm_req_ready_o = ~hold & div_clear;
 
   wire xr_load = exe_go_i | prm_fire;
-  wire [IDX_W-1:0] dst_idx = exe_mask_dst_i ? {IDX_W{1'b0}} :
-                               exe_dst_narrow_i ? (exe_idx_i >> 1) : exe_idx_i;
+  reg [IDX_W-1:0] dst_idx;
+
+  // Find the destination EG; narrow results take 2 or 4 micro-ops per EG
+  always @* begin
+    if (exe_mask_dst_i) begin
+      dst_idx = {IDX_W{1'b0}};
+    end else begin
+      case (exe_dst_shift_i)
+        2'd0: dst_idx = exe_idx_i[3:0];
+        2'd1: dst_idx = exe_idx_i[4:1];
+        default: dst_idx = {1'b0, exe_idx_i[4:2]};
+      endcase
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,19 +221,20 @@ module kdy_fpu_exec (
         xr_op_q <= prm_widen ? KDY_FPU_CVT : (prm_fpu_req_op_i == 2'd1) ? KDY_FPU_MIN : KDY_FPU_MAX;
         xr_mode_q <= KDY_FMA_ADD;
         xr_dbl_q <= prm_fpu_req_dbl_i;
+        xr_half_q <= prm_fpu_req_half_i;
         xr_sqrt_q <= 1'b0;
         xr_code_q <= CVT_WIDEN_FF;
-        xr_sew_q <= 2'd2;
+        xr_sew_q <= prm_fpu_req_half_i ? 2'd1 : 2'd2;
         xr_rm_q <= prm_fpu_req_rm_i;
         xr_a_q <= {64'd0, prm_fpu_req_a_i};
         xr_b_q <= {64'd0, prm_fpu_req_b_i};
         xr_c_q <= {64'd0, prm_fpu_req_b_i};
         xr_v0_q <= 4'd0;
         tag_rsp_q[0] <= 1'b1;
-        tag_dbl_q[0] <= prm_fpu_req_dbl_i | prm_widen;
+        tag_dbl_q[0] <= prm_fpu_req_dbl_i | (prm_widen & ~prm_fpu_req_half_i);
         tag_last_q[0] <= 1'b0;
         tag_mask_q[0] <= 1'b0;
-        tag_narrow_q[0] <= 1'b0;
+        tag_gather_q[0] <= 2'd0;
         tag_unit_q[0] <= prm_add ? KDY_FPU_UNIT_FMA : KDY_FPU_UNIT_MISC;
         tag_active_q[0] <= 4'b0001;
       end else begin
@@ -223,6 +242,7 @@ module kdy_fpu_exec (
         xr_op_q <= exe_op_i;
         xr_mode_q <= exe_mode_i;
         xr_dbl_q <= exe_dbl_i;
+        xr_half_q <= exe_half_i;
         xr_sqrt_q <= exe_sqrt_i;
         xr_code_q <= exe_code_i;
         xr_sew_q <= exe_sew_i;
@@ -235,17 +255,17 @@ module kdy_fpu_exec (
         tag_dbl_q[0] <= exe_dbl_i;
         tag_last_q[0] <= exe_last_i;
         tag_mask_q[0] <= exe_mask_dst_i;
-        tag_narrow_q[0] <= exe_dst_narrow_i;
+        tag_gather_q[0] <= exe_gather_i;
         tag_unit_q[0] <= exe_unit_i;
         tag_active_q[0] <= exe_active_i;
       end
-      tag_part_q[0] <= exe_idx_i[0];
+      tag_part_q[0] <= exe_idx_i[1:0];
       tag_id_q[0]   <= exe_id_i;
       tag_eg_q[0]   <= exe_dst_base_i + {{(EG_W - IDX_W) {1'b0}}, dst_idx};
       tag_idx_q[0]  <= dst_idx;
       tag_elem_q[0] <= exe_elem_i;
       tag_body_q[0] <= exe_body_i;
-      tag_be_q[0]   <= exe_dst_narrow_i ? {8'd0, exe_half_be_i} : exe_be_i;
+      tag_be_q[0]   <= exe_be_i;
     end
   end
 
@@ -268,7 +288,7 @@ module kdy_fpu_exec (
         tag_rsp_q[stage] <= tag_rsp_q[stage-1];
         tag_last_q[stage] <= tag_last_q[stage-1];
         tag_mask_q[stage] <= tag_mask_q[stage-1];
-        tag_narrow_q[stage] <= tag_narrow_q[stage-1];
+        tag_gather_q[stage] <= tag_gather_q[stage-1];
         tag_part_q[stage] <= tag_part_q[stage-1];
         tag_dbl_q[stage] <= tag_dbl_q[stage-1];
         tag_unit_q[stage] <= tag_unit_q[stage-1];
@@ -299,6 +319,7 @@ module kdy_fpu_exec (
           .fma_valid_i(fma_start),
           .fma_hold_i (hold),
           .fma_dbl_i  (xr_dbl_q),
+          .fma_half_i (xr_half_q),
           .fma_rm_i   (xr_rm_q),
           .fma_mode_i (xr_mode_q),
           .fma_a_i    (xr_a_q[64*lane_gen+:64]),
@@ -323,6 +344,7 @@ module kdy_fpu_exec (
           .lane_en_i   (~hold),
           .lane_op_i   (xr_op_q),
           .lane_dbl_i  (xr_dbl_q),
+          .lane_half_i (xr_half_q),
           .lane_cvt_i  (xr_code_q),
           .lane_sew_i  (xr_sew_q),
           .lane_rm_i   (xr_rm_q),
@@ -344,6 +366,7 @@ module kdy_fpu_exec (
   wire fdiv_ready;
   wire fdiv_sqrt;
   wire fdiv_dbl;
+  wire fdiv_half;
   wire [2:0] fdiv_rm;
   wire [63:0] fdiv_a;
   wire [63:0] fdiv_b;
@@ -359,6 +382,7 @@ module kdy_fpu_exec (
       .rst_ni       (rst_ni),
       .dseq_load_i  (dseq_load),
       .dseq_dbl_i   (xr_dbl_q),
+      .dseq_half_i  (xr_half_q),
       .dseq_sqrt_i  (xr_sqrt_q),
       .dseq_rm_i    (xr_rm_q),
       .dseq_active_i(tag_active_q[0]),
@@ -373,6 +397,7 @@ module kdy_fpu_exec (
       .fdiv_ready_i (fdiv_ready),
       .fdiv_sqrt_o  (fdiv_sqrt),
       .fdiv_dbl_o   (fdiv_dbl),
+      .fdiv_half_o  (fdiv_half),
       .fdiv_rm_o    (fdiv_rm),
       .fdiv_a_o     (fdiv_a),
       .fdiv_b_o     (fdiv_b),
@@ -389,6 +414,7 @@ module kdy_fpu_exec (
       .fdiv_ready_o(fdiv_ready),
       .fdiv_sqrt_i (fdiv_sqrt),
       .fdiv_dbl_i  (fdiv_dbl),
+      .fdiv_half_i (fdiv_half),
       .fdiv_rm_i   (fdiv_rm),
       .fdiv_a_i    (fdiv_a),
       .fdiv_b_i    (fdiv_b),
@@ -401,6 +427,8 @@ module kdy_fpu_exec (
   // Hold the divide micro-op's tag while the sequencer runs
   reg d_last_q;
   reg d_dbl_q;
+  reg [1:0] d_gather_q;
+  reg [1:0] d_part_q;
   reg [ID_W-1:0] d_id_q;
   reg [EG_W-1:0] d_eg_q;
   reg [IDX_W-1:0] d_idx_q;
@@ -409,11 +437,13 @@ module kdy_fpu_exec (
   always @(posedge clk_i) begin
     if (dseq_load) begin
       d_last_q <= tag_last_q[0];
-      d_dbl_q  <= tag_dbl_q[0];
-      d_id_q   <= tag_id_q[0];
-      d_eg_q   <= tag_eg_q[0];
-      d_idx_q  <= tag_idx_q[0];
-      d_be_q   <= tag_be_q[0];
+      d_dbl_q <= tag_dbl_q[0];
+      d_gather_q <= tag_gather_q[0];
+      d_part_q <= tag_part_q[0];
+      d_id_q <= tag_id_q[0];
+      d_eg_q <= tag_eg_q[0];
+      d_idx_q <= tag_idx_q[0];
+      d_be_q <= tag_be_q[0];
     end
   end
 
@@ -435,7 +465,8 @@ module kdy_fpu_exec (
   wire [4:0] e_flags = e_pipe ? e_pipe_flags : dseq_flags;
   wire e_last = e_pipe ? tag_last_q[5] : d_last_q;
   wire e_mask = e_pipe & tag_mask_q[5];
-  wire e_narrow = e_pipe & tag_narrow_q[5];
+  wire [1:0] e_gather = e_pipe ? tag_gather_q[5] : d_gather_q;
+  wire [1:0] e_part = e_pipe ? tag_part_q[5] : d_part_q;
 
   assign dseq_take = dseq_done & ~hold;
 
@@ -454,8 +485,8 @@ module kdy_fpu_exec (
       .wb_valid_i      (e_valid),
       .wb_rsp_i        (e_rsp),
       .wb_mask_i       (e_mask),
-      .wb_narrow_i     (e_narrow),
-      .wb_part_i       (tag_part_q[5]),
+      .wb_gather_i     (e_gather),
+      .wb_part_i       (e_part),
       .wb_last_i       (e_last),
       .wb_elem_i       (tag_elem_q[5]),
       .wb_active_i     (tag_active_q[5]),

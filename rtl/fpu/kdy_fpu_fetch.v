@@ -17,8 +17,9 @@ module kdy_fpu_fetch (
     fetch_need_a_i,
     fetch_need_b_i,
     fetch_need_c_i,
-    fetch_a_narrow_i,
-    fetch_b_narrow_i,
+    fetch_a_shift_i,
+    fetch_b_shift_i,
+    fetch_c_shift_i,
     fetch_mask_dst_i,
     fetch_first_i,
     fetch_last_i,
@@ -51,6 +52,7 @@ module kdy_fpu_fetch (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = 4;
+  localparam UOP_W = 5;
   localparam PROG_W = KDY_EGCNT_W;
   localparam ID_W = KDY_IFT_ID_W;
   localparam EG_W = KDY_EG_W;
@@ -72,11 +74,12 @@ module kdy_fpu_fetch (
   input wire [1:0] fetch_need_a_i;
   input wire [1:0] fetch_need_b_i;
   input wire [1:0] fetch_need_c_i;
-  input wire [1:0] fetch_a_narrow_i;
-  input wire [1:0] fetch_b_narrow_i;
+  input wire [3:0] fetch_a_shift_i;
+  input wire [3:0] fetch_b_shift_i;
+  input wire [3:0] fetch_c_shift_i;
   input wire [1:0] fetch_mask_dst_i;
-  input wire [2*IDX_W-1:0] fetch_first_i;
-  input wire [2*IDX_W-1:0] fetch_last_i;
+  input wire [2*UOP_W-1:0] fetch_first_i;
+  input wire [2*UOP_W-1:0] fetch_last_i;
   input wire [2*EG_W-1:0] fetch_slot_s2_base_i;
   input wire [2*EG_W-1:0] fetch_slot_s1_base_i;
   input wire [2*EG_W-1:0] fetch_slot_dst_base_i;
@@ -98,27 +101,49 @@ module kdy_fpu_fetch (
   output wire [ID_W-1:0] fetch_src_id_o;
   output wire [KDY_SRCS*PROG_W-1:0] fetch_src_prog_o;
 
-  // Split the per-slot element ranges
-  wire [IDX_W-1:0] first0 = fetch_first_i[0+:IDX_W];
-  wire [IDX_W-1:0] first1 = fetch_first_i[IDX_W+:IDX_W];
-  wire [IDX_W-1:0] last0 = fetch_last_i[0+:IDX_W];
-  wire [IDX_W-1:0] last1 = fetch_last_i[IDX_W+:IDX_W];
+  // Find the EG of a micro-op in a source that takes 1, 2 or 4 micro-ops
+  // per EG
+  function [IDX_W-1:0] source_eg;
+    input [UOP_W-1:0] uop;
+    input [1:0] shift;
+    begin
+      case (shift)
+        2'd0: source_eg = uop[3:0];
+        2'd1: source_eg = uop[4:1];
+        default: source_eg = {1'b0, uop[4:2]};
+      endcase
+    end
+  endfunction
 
-  // Narrow sources read half as many EGs
-  wire [IDX_W-1:0] a_first0 = fetch_a_narrow_i[0] ? (first0 >> 1) : first0;
-  wire [IDX_W-1:0] a_first1 = fetch_a_narrow_i[1] ? (first1 >> 1) : first1;
-  wire [IDX_W-1:0] a_last0 = fetch_a_narrow_i[0] ? (last0 >> 1) : last0;
-  wire [IDX_W-1:0] a_last1 = fetch_a_narrow_i[1] ? (last1 >> 1) : last1;
-  wire [IDX_W-1:0] b_first0 = fetch_b_narrow_i[0] ? (first0 >> 1) : first0;
-  wire [IDX_W-1:0] b_first1 = fetch_b_narrow_i[1] ? (first1 >> 1) : first1;
-  wire [IDX_W-1:0] b_last0 = fetch_b_narrow_i[0] ? (last0 >> 1) : last0;
-  wire [IDX_W-1:0] b_last1 = fetch_b_narrow_i[1] ? (last1 >> 1) : last1;
+  // Split the per-slot micro-op ranges
+  wire [UOP_W-1:0] first0 = fetch_first_i[0+:UOP_W];
+  wire [UOP_W-1:0] first1 = fetch_first_i[UOP_W+:UOP_W];
+  wire [UOP_W-1:0] last0 = fetch_last_i[0+:UOP_W];
+  wire [UOP_W-1:0] last1 = fetch_last_i[UOP_W+:UOP_W];
+
+  // Map them onto the EGs of each source
+  wire [IDX_W-1:0] a_first0 = source_eg(first0, fetch_a_shift_i[1:0]);
+  wire [IDX_W-1:0] a_first1 = source_eg(first1, fetch_a_shift_i[3:2]);
+  wire [IDX_W-1:0] a_last0 = source_eg(last0, fetch_a_shift_i[1:0]);
+  wire [IDX_W-1:0] a_last1 = source_eg(last1, fetch_a_shift_i[3:2]);
+  wire [IDX_W-1:0] b_first0 = source_eg(first0, fetch_b_shift_i[1:0]);
+  wire [IDX_W-1:0] b_first1 = source_eg(first1, fetch_b_shift_i[3:2]);
+  wire [IDX_W-1:0] b_last0 = source_eg(last0, fetch_b_shift_i[1:0]);
+  wire [IDX_W-1:0] b_last1 = source_eg(last1, fetch_b_shift_i[3:2]);
 
   // An old mask is a single EG
-  wire [IDX_W-1:0] c_first0 = fetch_mask_dst_i[0] ? {IDX_W{1'b0}} : first0;
-  wire [IDX_W-1:0] c_first1 = fetch_mask_dst_i[1] ? {IDX_W{1'b0}} : first1;
-  wire [IDX_W-1:0] c_last0 = fetch_mask_dst_i[0] ? {IDX_W{1'b0}} : last0;
-  wire [IDX_W-1:0] c_last1 = fetch_mask_dst_i[1] ? {IDX_W{1'b0}} : last1;
+  wire [IDX_W-1:0] c_first0 = fetch_mask_dst_i[0] ? {IDX_W{1'b0}} : source_eg(
+      first0, fetch_c_shift_i[1:0]
+  );
+  wire [IDX_W-1:0] c_first1 = fetch_mask_dst_i[1] ? {IDX_W{1'b0}} : source_eg(
+      first1, fetch_c_shift_i[3:2]
+  );
+  wire [IDX_W-1:0] c_last0 = fetch_mask_dst_i[0] ? {IDX_W{1'b0}} : source_eg(
+      last0, fetch_c_shift_i[1:0]
+  );
+  wire [IDX_W-1:0] c_last1 = fetch_mask_dst_i[1] ? {IDX_W{1'b0}} : source_eg(
+      last1, fetch_c_shift_i[3:2]
+  );
 
   // Progress of each queue
   wire [2:0] fetch_prog_valid;

@@ -5,6 +5,7 @@ module kdy_fpu_lane (
     lane_en_i,
     lane_op_i,
     lane_dbl_i,
+    lane_half_i,
     lane_cvt_i,
     lane_sew_i,
     lane_rm_i,
@@ -24,6 +25,7 @@ module kdy_fpu_lane (
   input wire lane_en_i;
   input wire [3:0] lane_op_i;
   input wire lane_dbl_i;
+  input wire lane_half_i;
   input wire [4:0] lane_cvt_i;
   input wire [1:0] lane_sew_i;
   input wire [2:0] lane_rm_i;
@@ -55,16 +57,17 @@ module kdy_fpu_lane (
       .EXP_W(11),
       .MAN_W(52)
   ) u_elem_dbl (
-      .clk_i       (clk_i),
-      .elem_en_i   (lane_en_i),
-      .elem_op_i   (lane_op_i),
-      .elem_rm_i   (lane_rm_i),
-      .elem_a_i    (lane_a_i),
-      .elem_b_i    (lane_b_i),
-      .elem_v0_i   (lane_v0_i[0]),
-      .elem_res_o  (dbl_res),
-      .elem_flags_o(dbl_flags),
-      .elem_cmp_o  (dbl_cmp),
+      .clk_i           (clk_i),
+      .elem_en_i       (lane_en_i),
+      .elem_op_i       (lane_op_i),
+      .elem_half_i     (1'b0),
+      .elem_rm_i       (lane_rm_i),
+      .elem_a_i        (lane_a_i),
+      .elem_b_i        (lane_b_i),
+      .elem_v0_i       (lane_v0_i[0]),
+      .elem_res_o      (dbl_res),
+      .elem_flags_o    (dbl_flags),
+      .elem_cmp_o      (dbl_cmp),
       .elem_est_res_o  (dbl_est_res),
       .elem_est_flags_o(dbl_est_flags)
   );
@@ -73,16 +76,17 @@ module kdy_fpu_lane (
       .EXP_W(8),
       .MAN_W(23)
   ) u_elem_lo (
-      .clk_i       (clk_i),
-      .elem_en_i   (lane_en_i),
-      .elem_op_i   (lane_op_i),
-      .elem_rm_i   (lane_rm_i),
-      .elem_a_i    (lane_a_i[31:0]),
-      .elem_b_i    (lane_b_i[31:0]),
-      .elem_v0_i   (lane_v0_i[0]),
-      .elem_res_o  (lo_res),
-      .elem_flags_o(lo_flags),
-      .elem_cmp_o  (lo_cmp),
+      .clk_i           (clk_i),
+      .elem_en_i       (lane_en_i),
+      .elem_op_i       (lane_op_i),
+      .elem_half_i     (lane_half_i),
+      .elem_rm_i       (lane_rm_i),
+      .elem_a_i        (lane_a_i[31:0]),
+      .elem_b_i        (lane_b_i[31:0]),
+      .elem_v0_i       (lane_v0_i[0]),
+      .elem_res_o      (lo_res),
+      .elem_flags_o    (lo_flags),
+      .elem_cmp_o      (lo_cmp),
       .elem_est_res_o  (lo_est_res),
       .elem_est_flags_o(lo_est_flags)
   );
@@ -91,16 +95,17 @@ module kdy_fpu_lane (
       .EXP_W(8),
       .MAN_W(23)
   ) u_elem_hi (
-      .clk_i       (clk_i),
-      .elem_en_i   (lane_en_i),
-      .elem_op_i   (lane_op_i),
-      .elem_rm_i   (lane_rm_i),
-      .elem_a_i    (lane_a_i[63:32]),
-      .elem_b_i    (lane_b_i[63:32]),
-      .elem_v0_i   (lane_v0_i[1]),
-      .elem_res_o  (hi_res),
-      .elem_flags_o(hi_flags),
-      .elem_cmp_o  (hi_cmp),
+      .clk_i           (clk_i),
+      .elem_en_i       (lane_en_i),
+      .elem_op_i       (lane_op_i),
+      .elem_half_i     (lane_half_i),
+      .elem_rm_i       (lane_rm_i),
+      .elem_a_i        (lane_a_i[63:32]),
+      .elem_b_i        (lane_b_i[63:32]),
+      .elem_v0_i       (lane_v0_i[1]),
+      .elem_res_o      (hi_res),
+      .elem_flags_o    (hi_flags),
+      .elem_cmp_o      (hi_cmp),
       .elem_est_res_o  (hi_est_res),
       .elem_est_flags_o(hi_est_flags)
   );
@@ -109,22 +114,27 @@ module kdy_fpu_lane (
   wire [9:0] elem_flags = lane_dbl_i ? {5'd0, dbl_flags} : {hi_flags, lo_flags};
   wire [1:0] elem_cmp = lane_dbl_i ? {1'b0, dbl_cmp} : {hi_cmp, lo_cmp};
 
-  // Decode the conversion: vs1[4:3] picks single, widening or narrowing
+  // Decode the conversion: vs1[4:3] picks single, widening or narrowing,
+  // and vs1 01101 and 11101 are the bfloat16 forms
   wire [2:0] cvt_kind = lane_cvt_i[2:0];
   wire cvt_widen = (lane_cvt_i[4:3] == 2'b01);
-  wire cvt_narrow = (lane_cvt_i[4:3] == 2'b10);
+  wire cvt_narrow = lane_cvt_i[4];
+  wire cvt_bf16 = (cvt_kind == 3'b101) & lane_cvt_i[3];
   wire cvt_src_int = (cvt_kind == 3'b010) | (cvt_kind == 3'b011);
   wire cvt_dst_int = (cvt_kind[2:1] == 2'b00) | (cvt_kind[2:1] == 2'b11);
   wire cvt_signed = cvt_kind[0];
   wire cvt_rtz = (cvt_kind[2:1] == 2'b11);
-  wire cvt_rod = cvt_narrow & (cvt_kind == 3'b101);
+  wire cvt_rod = cvt_narrow & (cvt_kind == 3'b101) & ~cvt_bf16;
   wire [2:0] cvt_rm = cvt_rtz ? KDY_FPU_RTZ : lane_rm_i;
+
+  // SEW 8, 16, 32 and 64 map onto the B, H, S and D codes
   wire [1:0] sew_fmt = lane_sew_i - 2'd1;
-  wire [1:0] cvt_src_fmt = cvt_narrow ? lane_sew_i : sew_fmt;
-  wire [1:0] cvt_dst_fmt = cvt_widen ? lane_sew_i : sew_fmt;
+  wire [2:0] cvt_src_fmt = (cvt_bf16 & cvt_widen) ? KDY_FPU_FMT_BF :
+                           cvt_narrow ? {1'b0, lane_sew_i} : {1'b0, sew_fmt};
+  wire [2:0] cvt_dst_fmt = (cvt_bf16 & cvt_narrow) ? KDY_FPU_FMT_BF :
+                           cvt_widen ? {1'b0, lane_sew_i} : {1'b0, sew_fmt};
   wire cvt_pair = (cvt_src_fmt != KDY_FPU_FMT_D) & (cvt_dst_fmt != KDY_FPU_FMT_D);
-  wire [63:0] cvt_hi_src = (cvt_src_fmt == KDY_FPU_FMT_H) ? {48'd0, lane_a_i[31:16]} :
-                                                           {32'd0, lane_a_i[63:32]};
+  wire [63:0] cvt_hi_src = {32'd0, lane_a_i[63:32]};
 
   wire [63:0] cvt_lo_res;
   wire [4:0] cvt_lo_flags;
@@ -147,7 +157,9 @@ module kdy_fpu_lane (
       .cvt_flags_o     (cvt_lo_flags)
   );
 
-  kdy_fpu_cvt u_cvt_hi (
+  kdy_fpu_cvt #(
+      .WIDE(0)
+  ) u_cvt_hi (
       .clk_i           (clk_i),
       .cvt_en_i        (lane_en_i),
       .cvt_src_i       (cvt_hi_src),
@@ -183,48 +195,34 @@ module kdy_fpu_lane (
   reg [1:0] delay_cmp_q[0:DELAY-1];
   reg [DELAY-1:0] delay_cvt_q;
   reg [DELAY-1:0] delay_pair_q;
-  reg [1:0] delay_fmt_q[0:DELAY-1];
   integer stage;
 
   always @(posedge clk_i) begin
     if (lane_en_i) begin
-      delay_res_q[0] <= elem_res;
+      delay_res_q[0]   <= elem_res;
       delay_flags_q[0] <= elem_flags;
-      delay_cmp_q[0] <= elem_cmp;
-      delay_cvt_q[0] <= (lane_op_i == KDY_FPU_CVT);
-      delay_pair_q[0] <= cvt_pair;
-      delay_fmt_q[0] <= cvt_dst_fmt;
-      delay_res_q[1] <= est_q ? est_res : delay_res_q[0];
+      delay_cmp_q[0]   <= elem_cmp;
+      delay_cvt_q[0]   <= (lane_op_i == KDY_FPU_CVT);
+      delay_pair_q[0]  <= cvt_pair;
+      delay_res_q[1]   <= est_q ? est_res : delay_res_q[0];
       delay_flags_q[1] <= est_q ? est_flags : delay_flags_q[0];
       for (stage = 2; stage < DELAY; stage = stage + 1) begin
-        delay_res_q[stage] <= delay_res_q[stage-1];
+        delay_res_q[stage]   <= delay_res_q[stage-1];
         delay_flags_q[stage] <= delay_flags_q[stage-1];
       end
       for (stage = 1; stage < DELAY; stage = stage + 1) begin
-        delay_cmp_q[stage] <= delay_cmp_q[stage-1];
-        delay_cvt_q[stage] <= delay_cvt_q[stage-1];
+        delay_cmp_q[stage]  <= delay_cmp_q[stage-1];
+        delay_cvt_q[stage]  <= delay_cvt_q[stage-1];
         delay_pair_q[stage] <= delay_pair_q[stage-1];
-        delay_fmt_q[stage] <= delay_fmt_q[stage-1];
       end
     end
   end
 
-  // Pack the converted elements of the lane
+  // Pack the converted elements, one per 32-bit slot unless one format is
+  // binary64
   wire out_cvt = delay_cvt_q[DELAY-1];
   wire out_pair = delay_pair_q[DELAY-1];
-  wire [1:0] out_fmt = delay_fmt_q[DELAY-1];
-
-  reg [63:0] cvt_res;
-
-  always @* begin
-    if (!out_pair) begin
-      cvt_res = cvt_lo_res;
-    end else if (out_fmt == KDY_FPU_FMT_H) begin
-      cvt_res = {32'd0, cvt_hi_res[15:0], cvt_lo_res[15:0]};
-    end else begin
-      cvt_res = {cvt_hi_res[31:0], cvt_lo_res[31:0]};
-    end
-  end
+  wire [63:0] cvt_res = out_pair ? {cvt_hi_res[31:0], cvt_lo_res[31:0]} : cvt_lo_res;
 
   wire [9:0] cvt_flags = out_pair ? {cvt_hi_flags, cvt_lo_flags} : {5'd0, cvt_lo_flags};
 

@@ -6,7 +6,7 @@ module kdy_fpu_wb (
     wb_valid_i,
     wb_rsp_i,
     wb_mask_i,
-    wb_narrow_i,
+    wb_gather_i,
     wb_part_i,
     wb_last_i,
     wb_elem_i,
@@ -46,6 +46,12 @@ module kdy_fpu_wb (
   `include "kdy_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Gathers of narrow results, as kdy_fpu encodes them
+  localparam [1:0] GATHER_NONE = 2'd0;
+  localparam [1:0] GATHER_32 = 2'd1;
+  localparam [1:0] GATHER_16 = 2'd2;
+  localparam [1:0] GATHER_8 = 2'd3;
+
   localparam IDX_W = 4;
   localparam ID_W = KDY_IFT_ID_W;
   localparam EG_W = KDY_EG_W;
@@ -56,10 +62,10 @@ module kdy_fpu_wb (
   input wire wb_valid_i;
   input wire wb_rsp_i;
   input wire wb_mask_i;
-  input wire wb_narrow_i;
-  input wire wb_part_i;
+  input wire [1:0] wb_gather_i;
+  input wire [1:0] wb_part_i;
   input wire wb_last_i;
-  input wire [5:0] wb_elem_i;
+  input wire [6:0] wb_elem_i;
   input wire [3:0] wb_active_i;
   input wire [3:0] wb_body_i;
   input wire [3:0] wb_cmp_i;
@@ -127,14 +133,14 @@ module kdy_fpu_wb (
 
   // Collect compare bits
   wire [127:0] mask_data;
-  wire [15:0] mask_be;
+  wire [ 15:0] mask_be;
 
   kdy_alu_mask u_mask (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .upd_i   (e_fire & wb_mask_i),
       .push_i  (wb_last_i),
-      .offset_i({1'b0, wb_elem_i}),
+      .offset_i(wb_elem_i),
       .bits_i  ({12'd0, wb_cmp_i}),
       .active_i({12'd0, wb_active_i}),
       .body_i  ({12'd0, wb_body_i}),
@@ -143,30 +149,70 @@ module kdy_fpu_wb (
       .be_o    (mask_be)
   );
 
-  // Assemble narrowed halves into one EG
-  wire [63:0] half = {wb_data_i[95:64], wb_data_i[31:0]};
-  reg [63:0] narrow_lo_q;
-  reg [7:0] narrow_be_q;
-  wire narrow_keep = e_fire & wb_narrow_i & ~wb_part_i & ~wb_last_i;
+  // Pick the narrow results of a micro-op out of its lanes or slots
+  reg [63:0] chunk;
+
+  always @* begin
+    case (wb_gather_i)
+      GATHER_32: chunk = {wb_data_i[95:64], wb_data_i[31:0]};
+      GATHER_16: chunk = {wb_data_i[111:96], wb_data_i[79:64], wb_data_i[47:32], wb_data_i[15:0]};
+      default:
+      chunk = {32'd0, wb_data_i[103:96], wb_data_i[71:64], wb_data_i[39:32], wb_data_i[7:0]};
+    endcase
+  end
+
+  // Place them in their half or quarter of the destination EG
+  wire gather = (wb_gather_i != GATHER_NONE);
+  wire quarter = (wb_gather_i == GATHER_8);
+  reg [127:0] placed;
+  reg [3:0] placed_words;
+
+  always @* begin
+    if (quarter) begin
+      placed = {4{chunk[31:0]}};
+      placed_words = 4'b0001 << wb_part_i;
+    end else begin
+      placed = {2{chunk}};
+      placed_words = wb_part_i[0] ? 4'b1100 : 4'b0011;
+    end
+  end
+
+  // An EG is complete at its top part or at the instruction's last micro-op
+  wire gather_end = wb_last_i | (quarter ? (wb_part_i == 2'd3) : wb_part_i[0]);
+
+  // Hold the earlier parts of the EG. The top word always comes from the
+  // completing micro-op, so three words are held.
+  reg [95:0] gather_q;
+  reg [11:0] gather_be_q;
+  wire gather_keep = e_fire & ~wb_rsp_i & ~wb_mask_i & gather & ~gather_end;
+  wire [127:0] gathered;
+  integer word;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      narrow_be_q <= 8'd0;
-    end else if (narrow_keep) begin
-      narrow_be_q <= wb_be_i[7:0];
-    end else if (e_fire & wb_narrow_i) begin
-      narrow_be_q <= 8'd0;
+      gather_be_q <= 12'd0;
+    end else if (e_fire & ~wb_rsp_i & ~wb_mask_i & gather) begin
+      gather_be_q <= gather_end ? 12'd0 : (gather_be_q | wb_be_i[11:0]);
     end
   end
 
   always @(posedge clk_i) begin
-    if (narrow_keep) begin
-      narrow_lo_q <= half;
+    if (gather_keep) begin
+      for (word = 0; word < 3; word = word + 1) begin
+        if (placed_words[word]) gather_q[32*word+:32] <= placed[32*word+:32];
+      end
     end
   end
 
+  assign gathered = {
+    placed[127:96],
+    placed_words[2] ? placed[95:64] : gather_q[95:64],
+    placed_words[1] ? placed[63:32] : gather_q[63:32],
+    placed_words[0] ? placed[31:0] : gather_q[31:0]
+  };
+
   // Accumulate the flags of each instruction
-  reg [4:0] flags_acc_q;
+  reg  [4:0] flags_acc_q;
   wire [4:0] flags_next = flags_acc_q | wb_flags_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -193,7 +239,7 @@ module kdy_fpu_wb (
   reg [PROG_W-1:0] n_prog_q;
   reg [4:0] n_fflags_q;
 
-  wire w_push = e_instr & (wb_mask_i ? wb_last_i : wb_narrow_i ? (wb_part_i | wb_last_i) : 1'b1);
+  wire w_push = e_instr & (wb_mask_i ? wb_last_i : gather ? gather_end : 1'b1);
 
   reg [127:0] w_data_next;
   reg [15:0] w_be_next;
@@ -202,9 +248,9 @@ module kdy_fpu_wb (
     if (wb_mask_i) begin
       w_data_next = mask_data;
       w_be_next   = mask_be;
-    end else if (wb_narrow_i) begin
-      w_data_next = wb_part_i ? {half, narrow_lo_q} : {64'd0, half};
-      w_be_next   = wb_part_i ? {wb_be_i[7:0], narrow_be_q} : {8'd0, wb_be_i[7:0]};
+    end else if (gather) begin
+      w_data_next = gathered;
+      w_be_next   = {4'd0, gather_be_q} | wb_be_i;
     end else begin
       w_data_next = wb_data_i;
       w_be_next   = wb_be_i;

@@ -1,12 +1,14 @@
-// Exact binary32 to binary64 widening
+// Exact FP widening of one lane
 
 module kdy_fpu_widen (
+    widen_half_i,
     widen_i,
     widen_o
 );
 
-  input wire [31:0] widen_i;
-  output reg [63:0] widen_o;
+  input wire widen_half_i;
+  input wire [63:0] widen_i;
+  output wire [63:0] widen_o;
 
   wire sign = widen_i[31];
   wire [7:0] exp = widen_i[30:23];
@@ -46,26 +48,60 @@ module kdy_fpu_widen (
     end
   end
 
-  wire [4:0] lead = lz4_zero[1] ? {1'b1, lz4_count[3:0]} : {1'b0, lz4_count[7:4]};
+  wire [ 4:0] lead = lz4_zero[1] ? {1'b1, lz4_count[3:0]} : {1'b0, lz4_count[7:4]};
 
   wire [22:0] sub_frac = frac << (lead + 5'd1);
 
-  // Keep NaN payloads as they are, so a signaling NaN stays signaling
+  // Widen binary32 to binary64. NaN payloads are kept as they are, so a
+  // signaling NaN stays signaling.
+  reg  [63:0] single_wide;
+
   always @* begin
     if (exp == 8'hff) begin
-      widen_o = {sign, 11'h7ff, frac, 29'd0};
+      single_wide = {sign, 11'h7ff, frac, 29'd0};
     end else if (exp != 8'd0) begin
-      widen_o = {sign, {3'd0, exp} + 11'd896, frac, 29'd0};
+      single_wide = {sign, {3'd0, exp} + 11'd896, frac, 29'd0};
     end else if (frac == 23'd0) begin
-      widen_o = {sign, 63'd0};
+      single_wide = {sign, 63'd0};
     end else begin
-      widen_o = {sign, 11'd896 - {6'd0, lead}, sub_frac, 29'd0};
+      single_wide = {sign, 11'd896 - {6'd0, lead}, sub_frac, 29'd0};
     end
   end
 
+  // Widen binary16 to binary32, payloads kept the same way
+  function [31:0] half_wide;
+    input [15:0] half;
+    reg [3:0] half_lead;
+    reg [9:0] half_sub;
+    integer bit_idx;
+    begin
+      half_lead = 4'd10;
+      for (bit_idx = 0; bit_idx < 10; bit_idx = bit_idx + 1) begin
+        if (half[bit_idx]) half_lead = 4'd9 - bit_idx[3:0];
+      end
+      half_sub = half[9:0] << (half_lead + 4'd1);
+      if (half[14:10] == 5'h1f) begin
+        half_wide = {half[15], 8'hff, half[9:0], 13'd0};
+      end else if (half[14:10] != 5'd0) begin
+        half_wide = {half[15], {3'd0, half[14:10]} + 8'd112, half[9:0], 13'd0};
+      end else if (half[9:0] == 10'd0) begin
+        half_wide = {half[15], 31'd0};
+      end else begin
+        half_wide = {half[15], 8'd112 - {4'd0, half_lead}, half_sub, 13'd0};
+      end
+    end
+  endfunction
+
+  // Binary16 sources sit in bits 15:0 of each 32-bit slot
+  assign widen_o = widen_half_i ? {half_wide(
+      widen_i[47:32]
+  ), half_wide(
+      widen_i[15:0]
+  )} : single_wide;
+
   // The zero fraction takes another branch, and the padding is always clear
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, lz4_zero[0]};
+  wire unused_ok = &{1'b0, lz4_zero[0], widen_i[63:48]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
