@@ -79,6 +79,40 @@ configuration, memory and system instructions over that result, maps the
 class to a pipe and derives the memory fields. The class, shape and FP width
 codes are kept in ``kdy_dsp.vh``, which the legality check also includes.
 
+The FP width code tells the legality check (``kdy_dsp_chk``) at which SEWs
+an FP instruction is legal. An FP instruction at any other SEW, or issued
+while frm holds 5 to 7, gets an illegal-instruction response like every other
+failed check, so it changes no state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FP width code
+     - Instructions
+     - Legal SEW
+   * - ``KDY_DSP_FP_SEW``
+     - single-width arithmetic, compares, reductions, vfmerge, vfmv, the FP
+       slides, and the conversions whose FP operand has EEW SEW
+     - 16, 32, 64
+   * - ``KDY_DSP_FP_WIDE``
+     - vfwcvt.f.x.v, vfwcvt.f.xu.v, vfncvt.x.f.w, vfncvt.xu.f.w,
+       vfncvt.rtz.x.f.w and vfncvt.rtz.xu.f.w, whose FP operand has EEW
+       2 x SEW
+     - 8, 16, 32
+   * - ``KDY_DSP_FP_BOTH``
+     - widening arithmetic, vfwredusum, vfwredosum, vfwcvt.f.f.v,
+       vfncvt.f.f.w and vfncvt.rod.f.f.w
+     - 16, 32
+   * - ``KDY_DSP_FP_BF16``
+     - vfwcvtbf16.f.f.v and vfncvtbf16.f.f.w
+     - 16
+
+The wide operand of a widening or narrowing instruction has EEW 2 x SEW and
+EMUL 2 x LMUL at every SEW, so the EMUL, alignment, overlap and two-EEW
+rules apply to the binary16 and 8-bit forms without a case of their own. A
+widening or narrowing conversion at SEW 64 or with a wide EMUL above 8 is
+illegal through those rules.
+
 Each class is decoded once, in the decoder. The issue stage registers the
 class flags below with the rest of the decode result, so nothing after the
 issue register decodes the instruction word again.
@@ -510,8 +544,9 @@ instruction, and instantiates the rest of the pipe:
      - the operand queues (``kdy_alu_fetch``) for vs2 (A), vs1 (B) and the
        old destination (C), and the source progress reports
    * - ``kdy_fpu_opnd``
-     - operand routing for each unit, with the binary32 widening
-       (``kdy_fpu_widen``) and the FMA sign flips
+     - operand routing for each unit, with the spread of narrow elements
+       into their slots, the exact widening (``kdy_fpu_widen``) and the FMA
+       sign flips
    * - ``kdy_fpu_exec``
      - the operand stage and its tags, and the reduction port, with the
        lanes, the divide sequencer, the shared divider and the write stage
@@ -523,16 +558,72 @@ instruction, and instantiates the rest of the pipe:
    * - ``kdy_fpu_dseq``
      - divide and square root sequencing, one element at a time
    * - ``kdy_fpu_wb``
-     - result assembly, the old mask merge and the write register
+     - result assembly, the gather of narrow results, the old mask merge
+       and the write register
 
-The operand queues hold three EGs for A and B and two for C.
+The operand queues hold three EGs for A and B and two for C. The
+widening multiply-adds read C every cycle and A and B every other cycle,
+and the register file arbitrates each bank round-robin, so a C read lost to
+A or B in the same bank costs one cycle. vfwmacc.vv at SEW 16 and LMUL 4
+sustains about 3.3 elements per cycle instead of 4 for this reason.
 
-A micro-op covers one EG of the widest element of the instruction: four
-elements at 32 bits and two at 64 bits. A widening instruction reads each
-narrow source EG once and uses its halves for two micro-ops. A narrowing
-conversion builds each destination EG from two micro-ops in the write
-stage and writes it once. Compares collect their bits, read the old mask
-EG once through C and write the merged EG once, as the integer compares do.
+A micro-op carries two elements when the instruction has a binary64
+source or destination, and four elements otherwise. The lanes then hold
+two 64-bit slots or four 32-bit slots, one element in the low bits of each
+slot. Binary16 and 8-bit elements are spread into the slots from half or a
+quarter of a source EG, and the write stage gathers the narrow results of
+the micro-ops of one destination EG and writes that EG once. Each source EG
+is read once and popped after its last micro-op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Elements per micro-op
+     - Micro-ops per source EG
+     - Micro-ops per destination EG
+   * - single-width at SEW 32
+     - 4
+     - 1
+     - 1
+   * - single-width at SEW 64
+     - 2
+     - 1
+     - 1
+   * - single-width at SEW 16
+     - 4
+     - 2
+     - 2
+   * - widening from SEW 32
+     - 2
+     - 2 (narrow), 1 (wide)
+     - 1
+   * - widening from SEW 16
+     - 4
+     - 2 (narrow), 1 (wide)
+     - 1
+   * - narrowing to SEW 32
+     - 2
+     - 1
+     - 2
+   * - narrowing to SEW 16
+     - 4
+     - 1
+     - 2
+   * - vfwcvt.f.x.v and vfwcvt.f.xu.v at SEW 8
+     - 4
+     - 4
+     - 2
+   * - vfncvt to 8-bit integers at SEW 8
+     - 4
+     - 2
+     - 4
+
+Compares collect their bits (four per micro-op, or two), read the old mask
+EG once through C and write the merged EG once, as the integer compares
+do. The FMA and the element units run binary16 in the 32-bit slots, so a
+single-width binary16 instruction moves four elements per cycle, and an EG
+at SEW 16 takes two cycles.
 
 The operand stage registers the operands of one micro-op for every unit.
 The FMA lanes and the other lanes both take five cycles from the operand
@@ -574,32 +665,52 @@ flips operand signs on the way in.
      - vd
      - vs2 (negated for vfnmadd and vfmsub)
 
-Binary32 sources of the widening forms are widened to binary64 exactly in
-the operand stage (``kdy_fpu_widen``). A signaling NaN stays signaling, so
-the FMA raises NV for it. A binary32 scalar that is not NaN-boxed is
-replaced with the canonical NaN when the instruction enters the pipe queue.
+Narrow sources of the widening forms are widened exactly in the operand
+stage (``kdy_fpu_widen``), binary32 to binary64 and binary16 to binary32.
+A signaling NaN stays signaling, so the FMA raises NV for it. A scalar that
+is not NaN-boxed (bits 63 to 32 all ones at SEW 32, bits 63 to 16 at SEW 16)
+is replaced with the canonical NaN (0x7fc00000 or 0x7e00) when the
+instruction enters the pipe queue. This covers every .vf and .wf form,
+vfmerge.vfm and vfmv.v.f.
 
 Other operations
 ~~~~~~~~~~~~~~~~
 
 Each lane has one binary64 and two binary32 element units
 (``kdy_fpu_elem``) for sign injection, vfmin and vfmax, compares, vfclass,
-vfmerge and vfmv.v.f, vfrec7 and vfrsqrt7. Their results are delayed to the
-FMA latency. vfmin and vfmax return the other operand when one is NaN and
-raise NV only for a signaling NaN. vmfeq and vmfne are quiet compares, and
-the ordered compares raise NV for any NaN. Sign injection and the moves
-copy NaN payloads unchanged.
+vfmerge and vfmv.v.f, vfrec7 and vfrsqrt7. The binary32 units also run
+binary16. Their results are delayed to the FMA latency. vfmin and vfmax
+return the other operand when one is NaN and raise NV only for a signaling
+NaN. vmfeq and vmfne are quiet compares, and the ordered compares raise NV
+for any NaN. Sign injection and the moves copy NaN payloads unchanged.
 
-The vfrec7 and vfrsqrt7 tables are generated by
-``scripts/gen_fpu_tables.py`` into ``kdy_fpu_est_table.v``. If you change
-the script, run it from the repository root and commit both files.
+With ``elem_half_i`` set, a binary32 unit reads a binary16 element from
+bits 15 to 0 of its slot and ignores bits 31 to 16. The binary16 fields are
+placed in the binary32 field positions, and an exponent of all ones fills
+the upper exponent bits, so the classes, the NaN rules and the order of the
+values are those of binary32. The magnitude compare is split at bit 15, and
+only the low part decides for binary16. Results come back in bits 15 to 0
+with bits 31 to 16 zero, and vfclass returns its 10-bit mask there.
+
+vfrec7 and vfrsqrt7 normalize a subnormal input in the first cycle and look
+up the estimate in the second. Every format uses the same two tables, and
+the output exponent is formed with the bias of the format (15 for
+binary16). A vfrec7 result with an exponent of 0 or -1 is returned as a
+subnormal. An input so small that its reciprocal overflows gives infinity
+or the largest finite value by frm, with OF and NX.
+
+The tables are generated by ``scripts/gen_fpu_tables.py`` into
+``kdy_fpu_est_table.v``. If you change the script, run it from the
+repository root and commit both files.
 
 Two converters per lane (``kdy_fpu_cvt``) run every vfcvt, vfwcvt and
-vfncvt form, the second one only for 16- and 32-bit elements. A conversion
+vfncvt form and the two bfloat16 conversions, the second one only when
+neither format is binary64. A conversion
 passes five stages: unpack, normalize, align (denormalizing a tiny float
 result), round and pack. Tininess is detected after rounding. The rtz forms
-round toward zero whatever frm holds, and vfncvt.rod.f.f.w rounds to odd.
-Integer results that do not fit saturate with NV and without NX.
+round toward zero whatever frm holds, and vfncvt.rod.f.f.w rounds to odd
+from binary64 and from binary32. Integer results that do not fit saturate
+with NV and without NX.
 
 .. list-table::
    :header-rows: 1
@@ -617,11 +728,26 @@ Integer results that do not fit saturate with NV and without NX.
      - most negative
      - 0
 
+The source and destination formats are 8-, 16-, 32- and 64-bit integers,
+binary16, bfloat16, binary32 and binary64, named by the format codes of
+``kdy_fpu.vh``. The source element sits in the low bits of
+``cvt_src_i``, and the bits above it are ignored. The result sits in the
+low bits of ``cvt_res_o`` with zeros above it. bfloat16 is unpacked and
+rounded as a binary32 with a shorter fraction, so bfloat16 to binary32 is
+exact and binary32 to bfloat16 rounds by frm. A NaN result is the
+canonical NaN of its format (0x7e00 for binary16, 0x7fc0 for bfloat16),
+and a signaling NaN source raises NV.
+
+A converter built with ``WIDE`` set to 0 never takes a 64-bit element. It
+reads the 64-bit format code as the 32-bit one and keeps a 32-bit
+significand, which takes about half the cell area of a full one.
+
 Divide and square root
 ~~~~~~~~~~~~~~~~~~~~~~
 
 vfdiv, vfrdiv and vfsqrt use the shared divider (``kdy_fpu_div``) through
-``kdy_fpu_dseq``. A divide micro-op enters the operand stage only when the
+``kdy_fpu_dseq``, which passes binary16 elements with the divider's
+binary16 select. A divide micro-op enters the operand stage only when the
 lanes are empty. The sequencer then sends its active elements to the
 divider one at a time, skipping inactive ones, and hands the EG to the
 write stage. No other micro-op and no reduction step enters until it has.
@@ -638,20 +764,27 @@ Reduction port
 
 The permute pipe borrows the FP lanes for FP reductions. A request takes
 the operand stage in a cycle without a micro-op and is answered six cycles
-later, in request order, with lane 0's result. Binary32 operands and
-results use bits 31 to 0, and the upper half of a binary32 result is zero.
+later, in request order, with lane 0's result. ``prm_fpu_req_dbl`` selects
+binary64 and ``prm_fpu_req_half`` binary16, and binary32 is used when both
+are low. Narrower operands and results use the low bits, and the result
+bits above its width are zero.
 
 .. list-table::
    :header-rows: 1
 
    * - ``prm_fpu_req_op``
      - Operation
+     - Result with ``prm_fpu_req_half`` high
    * - 0
      - a + b on the FMA
+     - binary16 in bits 15 to 0
    * - 1, 2
      - minimum or maximum of a and b, as vfmin and vfmax
+     - binary16 in bits 15 to 0
    * - 3
-     - a widened from binary32 to binary64, as vfwcvt.f.f.v
+     - a widened by one format (binary32 to binary64, or binary16 to
+       binary32 with ``prm_fpu_req_half`` high), as vfwcvt.f.f.v
+     - binary32 in bits 31 to 0
 
 ``fpu_prm_req_ready`` is low while the pipe holds or a divide is in flight.
 ``fpu_age_id`` is the instruction in the execute slot, and its micro-ops
@@ -663,24 +796,27 @@ Measured figures
 
 ``make synth-unit UNIT=kdy_fpu UNIT_FILES=rtl/fpu/fpu_unit.f
 UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=12000`` synthesizes the pipe alone at
-the slow corner. It reports a cell area of about 10,070 um2 against the
-architecture's FP budget of 12,000 um2. In ``make synth`` every path of the
-pipe meets 400 MHz on the netlist as written. The FMA lanes keep at least
-212 ps (the add stage, ``ml_sum_q`` to ``ad_mag_q``), and the normalize
-stage 245 ps.
+the slow corner. With binary16 and bfloat16 it reports a cell area of
+about 10,790 um2 against the architecture's FP budget of 12,000 um2, up from
+about 10,070 um2 in release 1.0. Every path meets 400 MHz on the netlist,
+with a worst slack of 97 ps in the FMA round stage (``nm_half_q`` to
+``rd_res_q``). In release 1.0, ``make synth`` also met 400 MHz on every
+path of the pipe, with at least 212 ps in the FMA add stage and 245 ps in
+its normalize stage.
 
 FP fused multiply-add
 ---------------------
 
 ``kdy_fpu_fma`` is the fused multiply-add of one FP lane, and the FP pipe has
-one per 64-bit lane. Each cycle it takes either one binary64 operation or two
-binary32 operations, one in bits 31:0 and one in bits 63:32 of every operand,
-and it returns the results exactly five cycles later. It is fully pipelined,
-so the two instances sustain one EG per cycle.
+one per 64-bit lane. Each cycle it takes one binary64 operation, two
+binary32 operations or two binary16 operations, one in each 32-bit half of
+every operand, and it returns the results exactly five cycles later. It is
+fully pipelined, so the two instances sustain one EG per cycle, or half an
+EG at SEW 16.
 
 Inside, a low lane (``u_low``, 53-bit significands) runs the binary64
-operation or the low binary32 one, and a high lane (``u_high``, 24-bit
-significands) runs the high binary32 one. The lanes share one 53x53
+operation or the low binary32 or binary16 one, and a high lane (``u_high``,
+24-bit significands) runs the high one. The lanes share one 53x53
 multiplier array (``u_mul``). Only the multiplier is shared. Alignment,
 addition, normalization and rounding are built once per lane.
 
@@ -704,7 +840,12 @@ Ports
      - freezes every stage, including the outputs
    * - ``fma_dbl_i``
      - in
-     - 1 for one binary64 operation, 0 for two binary32 operations
+     - 1 for one binary64 operation, 0 for two binary32 or binary16
+       operations
+   * - ``fma_half_i``
+     - in
+     - 1 for two binary16 operations, each in bits 15:0 of its 32-bit half
+       (bits 31:16 ignored), when ``fma_dbl_i`` is 0
    * - ``fma_rm_i`` (3)
      - in
      - rounding mode: 0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM
@@ -719,11 +860,12 @@ Ports
      - a result is presented
    * - ``fma_res_o`` (64)
      - out
-     - the binary64 result, or the two binary32 results in place
+     - the binary64 result, the two binary32 results in place, or the two
+       binary16 results in bits 15:0 of each half with bits 31:16 zero
    * - ``fma_flags_o`` (10)
      - out
-     - exception flags {NV, DZ, OF, UF, NX} of the binary64 or low binary32
-       result in bits 4:0, and of the high binary32 result in bits 9:5
+     - exception flags {NV, DZ, OF, UF, NX} of the binary64 or low result
+       in bits 4:0, and of the high result in bits 9:5
 
 .. list-table:: Operation modes (``KDY_FMA_*`` in ``kdy_uop.vh``)
    :header-rows: 1
@@ -773,15 +915,16 @@ Stages
      - Work
    * - 1, unpack
      - ``up_*``
-     - Both formats are unpacked in parallel and the format selects the
-       result. Subnormal significands of a and b are normalized with a
-       leading-zero count, so every nonzero product has its top or next bit
-       set. The addend is left as it is. The alignment shift of the addend
-       is formed from the exponents and the counts and clamped at the top of
-       the accumulator and below its bottom. Because the counts settle after
-       the exponent sums, each clamp compares only seven bits of the
-       exponent gap with their sum, and the biased exponent of the
-       accumulator top takes the counts off in the next stage. Special
+     - Binary64 and the binary32 fields are unpacked in parallel and the
+       format selects the result. Subnormal significands of a and b are
+       normalized with a leading-zero count, so every nonzero product has
+       its top or next bit set. The addend is left as it is. The alignment
+       shift of the addend is formed from the exponents and the counts, and
+       the stage decides whether it is clamped at the top of the accumulator
+       or below its bottom. Because the counts settle after the exponent
+       sums, each clamp compares only seven bits of the exponent gap with
+       their sum. The clamps are registered as two bits and applied in the
+       next stage, so no select waits for them here. Special
        operands (zero, infinity, quiet and signaling NaN) are classified,
        and the NaN, invalid and infinite outcomes are decided here. The
        substitute operand of modes 1 and 2 is applied after the unpack.
@@ -789,11 +932,12 @@ Stages
      - ``ml_*``
      - The multiplier forms 53 partial-product rows and reduces them with
        3:2 compressors to a sum row and a carry row. In parallel the addend
-       is shifted right into the accumulator by the registered shift and
+       is shifted right into the accumulator by the clamped shift and
        complemented for an effective subtraction, and the bits shifted out
        below it are collected as sticky. One more 3:2 level merges the
-       addend with the product rows. The exponent of the accumulator top
-       takes off the leading-zero counts.
+       addend with the product rows. The biased exponent of the accumulator
+       top is taken from the addend, or from the product less the
+       leading-zero counts, with the bias of the format.
    * - 3, add
      - ``ad_*``
      - Two prefix trees over the whole accumulator give, for every bit, the
@@ -816,8 +960,9 @@ Stages
      - The packed result is incremented beside the rounding decision, which
        then only selects, with the carry into the exponent. Overflow goes to
        infinity or the largest finite number, underflow is flagged, and the
-       special, zero or rounded result is chosen. The result and flags leave
-       from these registers.
+       special, zero or rounded result is chosen. A binary16 result takes its
+       guard and round bits from inside the binary32 field. The result and
+       flags leave from these registers.
 
 The accumulator of a lane is 3p+2 bits wide (161 bits in the low lane, 74 in
 the high lane, for p the significand width). The product sits in the low 2p
@@ -849,6 +994,26 @@ up from bit 0 and one down from the top bit. The incrementer of the round
 stage (``kdy_fpu_fma_add``) and the sticky scan of the normalize stage use
 the same module.
 
+Binary16
+~~~~~~~~
+
+A binary16 operation runs in the binary32 datapath of its lane. The unpack
+moves the operand into the binary32 fields. Its exponent gains 112 without
+an adder, because for exponents 1 to 30 the top exponent bit is copied
+down through three inverted bits, and a subnormal significand is
+normalized by the binary32 leading-zero count. The product of two 11-bit
+significands and the sum with the addend are then exact, and the lane
+rounds once. The bias of 15 is applied to the exponent of the accumulator
+top, so the normalize stage stops at the binary16 subnormal boundary
+(exponent -14) and the round stage sees overflow above exponent 15. The
+round stage takes the 11-bit significand from the top of the binary32
+field and the guard and round bits from the two bits below it, and ORs the
+rest of the field into sticky. No binary32 result is formed and rounded
+again, so double rounding cannot occur.
+
+``fma_dbl_i`` takes priority over ``fma_half_i``. The upper 16 bits of each
+operand half are ignored, and each result half carries zeros there.
+
 Numerics
 ~~~~~~~~
 
@@ -857,8 +1022,9 @@ rounding mode of ``fma_rm_i``. Codes 5 to 7 round as RNE. Subnormal inputs
 and outputs are handled in hardware, without flushing to zero. The rules
 that go beyond the standard's defaults are these:
 
-* Every NaN result is the canonical NaN (binary32 ``0x7fc00000``, binary64
-  ``0x7ff8000000000000``). Payloads are not propagated.
+* Every NaN result is the canonical NaN (binary16 ``0x7e00``, binary32
+  ``0x7fc00000``, binary64 ``0x7ff8000000000000``). Payloads are not
+  propagated.
 * NV is raised for a signaling NaN in any operand that is used, for
   infinity times zero (even when c is a quiet NaN), and for the sum of
   infinities of opposite sign when a and b are not NaN.
@@ -884,20 +1050,22 @@ gives the inputs 30% and the outputs 40% of the 2500 ps period.
      - Measured
    * - cell area of one FMA
      - the whole FP pipe, with two FMAs, under 12,000 µm²
-     - 2,373.7 µm² (19,225 cells), so 4,747.4 µm² for the two
+     - 2,423.7 µm² (19,682 cells), so 4,847.4 µm² for the two
    * - worst setup slack at 400 MHz, layout estimate
      - 0 ps or more
-     - +0.8 ps
+     - +15.9 ps, from ``fma_dbl_i`` to ``up_gone_q``
    * - worst setup slack at 400 MHz, netlist as written
      - 0 ps or more
-     - -11.5 ps (missed), from ``fma_a_i`` to ``up_exp_q``
+     - +156.0 ps, from ``fma_half_i`` to ``up_at_top_q``
    * - worst setup slack of the add stage, netlist as written
      - 0 ps or more
-     - +61.8 ps, ``ml_sum_q`` to ``ad_mag_q``
+     - +177.3 ps, ``ml_carry_q`` to ``ad_mag_q``
 
-The unpack stage misses only against the 30% input budget of this
-constraint file. In the FP pipe and in ``make synth`` the operands arrive
-earlier, and that stage meets 400 MHz with more than 70 ps to spare.
+The binary16 path costs 50.0 µm² in each FMA, or 100.0 µm² for the two,
+over the 2,373.7 µm² of release 1.0. The unpack stage only registers its
+clamp decisions, and the multiply stage applies them with the exponent
+select, so the unpack stage meets the 30% input budget of this constraint
+file.
 
 Every register-to-register path of the FMA meets on the netlist as written.
 Synthesis aims at 92% of the period (``syn/README.rst``) and trades area for
@@ -1069,15 +1237,19 @@ return zero bytes.
 FP divide and square root
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``kdy_fpu_div`` computes one binary32 or binary64 quotient or square root
-at a time with a radix-2 restoring recurrence. Division and square root
-share one 58-bit subtractor, and each cycle gives one result bit. Operands
-are unpacked and subnormals normalized in the first cycle. The second
-cycle scales the first remainder so that the quotient starts with a one, or
-makes the radicand exponent even. After the steps, a tiny result is shifted
-to the subnormal range, the rounding increment is decided, and the result
-is packed. The unit holds a binary32 operand in the binary64 field
-positions, so both formats use the same datapath.
+``kdy_fpu_div`` computes one binary16, binary32 or binary64 quotient or
+square root at a time with a radix-2 restoring recurrence. Division and
+square root share one 58-bit subtractor, and each cycle gives one result
+bit. Operands are unpacked and subnormals normalized in the first cycle. The
+second cycle scales the first remainder so that the quotient starts with a
+one, or makes the radicand exponent even. After the steps, a tiny result is
+shifted to the subnormal range, the rounding increment is decided, and the
+result is packed. The unit holds a binary16 or binary32 operand in the
+binary64 field positions, so every format uses the same datapath.
+``fdiv_half_i`` selects binary16 when ``fdiv_dbl_i`` is low, and the
+operands are then read from bits 15 to 0. The recurrence stops after the
+significand and one round bit of the format, and the result is rounded once
+at the precision and exponent range of the format.
 
 .. list-table::
    :header-rows: 1
@@ -1085,6 +1257,9 @@ positions, so both formats use the same datapath.
    * - Format
      - Result bits
      - Accept to ``fdiv_valid_o``
+   * - binary16
+     - 12
+     - 18 cycles
    * - binary32
      - 25
      - 31 cycles
@@ -1095,14 +1270,14 @@ positions, so both formats use the same datapath.
      - none
      - 2 cycles
 
-Every RISC-V rounding mode (``fdiv_rm_i`` 0 to 4) is handled, and
-subnormal inputs and outputs are handled in hardware. A NaN result is the
-canonical NaN (``0x7fc00000``, ``0x7ff8000000000000``), and a binary32
-result has bits 63 to 32 zero. ``fdiv_flags_o`` is ``{NV, DZ, OF, UF,
-NX}``. UF follows tininess after rounding. For division and square root
-this equals tininess before rounding, because a quotient of two p-bit
-significands is never less than one ulp below a power of two unless it is
-exact, and a square root is never tiny.
+Every RISC-V rounding mode (``fdiv_rm_i`` 0 to 4) is handled, and subnormal
+inputs and outputs are handled in hardware. A NaN result is the canonical
+NaN (``0x7e00``, ``0x7fc00000``, ``0x7ff8000000000000``), and a binary16 or
+binary32 result has the bits above its width zero. ``fdiv_flags_o`` is
+``{NV, DZ, OF, UF, NX}``. UF follows tininess after rounding. For division
+and square root this equals tininess before rounding, because a quotient of
+two p-bit significands is never less than one ulp below a power of two
+unless it is exact, and a square root is never tiny.
 
 .. list-table::
    :header-rows: 1
@@ -1249,8 +1424,10 @@ previous source EG in a window register and funnels the pair, so each
 source EG is read once. vslidedown writes zero where the source index
 reaches VLMAX, vslideup leaves the elements below the amount with their
 byte enables low, and the slide1 forms insert the scalar at element 0 or
-``vl-1``. A binary32 scalar of vfslide1up, vfslide1down or vfmv.s.f that is
-not NaN-boxed is replaced by the canonical NaN at issue.
+``vl-1``. The scalar of vfslide1up, vfslide1down or vfmv.s.f is checked
+at issue. At SEW 16 it is used only when bits 63 to 16 are all ones, and at
+SEW 32 only when bits 63 to 32 are, otherwise the canonical NaN of the
+format (0x7e00 or 0x7fc00000) takes its place.
 
 Gathers. A gather runs in three stages, one element per cycle. The index
 stage takes one index from the B fetch path (or the scalar for .vx and .vi)
@@ -1291,9 +1468,11 @@ carry ripples across more than one byte. No stage holds more than one
 64-bit add or compare. FP reductions walk the active
 elements in element order and send one request per element to the FP
 lanes (``prm_fpu_req_*``), starting from vs1[0], so the unordered sums use
-exactly the order of the ordered ones. The flags of every response are
-ORed into ``prm_done_fflags``. An FP reduction waits for ``prm_age_ok``
-before its first request.
+exactly the order of the ordered ones. At SEW 16 the requests raise
+``prm_fpu_req_half``, and vfwredusum and vfwredosum first widen each
+element to binary32 (operation 3) and then add at binary32 with both format
+bits low. The flags of every response are ORed into ``prm_done_fflags``. An
+FP reduction waits for ``prm_age_ok`` before its first request.
 
 Mask results. Mask logic and vmsbf/vmsif/vmsof read the old destination EG
 once, merge the body bits (for vmsbf/vmsif/vmsof the active bits) and write
@@ -1303,7 +1482,9 @@ two EGs of an e8, LMUL 8 mask.
 Scalar results. vcpop.m, vfirst.m, vmv.x.s and vfmv.f.s write no register.
 They end with a write-register entry that carries no write and puts the
 64-bit result on ``prm_done_scalar``. They read their source even when vl
-is 0, so dispatch sends them to the pipe whatever the body.
+is 0, so dispatch sends them to the pipe whatever the body. vfmv.f.s sets
+every bit above a binary16 or binary32 element (NaN-boxing), and vmv.x.s
+sign-extends its element.
 
 Scoreboard. The pipe reports destination progress at every write but never
 reports source progress, so every source stays unread until the
