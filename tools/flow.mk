@@ -1,4 +1,4 @@
-# Tool commands for synthesis, simulation and equivalence
+# Tool commands for synthesis, simulation, layout and equivalence
 # The Makefile includes this file; it is the only place that names these tools.
 
 GATESYN ?= gatesyn
@@ -21,7 +21,8 @@ SIM_UNIT_TEST = $(POPPY) sim -f dv/unit/$(1)/tb.f --top tb_$(1) --seed $(2)
 # Mutant runs on the simulator; {name} is the unit testbench
 MUTANT_UNIT_BUILD = $(POPPY) elab -f dv/unit/{name}/tb.f --top tb_{name}
 MUTANT_UNIT_TEST = $(POPPY) sim -f dv/unit/{name}/tb.f --top tb_{name} --seed 1
-MUTANT_TOP_TEST  = VERILATOR="$(POPPY) verilate" JOBS=1 STOP_ON_FAIL=1 dv/tb/run_tests.sh build/tb
+MUTANT_TOP_TEST  = VERILATOR="$(POPPY) verilate" JOBS=$(MUTANT_TEST_JOBS) STOP_ON_FAIL=1 \
+  dv/tb/run_tests.sh build/tb
 
 # Whole-design synthesis at the slow corner; fails on a missing summary section
 SYNTH_DIR = $(BUILD)/synth
@@ -99,13 +100,13 @@ PNR_FLOW_CMD = set -o pipefail; \
   echo "seconds $$(( $$(date +%s) - start ))" > $$work/runtime.txt
 
 # Equivalence of one unit netlist with its RTL, macros and laid-out
-# sub-blocks at their pins:
-# $(call EQCHECK_UNIT_CMD,unit,netlist,stage folder,work folder,sub-blocks)
-EQCHECK         ?= eqcheck
-EQCHECK_BUDGET  ?= 1800
-EQCHECK_THREADS ?= 2
-EQCHECK_UNIT_CMD = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) \
-  EQCHECK_BUDGET=$(EQCHECK_BUDGET) EQCHECK_THREADS=$(EQCHECK_THREADS) \
+# sub-blocks at their pins, run by eqcheck:
+# $(call EQUIV_UNIT_CMD,unit,netlist,stage folder,work folder,sub-blocks)
+EQCHECK       ?= eqcheck
+EQUIV_BUDGET  ?= 1800
+EQUIV_THREADS ?= 2
+EQUIV_UNIT_CMD = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) \
+  EQCHECK_BUDGET=$(EQUIV_BUDGET) EQCHECK_THREADS=$(EQUIV_THREADS) \
   EQCHECK_BLACKBOX="$(5)" \
   tools/eqcheck_unit.sh $(1) $(2) $(3) $(FILELIST) $(4)
 
