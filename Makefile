@@ -25,7 +25,9 @@ UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 all: lint test elab
 
 # Everything CI runs
-ci: tools-check lint test elab mutants formal coverage
+# The coverage figures come from the Verilator builds of make test, so CI
+# only merges and reports them.
+ci: tools-check lint test elab mutants formal coverage-report
 
 # Fail early when a tool of the flow is missing
 tools-check:
@@ -63,6 +65,7 @@ elab: $(BUILD)/$(TOP).flat.f
 # the simulator named in tools/
 test:
 	@mkdir -p $(BUILD)
+	@rm -rf $(COVERAGE_DATA)
 	@$(MAKE) --no-print-directory -j5 unit-tests model-test top-tests unit-tests-sim top-tests-sim
 	@$(MAKE) --no-print-directory golden
 	@echo "test: PASS"
@@ -78,17 +81,21 @@ unit-tests: $(call UNIT_VECTORS,fma)
 # A second run of a unit testbench with the options given here
 UNIT_SECOND_RUN_adr := +index_vstart
 
+# The second run's counters stay out of the coverage figures
 unit-test-%:
 	@echo "unit test: $*"
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@mkdir -p $(COVERAGE_DATA)
+	@$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* >$(BUILD)/unit_$*.build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*.build.log; exit 1; }
-	@$(BUILD)/unit/$*/Vtb_$* +vectors=$(call UNIT_VECTORS,$*) > $(BUILD)/unit_$*.log 2>&1 \
+	@$(BUILD)/unit/$*/Vtb_$* +vectors=$(call UNIT_VECTORS,$*) \
+	  +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.dat > $(BUILD)/unit_$*.log 2>&1 \
 	  || { tail -20 $(BUILD)/unit_$*.log; exit 1; }
 	@grep PASS $(BUILD)/unit_$*.log | tail -1
 	@if [ -n "$(UNIT_SECOND_RUN_$*)" ]; then \
 	  echo "unit test: $* $(UNIT_SECOND_RUN_$*)"; \
-	  $(BUILD)/unit/$*/Vtb_$* +seed=2 $(UNIT_SECOND_RUN_$*) > $(BUILD)/unit_$*_second.log 2>&1 \
+	  $(BUILD)/unit/$*/Vtb_$* +seed=2 $(UNIT_SECOND_RUN_$*) \
+	    +verilator+coverage+file+$(abspath $(COVERAGE))/unit_$*_second.dat > $(BUILD)/unit_$*_second.log 2>&1 \
 	    || { tail -20 $(BUILD)/unit_$*_second.log; exit 1; }; \
 	  grep PASS $(BUILD)/unit_$*_second.log || exit 1; \
 	fi
@@ -123,7 +130,8 @@ model-test: $(PYTHON_VENV)/.installed
 	$(PYTHON) dv/model/fpcheck/check_fp.py $(BUILD)/model/fp_driver
 
 top-tests:
-	JOBS=$(JOBS) dv/tb/run_tests.sh $(BUILD)/tb
+	COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR="$(TEST_VERILATOR)" JOBS=$(JOBS) \
+	  dv/tb/run_tests.sh $(BUILD)/tb
 
 unit-tests-sim: $(call UNIT_VECTORS,fma)
 	@set -e; for t in $(UNIT_TESTS); do \
@@ -137,53 +145,51 @@ top-tests-sim:
 	$(SIM_TOP_TESTS)
 
 # Line and branch coverage of the top-level list and the unit testbenches,
-# with the test plan's cover points; dv/tb/README.rst says how they are counted
+# with the test plan's cover points; dv/tb/README.rst says how they are
+# counted. Every Verilator build of the tests counts coverage, so that one
+# build serves both the test run and these figures.
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE       := $(BUILD)/coverage
 COVERAGE_DATA   = $(abspath $(COVERAGE))/data
 COVERAGE_FLAGS := --coverage-line --coverage-user
+TEST_VERILATOR  = $(VERILATOR) $(COVERAGE_FLAGS)
 COVERAGE_RUNS   = $(shell sed -e 's/[[:space:]].*//' -e '/^\#/d' -e '/^$$/d' dv/tb/tests.txt) \
                   $(addprefix unit_,$(UNIT_TESTS))
 
+# Run the Verilator tests alone, then report
 coverage: $(BUILD)/$(TOP).flat.f $(call UNIT_VECTORS,fma)
-	@rm -rf $(COVERAGE)/data && mkdir -p $(COVERAGE)/data
-	COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR="$(VERILATOR) $(COVERAGE_FLAGS)" JOBS=$(JOBS) \
-	  dv/tb/run_tests.sh $(COVERAGE)/tb
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix coverage-unit-,$(UNIT_TESTS))
+	@rm -rf $(COVERAGE_DATA)
+	@$(MAKE) --no-print-directory -j2 unit-tests top-tests
 	@$(MAKE) --no-print-directory coverage-report
 
 # Merge the data of the last coverage run and report it
 coverage-report: $(BUILD)/$(TOP).flat.f
+	@for run in $(COVERAGE_RUNS); do \
+	  test -f $(COVERAGE_DATA)/$$run.dat \
+	    || { echo "coverage: FAIL no data of $$run (run make test or make coverage first)"; exit 1; }; \
+	done
 	@cat $(BUILD)/$(TOP).flat.f $(foreach unit,$(UNIT_TESTS),dv/unit/$(unit)/tb.f) \
 	  | grep '^rtl/' | sort -u > $(COVERAGE)/sources.f
-	@echo "coverage: merging $(words $(wildcard $(COVERAGE)/data/*.dat)) data files"
-	@$(VERILATOR_COVERAGE) --write $(COVERAGE)/merged.dat $(COVERAGE)/data/*.dat
+	@echo "coverage: merging $(words $(COVERAGE_RUNS)) data files"
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE)/merged.dat $(patsubst %,$(COVERAGE_DATA)/%.dat,$(COVERAGE_RUNS))
 	@rm -rf $(COVERAGE)/annotated
 	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE)/annotated --annotate-min 1 $(COVERAGE)/merged.dat >/dev/null
 	@set -o pipefail; scripts/coverage_report.py $(COVERAGE)/merged.dat --sources $(COVERAGE)/sources.f \
 	  --exclusions dv/tb/coverage_exclusions.txt --runs $(patsubst %,$(COVERAGE_DATA)/%.dat,$(COVERAGE_RUNS)) \
 	  | tee $(COVERAGE)/report.txt
 
-coverage-unit-%: $(call UNIT_VECTORS,fma)
-	@echo "coverage unit test: $*"
-	@mkdir -p $(COVERAGE)/unit
-	@$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
-	  -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(COVERAGE)/unit/$* >$(COVERAGE)/unit_$*.build.log 2>&1 \
-	  || { tail -40 $(COVERAGE)/unit_$*.build.log; exit 1; }
-	@$(COVERAGE)/unit/$*/Vtb_$* +vectors=$(call UNIT_VECTORS,$*) \
-	  +verilator+coverage+file+$(COVERAGE_DATA)/unit_$*.dat > $(COVERAGE)/unit_$*.log 2>&1 \
-	  || { tail -20 $(COVERAGE)/unit_$*.log; exit 1; }
-	@grep PASS $(COVERAGE)/unit_$*.log | tail -1
-
 # Generated programs on the ISA simulator and the design; the CI set reuses
-# the harness that top-tests built
+# the harness that top-tests built, and its counters stay out of the
+# coverage figures
 .PHONY: golden golden-full
 
 golden:
-	dv/golden/run.py $(BUILD)/golden --harness $(BUILD)/tb --set ci
+	VERILATOR="$(TEST_VERILATOR)" COVERAGE_DIR=$(abspath $(BUILD))/golden/coverage \
+	  dv/golden/run.py $(BUILD)/golden --harness $(BUILD)/tb --set ci
 
 golden-full:
-	dv/golden/run.py $(BUILD)/golden-full --harness $(BUILD)/tb --set full
+	VERILATOR="$(TEST_VERILATOR)" COVERAGE_DIR=$(abspath $(BUILD))/golden-full/coverage \
+	  dv/golden/run.py $(BUILD)/golden-full --harness $(BUILD)/tb --set full
 
 # Whole-design synthesis and timing at the slow corner (outside CI)
 synth:
@@ -271,12 +277,17 @@ pnr-unit-%:
 	@echo "pnr: $* done in $$(cut -d' ' -f2 $(PNR_DIR)/$*/runtime.txt) s"
 
 # Deliberate one-line faults, each on a copy of the tree
-MUTANT_UNITS ?= adr,alu,axi,div,dsp,fpu,ldu,mul,prm,ram,seq,stu,vrf
+# MUTANT_JOBS copies run at once, and each copy builds the top-level harness
+# and runs its tests MUTANT_TEST_JOBS at a time.
+MUTANT_UNITS     ?= adr,alu,axi,div,dsp,fpu,ldu,mul,prm,ram,seq,stu,vrf
+MUTANT_JOBS      ?= $(JOBS)
+MUTANT_TEST_JOBS ?= 2
 
 mutants:
 	MUTANT_UNIT_BUILD='$(MUTANT_UNIT_BUILD)' MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' \
 	  MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
-	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants
+	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS)
 
 # Formal checks of the scoreboard and the reorder buffer; an undecided or
 # timed-out proof fails the target
@@ -291,27 +302,27 @@ formal:
 model:
 	model/run.sh $(BUILD)/model-check
 
-.PHONY: eqcheck gate-test gate-reset
+.PHONY: equiv gate-test gate-reset
 
 # Equivalence of every unit netlist that the layout run leaves with its RTL
-# (outside CI); EQCHECK_NETLIST=synth takes the synthesized netlists instead.
+# (outside CI); EQUIV_NETLIST=synth takes the synthesized netlists instead.
 # The two pipes keep their laid-out sub-blocks as boxes, which the sub-blocks'
 # own proofs cover.
-EQCHECK_UNITS   ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
-                   kdy_mul kdy_div kdy_alu kdy_fpu_fma kdy_fpu_div kdy_fpu
-EQCHECK_NETLIST ?= routed
-PNR_DIR         ?= $(BUILD)/pnr
-EQCHECK_ROUTED   = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
-EQCHECK_SYNTH    = $(PNR_DIR)/$(1)/synth/$(1).v
-EQCHECK_STAGES   = $(PNR_DIR)/$(1)/synth/stages
-EQCHECK_FILE     = $(if $(filter synth,$(EQCHECK_NETLIST)),$(EQCHECK_SYNTH),$(EQCHECK_ROUTED))
+EQUIV_UNITS   ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
+                 kdy_mul kdy_div kdy_alu kdy_fpu_fma kdy_fpu_div kdy_fpu
+EQUIV_NETLIST ?= routed
+PNR_DIR       ?= $(BUILD)/pnr
+EQUIV_ROUTED   = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+EQUIV_SYNTH    = $(PNR_DIR)/$(1)/synth/$(1).v
+EQUIV_STAGES   = $(PNR_DIR)/$(1)/synth/stages
+EQUIV_FILE     = $(if $(filter synth,$(EQUIV_NETLIST)),$(EQUIV_SYNTH),$(EQUIV_ROUTED))
 
-eqcheck:
+equiv:
 	@failed=""; \
-	$(foreach unit,$(EQCHECK_UNITS),$(call EQCHECK_UNIT_CMD,$(unit),$(call EQCHECK_FILE,$(unit)),$(call EQCHECK_STAGES,$(unit)),$(BUILD)/eqcheck/$(unit),$(PNR_BLOCKS_$(unit))) \
+	$(foreach unit,$(EQUIV_UNITS),$(call EQUIV_UNIT_CMD,$(unit),$(call EQUIV_FILE,$(unit)),$(call EQUIV_STAGES,$(unit)),$(BUILD)/equiv/$(unit),$(PNR_BLOCKS_$(unit))) \
 	  || failed="$$failed $(unit)"; ) \
-	if [ -n "$$failed" ]; then echo "eqcheck: FAIL$$failed"; exit 1; fi
-	@echo "eqcheck: PASS $(words $(EQCHECK_UNITS)) units ($(EQCHECK_NETLIST) netlists)"
+	if [ -n "$$failed" ]; then echo "equiv: FAIL$$failed"; exit 1; fi
+	@echo "equiv: PASS $(words $(EQUIV_UNITS)) units ($(EQUIV_NETLIST) netlists)"
 
 # Chosen top-level tests and the reset from X on the synthesized netlist of
 # make synth (outside CI)

@@ -100,12 +100,30 @@ judge() {
   fi
 }
 
-# A mutant run stops at its first failure, so it runs the tests one by one
+# A mutant run stops at its first failure
+# It starts no test after a failure and reports each test as it ends, but
+# lets the tests that are still running finish, because each ends by its own
+# cycle watchdog.
 if [[ "${STOP_ON_FAIL:-0}" == 1 ]]; then
-  for name in "${names[@]}"; do
-    run_one "$name"
+  declare -A running=()
+  next=0
+  while true; do
+    # Start tests up to the job count
+    while [[ $failed -eq 0 && $next -lt ${#names[@]} && ${#running[@]} -lt $jobs ]]; do
+      name=${names[$next]}
+      rm -f "$build/logs/$name.status"
+      run_one "$name" &
+      running[$!]=$name
+      next=$((next + 1))
+    done
+    [[ ${#running[@]} -eq 0 ]] && break
+
+    # Judge the next test that ends
+    finished=""
+    wait -n -p finished "${!running[@]}"
+    name=${running[$finished]}
+    unset "running[$finished]"
     judge "$name"
-    [[ $failed -eq 0 ]] || break
   done
 else
   # Run up to the job count at once, then report in list order
@@ -123,4 +141,10 @@ else
 fi
 
 echo "$passed passed, $failed failed, $expected known failures"
+
+# Check that a run without a failure judged every test
+if [[ $failed -eq 0 && $((passed + expected)) -ne ${#names[@]} ]]; then
+  echo "FAIL runner: $((passed + expected)) of ${#names[@]} tests judged"
+  exit 1
+fi
 [[ $failed -eq 0 ]] || { echo "failed: ${failures[*]}"; exit 1; }

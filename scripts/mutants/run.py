@@ -98,13 +98,19 @@ def main():
     ids = set(args.ids.split(",")) if args.ids else None
     rows = [r for r in read_table(args.table)
             if (units is None or r["unit"] in units) and (ids is None or r["id"] in ids)]
-    print(f"mutants: running {len(rows)} of the table's rows")
+    print(f"mutants: running {len(rows)} of the table's rows, {args.jobs} at a time", flush=True)
     failures = 0
     waived = 0
+
+    # Start the rows of the top-level list first, because they take longest
+    # and the unit rows fill the gaps they leave at the end
+    order = sorted(rows, key=lambda r: not r["test"].startswith("top:"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run(r, args.build), rows):
+        futures = [pool.submit(run, row, args.build) for row in order]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome = future.result()
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"({row['test']}): {outcome}")
+                  f"({row['test']}): {outcome}", flush=True)
             if outcome == "waived":
                 waived += 1
             elif outcome != "killed":

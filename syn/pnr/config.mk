@@ -9,6 +9,9 @@ export DESIGN_NICKNAME     = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_HOME)kdy_unit.sdc
 
+# Rule that picks the register whose clock times the ports
+export PNR_CLOCK_TCL       = $(PNR_HOME)clock_reference.tcl
+
 # Two corners, slow for setup and fast for hold
 export CORNER       = WC
 export CORNERS      = WC BC

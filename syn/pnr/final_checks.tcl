@@ -30,3 +30,19 @@ foreach net [[ord::get_db_block] getNets] {
 puts $check_channel "unrouted $unrouted"
 close $check_channel
 puts "unit checks: written to $check_file"
+
+# Record the port reference and the clock latency of each corner
+source $::env(PNR_CLOCK_TCL)
+set clock_file $::env(REPORTS_DIR)/6_unit_clock.rpt
+set clock_channel [open $clock_file w]
+puts $clock_channel "port reference [get_full_name [clock_reference_pin]]"
+close $clock_channel
+foreach corner $::env(CORNERS) {
+  set clock_channel [open $clock_file a]
+  puts $clock_channel "corner $corner"
+  close $clock_channel
+  if {[catch {report_clock_latency -scenes $corner >> $clock_file} message]} {
+    puts "unit checks: no clock latency at $corner: $message"
+  }
+}
+puts "unit checks: clock latency written to $clock_file"

@@ -427,21 +427,35 @@ set crossing_split {
 }
 # End of split points
 
-# Minimum delays between units
-# Both ends of a crossing sit behind the same balanced clock tree, so the
-# data at the boundary changes no earlier than the sender's insertion delay
-# and clock-to-output. The sender must hold its outputs for 4% of the period
-# (100 ps, about the insertion delay at the fast corner) after the edge, and
-# the receiver may count on that, so the two minimum budgets cancel exactly
-# as the maximum ones add up to the period.
-set crossing_hold_share 0.04
+# Time the ports from one register's clock
+# Every port is timed against the clock at one register of the unit (the
+# first flop in name order), not against clk_i at the port. This models a
+# top-level clock tree that balances the flops of every unit, so the flops
+# on both ends of a crossing see the same edge, and a unit's own insertion
+# delay neither adds to nor takes from a port budget. Before the clock tree
+# exists every register is ideal, so synthesis times the ports from the
+# edge at clk_i, which is the same model.
+if {[info exists ::env(PNR_CLOCK_TCL)]} {
+  source $::env(PNR_CLOCK_TCL)
+  set port_reference [list -reference_pin [clock_reference_pin]]
+} else {
+  set port_reference {}
+}
+
+# Hold every crossing for 30 ps
+# Under that model a crossing changes no earlier than the sender's
+# clock-to-output delay after the common edge. The sender holds its outputs
+# for 30 ps (1.2% of the period, about the 32 ps clock-to-output of a DFFHQNx1
+# at the fast corner) and the receiver counts on exactly that, so both ends
+# state the same figure for the same net.
+set crossing_hold_delay 30
 
 # Ports of the arithmetic sub-blocks
 # kdy_mul, kdy_div and kdy_fpu_div take their requests straight from pipe
 # registers and their results pass a write select, so they keep 10% in
 # front and 20% behind. The FMA lane is driven through the sign and
 # NaN-boxing muxes and feeds the write-back merge, so it keeps 30% and 40%.
-# Their minimum budgets are those of a crossing between units.
+# Their minimum delays are those of a crossing between units.
 set sub_block_shares {
   kdy_mul     {0.10 0.20}
   kdy_div     {0.10 0.20}
@@ -500,47 +514,47 @@ foreach port [all_inputs] {
         set share [expr {[crossing_share $parent $parent_port] + $sub_block_decode_share}]
       }
     }
-    set hold_share $crossing_hold_share
+    set hold_delay $crossing_hold_delay
   } elseif {[is_block_port $name]} {
     set share $block_input_share
-    set hold_share 0
+    set hold_delay 0
   } else {
     set share [crossing_share $unit $name]
-    set hold_share $crossing_hold_share
+    set hold_delay $crossing_hold_delay
   }
-  dict lappend input_groups [list $share $hold_share] $port
+  dict lappend input_groups [list $share $hold_delay] $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
   if {[dict exists $sub_block_shares $unit]} {
     set share [lindex [dict get $sub_block_shares $unit] 1]
-    set hold_share [expr {-$crossing_hold_share}]
+    set hold_delay [expr {-$crossing_hold_delay}]
   } elseif {[is_block_port $name]} {
     set share $block_output_share
-    set hold_share 0
+    set hold_delay 0
   } else {
     set share [expr {1.0 - [crossing_share $unit $name]}]
-    set hold_share [expr {-$crossing_hold_share}]
+    set hold_delay [expr {-$crossing_hold_delay}]
   }
-  dict lappend output_groups [list $share $hold_share] $port
+  dict lappend output_groups [list $share $hold_delay] $port
 }
 
 # Apply maximum and minimum port delays
-dict for {shares ports} $input_groups {
-  lassign $shares share hold_share
-  set_input_delay -max [expr {$share * $clock_period}] -clock clk_i $ports
-  set_input_delay -min [expr {$hold_share * $clock_period}] -clock clk_i $ports
+dict for {delays ports} $input_groups {
+  lassign $delays share hold_delay
+  set_input_delay -max [expr {$share * $clock_period}] -clock clk_i {*}$port_reference $ports
+  set_input_delay -min $hold_delay -clock clk_i {*}$port_reference $ports
 }
-dict for {shares ports} $output_groups {
-  lassign $shares share hold_share
-  set_output_delay -max [expr {$share * $clock_period}] -clock clk_i $ports
-  set_output_delay -min [expr {$hold_share * $clock_period}] -clock clk_i $ports
+dict for {delays ports} $output_groups {
+  lassign $delays share hold_delay
+  set_output_delay -max [expr {$share * $clock_period}] -clock clk_i {*}$port_reference $ports
+  set_output_delay -min $hold_delay -clock clk_i {*}$port_reference $ports
 }
 
 # Leave the reset to layout
 # rst_ni reaches every flop unbuffered until placement builds its tree, so
-# it is not timed before then. The layout flow times its recovery from
-# clock tree synthesis on.
+# it is not timed before then. The layout flow times its recovery and
+# removal from clock tree synthesis on.
 set_false_path -from [get_ports rst_ni]
 
 # Report the budgets
