@@ -98,24 +98,24 @@ set crossing_split {
   kdy_seq  adr_xlt_tval_i           0.584
   kdy_alu  alu_done_id_o            0.420
   kdy_seq  alu_done_id_i            0.420
-  kdy_alu  alu_done_valid_o         0.748
-  kdy_seq  alu_done_valid_i         0.748
+  kdy_alu  alu_done_valid_o         0.754
+  kdy_seq  alu_done_valid_i         0.754
   kdy_alu  alu_done_vxsat_o         0.448
   kdy_seq  alu_done_vxsat_i         0.448
   kdy_alu  alu_dst_upd_id_o         0.378
   kdy_seq  alu_dst_upd_id_i         0.378
   kdy_alu  alu_dst_upd_prog_o       0.414
   kdy_seq  alu_dst_upd_prog_i       0.414
-  kdy_alu  alu_dst_upd_valid_o      0.674
-  kdy_seq  alu_dst_upd_valid_i      0.674
-  kdy_alu  alu_room_o               0.226
-  kdy_dsp  alu_room_i               0.226
+  kdy_alu  alu_dst_upd_valid_o      0.678
+  kdy_seq  alu_dst_upd_valid_i      0.678
+  kdy_alu  alu_room_o               0.224
+  kdy_dsp  alu_room_i               0.224
   kdy_alu  alu_src_upd_id_o         0.488
   kdy_seq  alu_src_upd_id_i         0.488
   kdy_alu  alu_src_upd_prog_o       0.532
   kdy_seq  alu_src_upd_prog_i       0.532
-  kdy_alu  alu_src_upd_valid_o      0.712
-  kdy_seq  alu_src_upd_valid_i      0.712
+  kdy_alu  alu_src_upd_valid_o      0.716
+  kdy_seq  alu_src_upd_valid_i      0.716
   kdy_axi  axi_ar_ready_o           0.298
   kdy_ldu  axi_ar_ready_i           0.298
   kdy_axi  axi_aw_ready_o           0.268
@@ -130,100 +130,100 @@ set crossing_split {
   kdy_ldu  axi_rd_valid_i           0.192
   kdy_axi  axi_w_ready_o            0.270
   kdy_stu  axi_w_ready_i            0.270
-  kdy_adr  adr_chk_eg_o             0.206
-  kdy_adr  adr_idx_chk_eg_o         0.206
-  kdy_alu  alu_chk_eg_o             0.206
-  kdy_fpu  fpu_chk_eg_o             0.206
-  kdy_ldu  ldu_chk_eg_o             0.206
-  kdy_prm  prm_chk_eg_o             0.206
-  kdy_seq  chk_eg_i                 0.206
-  kdy_stu  stu_chk_eg_o             0.206
-  kdy_adr  adr_chk_id_o             0.214
-  kdy_alu  alu_chk_id_o             0.214
-  kdy_fpu  fpu_chk_id_o             0.214
-  kdy_ldu  ldu_chk_id_o             0.214
-  kdy_prm  prm_chk_id_o             0.214
-  kdy_seq  chk_id_i                 0.214
-  kdy_stu  stu_chk_id_o             0.214
-  kdy_adr  adr_chk_ok_i             0.400
-  kdy_adr  adr_idx_chk_ok_i         0.400
-  kdy_alu  alu_chk_ok_i             0.400
-  kdy_fpu  fpu_chk_ok_i             0.400
-  kdy_ldu  ldu_chk_ok_i             0.400
-  kdy_prm  prm_chk_ok_i             0.400
-  kdy_seq  chk_ok_o                 0.400
-  kdy_stu  stu_chk_ok_i             0.400
-  kdy_adr  adr_chk_valid_o          0.262
-  kdy_adr  adr_idx_chk_valid_o      0.262
-  kdy_alu  alu_chk_valid_o          0.262
-  kdy_fpu  fpu_chk_valid_o          0.262
-  kdy_ldu  ldu_chk_valid_o          0.262
-  kdy_prm  prm_chk_valid_o          0.262
-  kdy_seq  chk_valid_i              0.262
-  kdy_stu  stu_chk_valid_o          0.262
-  kdy_adr  adr_chk_write_o          0.142
-  kdy_alu  alu_chk_write_o          0.142
-  kdy_fpu  fpu_chk_write_o          0.142
-  kdy_ldu  ldu_chk_write_o          0.142
-  kdy_prm  prm_chk_write_o          0.142
-  kdy_seq  chk_write_i              0.142
-  kdy_stu  stu_chk_write_o          0.142
-  kdy_adr  dsp_iss_bus_i            0.356
-  kdy_alu  dsp_iss_bus_i            0.356
-  kdy_dsp  dsp_iss_bus_o            0.356
-  kdy_fpu  dsp_iss_bus_i            0.356
-  kdy_ldu  dsp_iss_bus_i            0.356
-  kdy_prm  dsp_iss_bus_i            0.356
-  kdy_seq  dsp_iss_bus_i            0.356
-  kdy_stu  dsp_iss_bus_i            0.356
+  kdy_adr  adr_chk_eg_o             0.214
+  kdy_adr  adr_idx_chk_eg_o         0.214
+  kdy_alu  alu_chk_eg_o             0.214
+  kdy_fpu  fpu_chk_eg_o             0.214
+  kdy_ldu  ldu_chk_eg_o             0.214
+  kdy_prm  prm_chk_eg_o             0.214
+  kdy_seq  chk_eg_i                 0.214
+  kdy_stu  stu_chk_eg_o             0.214
+  kdy_adr  adr_chk_id_o             0.222
+  kdy_alu  alu_chk_id_o             0.222
+  kdy_fpu  fpu_chk_id_o             0.222
+  kdy_ldu  ldu_chk_id_o             0.222
+  kdy_prm  prm_chk_id_o             0.222
+  kdy_seq  chk_id_i                 0.222
+  kdy_stu  stu_chk_id_o             0.222
+  kdy_adr  adr_chk_ok_i             0.408
+  kdy_adr  adr_idx_chk_ok_i         0.408
+  kdy_alu  alu_chk_ok_i             0.408
+  kdy_fpu  fpu_chk_ok_i             0.408
+  kdy_ldu  ldu_chk_ok_i             0.408
+  kdy_prm  prm_chk_ok_i             0.408
+  kdy_seq  chk_ok_o                 0.408
+  kdy_stu  stu_chk_ok_i             0.408
+  kdy_adr  adr_chk_valid_o          0.272
+  kdy_adr  adr_idx_chk_valid_o      0.272
+  kdy_alu  alu_chk_valid_o          0.272
+  kdy_fpu  fpu_chk_valid_o          0.272
+  kdy_ldu  ldu_chk_valid_o          0.272
+  kdy_prm  prm_chk_valid_o          0.272
+  kdy_seq  chk_valid_i              0.272
+  kdy_stu  stu_chk_valid_o          0.272
+  kdy_adr  adr_chk_write_o          0.146
+  kdy_alu  alu_chk_write_o          0.146
+  kdy_fpu  fpu_chk_write_o          0.146
+  kdy_ldu  ldu_chk_write_o          0.146
+  kdy_prm  prm_chk_write_o          0.146
+  kdy_seq  chk_write_i              0.146
+  kdy_stu  stu_chk_write_o          0.146
+  kdy_adr  dsp_iss_bus_i            0.350
+  kdy_alu  dsp_iss_bus_i            0.350
+  kdy_dsp  dsp_iss_bus_o            0.350
+  kdy_fpu  dsp_iss_bus_i            0.350
+  kdy_ldu  dsp_iss_bus_i            0.350
+  kdy_prm  dsp_iss_bus_i            0.350
+  kdy_seq  dsp_iss_bus_i            0.350
+  kdy_stu  dsp_iss_bus_i            0.350
   kdy_dsp  dsp_iss_rsp_cause_o      0.472
   kdy_seq  dsp_iss_rsp_cause_i      0.472
-  kdy_dsp  dsp_iss_rsp_data_o       0.602
-  kdy_seq  dsp_iss_rsp_data_i       0.602
-  kdy_dsp  dsp_iss_rsp_kind_o       0.498
-  kdy_seq  dsp_iss_rsp_kind_i       0.498
+  kdy_dsp  dsp_iss_rsp_data_o       0.596
+  kdy_seq  dsp_iss_rsp_data_i       0.596
+  kdy_dsp  dsp_iss_rsp_kind_o       0.466
+  kdy_seq  dsp_iss_rsp_kind_i       0.466
   kdy_dsp  dsp_iss_rsp_vstart_o     0.522
   kdy_seq  dsp_iss_rsp_vstart_i     0.522
-  kdy_dsp  dsp_iss_valid_o          0.446
-  kdy_seq  dsp_iss_valid_i          0.446
+  kdy_dsp  dsp_iss_valid_o          0.444
+  kdy_seq  dsp_iss_valid_i          0.444
   kdy_dsp  dsp_pend_ld_o            0.644
   kdy_stu  dsp_pend_ld_i            0.644
-  kdy_dsp  dsp_pend_st_o            0.646
-  kdy_stu  dsp_pend_st_i            0.646
+  kdy_dsp  dsp_pend_st_o            0.644
+  kdy_stu  dsp_pend_st_i            0.644
   kdy_adr  dsp_sfence_i             0.652
   kdy_dsp  dsp_sfence_o             0.652
   kdy_fpu  fpu_age_id_o             0.210
   kdy_seq  fpu_age_id_i             0.210
-  kdy_fpu  fpu_age_ok_i             0.470
-  kdy_seq  fpu_age_ok_o             0.470
+  kdy_fpu  fpu_age_ok_i             0.472
+  kdy_seq  fpu_age_ok_o             0.472
   kdy_fpu  fpu_done_fflags_o        0.498
   kdy_seq  fpu_done_fflags_i        0.498
   kdy_fpu  fpu_done_id_o            0.412
   kdy_seq  fpu_done_id_i            0.412
-  kdy_fpu  fpu_done_valid_o         0.746
-  kdy_seq  fpu_done_valid_i         0.746
+  kdy_fpu  fpu_done_valid_o         0.754
+  kdy_seq  fpu_done_valid_i         0.754
   kdy_fpu  fpu_dst_upd_id_o         0.394
   kdy_seq  fpu_dst_upd_id_i         0.394
   kdy_fpu  fpu_dst_upd_prog_o       0.414
   kdy_seq  fpu_dst_upd_prog_i       0.414
-  kdy_fpu  fpu_dst_upd_valid_o      0.690
-  kdy_seq  fpu_dst_upd_valid_i      0.690
-  kdy_fpu  fpu_prm_req_ready_o      0.534
-  kdy_prm  fpu_prm_req_ready_i      0.534
-  kdy_fpu  fpu_prm_rsp_data_o       0.584
-  kdy_prm  fpu_prm_rsp_data_i       0.584
-  kdy_fpu  fpu_prm_rsp_flags_o      0.554
-  kdy_prm  fpu_prm_rsp_flags_i      0.554
-  kdy_fpu  fpu_prm_rsp_valid_o      0.466
-  kdy_prm  fpu_prm_rsp_valid_i      0.466
+  kdy_fpu  fpu_dst_upd_valid_o      0.694
+  kdy_seq  fpu_dst_upd_valid_i      0.694
+  kdy_fpu  fpu_prm_req_ready_o      0.562
+  kdy_prm  fpu_prm_req_ready_i      0.562
+  kdy_fpu  fpu_prm_rsp_data_o       0.602
+  kdy_prm  fpu_prm_rsp_data_i       0.602
+  kdy_fpu  fpu_prm_rsp_flags_o      0.538
+  kdy_prm  fpu_prm_rsp_flags_i      0.538
+  kdy_fpu  fpu_prm_rsp_valid_o      0.506
+  kdy_prm  fpu_prm_rsp_valid_i      0.506
   kdy_dsp  fpu_room_i               0.224
   kdy_fpu  fpu_room_o               0.224
-  kdy_fpu  fpu_src_upd_id_o         0.458
-  kdy_seq  fpu_src_upd_id_i         0.458
-  kdy_fpu  fpu_src_upd_prog_o       0.504
-  kdy_seq  fpu_src_upd_prog_i       0.504
-  kdy_fpu  fpu_src_upd_valid_o      0.716
-  kdy_seq  fpu_src_upd_valid_i      0.716
+  kdy_fpu  fpu_src_upd_id_o         0.472
+  kdy_seq  fpu_src_upd_id_i         0.472
+  kdy_fpu  fpu_src_upd_prog_o       0.518
+  kdy_seq  fpu_src_upd_prog_i       0.518
+  kdy_fpu  fpu_src_upd_valid_o      0.712
+  kdy_seq  fpu_src_upd_valid_i      0.712
   kdy_adr  adr_idle_o               0.392
   kdy_alu  alu_idle_o               0.392
   kdy_axi  axi_idle_o               0.392
@@ -251,8 +251,8 @@ set crossing_split {
   kdy_seq  ldu_dst_upd_id_i         0.448
   kdy_ldu  ldu_dst_upd_prog_o       0.514
   kdy_seq  ldu_dst_upd_prog_i       0.514
-  kdy_ldu  ldu_dst_upd_valid_o      0.740
-  kdy_seq  ldu_dst_upd_valid_i      0.740
+  kdy_ldu  ldu_dst_upd_valid_o      0.744
+  kdy_seq  ldu_dst_upd_valid_i      0.744
   kdy_ldu  ldu_lrq_gen_o            0.270
   kdy_stu  ldu_lrq_gen_i            0.270
   kdy_ldu  ldu_lrq_line_o           0.298
@@ -265,38 +265,40 @@ set crossing_split {
   kdy_ldu  ldu_rd_ready_o           0.392
   kdy_adr  ldu_req_ready_i          0.472
   kdy_ldu  ldu_req_ready_o          0.472
-  kdy_dsp  ldu_room_i               0.238
-  kdy_ldu  ldu_room_o               0.238
-  kdy_prm  prm_age_id_o             0.306
-  kdy_seq  prm_age_id_i             0.306
-  kdy_prm  prm_age_ok_i             0.662
-  kdy_seq  prm_age_ok_o             0.662
+  kdy_dsp  ldu_room_i               0.236
+  kdy_ldu  ldu_room_o               0.236
+  kdy_prm  prm_age_id_o             0.304
+  kdy_seq  prm_age_id_i             0.304
+  kdy_prm  prm_age_ok_i             0.658
+  kdy_seq  prm_age_ok_o             0.658
   kdy_prm  prm_done_fflags_o        0.496
   kdy_seq  prm_done_fflags_i        0.496
   kdy_prm  prm_done_id_o            0.336
   kdy_seq  prm_done_id_i            0.336
   kdy_prm  prm_done_scalar_o        0.504
   kdy_seq  prm_done_scalar_i        0.504
-  kdy_prm  prm_done_valid_o         0.678
-  kdy_seq  prm_done_valid_i         0.678
+  kdy_prm  prm_done_valid_o         0.682
+  kdy_seq  prm_done_valid_i         0.682
   kdy_prm  prm_dst_upd_id_o         0.404
   kdy_seq  prm_dst_upd_id_i         0.404
   kdy_prm  prm_dst_upd_prog_o       0.424
   kdy_seq  prm_dst_upd_prog_i       0.424
-  kdy_prm  prm_dst_upd_valid_o      0.698
-  kdy_seq  prm_dst_upd_valid_i      0.698
-  kdy_fpu  prm_fpu_req_a_i          0.566
-  kdy_prm  prm_fpu_req_a_o          0.566
-  kdy_fpu  prm_fpu_req_b_i          0.484
-  kdy_prm  prm_fpu_req_b_o          0.484
-  kdy_fpu  prm_fpu_req_dbl_i        0.602
-  kdy_prm  prm_fpu_req_dbl_o        0.602
-  kdy_fpu  prm_fpu_req_op_i         0.590
-  kdy_prm  prm_fpu_req_op_o         0.590
+  kdy_prm  prm_dst_upd_valid_o      0.702
+  kdy_seq  prm_dst_upd_valid_i      0.702
+  kdy_fpu  prm_fpu_req_a_i          0.562
+  kdy_prm  prm_fpu_req_a_o          0.562
+  kdy_fpu  prm_fpu_req_b_i          0.480
+  kdy_prm  prm_fpu_req_b_o          0.480
+  kdy_fpu  prm_fpu_req_dbl_i        0.560
+  kdy_prm  prm_fpu_req_dbl_o        0.560
+  kdy_fpu  prm_fpu_req_half_i       0.596
+  kdy_prm  prm_fpu_req_half_o       0.596
+  kdy_fpu  prm_fpu_req_op_i         0.582
+  kdy_prm  prm_fpu_req_op_o         0.582
   kdy_fpu  prm_fpu_req_rm_i         0.502
   kdy_prm  prm_fpu_req_rm_o         0.502
-  kdy_fpu  prm_fpu_req_valid_i      0.358
-  kdy_prm  prm_fpu_req_valid_o      0.358
+  kdy_fpu  prm_fpu_req_valid_i      0.352
+  kdy_prm  prm_fpu_req_valid_o      0.352
   kdy_dsp  prm_room_i               0.224
   kdy_prm  prm_room_o               0.224
   kdy_prm  prm_src_upd_id_o         0.352
@@ -307,12 +309,12 @@ set crossing_split {
   kdy_seq  prm_src_upd_valid_i      0.352
   kdy_adr  seq_adr_valid_i          0.572
   kdy_seq  seq_adr_valid_o          0.572
-  kdy_alu  seq_alu_valid_i          0.550
-  kdy_seq  seq_alu_valid_o          0.550
-  kdy_fpu  seq_fpu_valid_i          0.564
-  kdy_seq  seq_fpu_valid_o          0.564
-  kdy_dsp  seq_ift_empty_i          0.240
-  kdy_seq  seq_ift_empty_o          0.240
+  kdy_alu  seq_alu_valid_i          0.548
+  kdy_seq  seq_alu_valid_o          0.548
+  kdy_fpu  seq_fpu_valid_i          0.550
+  kdy_seq  seq_fpu_valid_o          0.550
+  kdy_dsp  seq_ift_empty_i          0.238
+  kdy_seq  seq_ift_empty_o          0.238
   kdy_dsp  seq_ift_room_i           0.232
   kdy_seq  seq_ift_room_o           0.232
   kdy_adr  seq_iss_id_i             0.524
@@ -322,16 +324,16 @@ set crossing_split {
   kdy_prm  seq_iss_id_i             0.524
   kdy_seq  seq_iss_id_o             0.524
   kdy_stu  seq_iss_id_i             0.524
-  kdy_ldu  seq_ldu_valid_i          0.644
-  kdy_seq  seq_ldu_valid_o          0.644
-  kdy_prm  seq_prm_valid_i          0.542
-  kdy_seq  seq_prm_valid_o          0.542
-  kdy_dsp  seq_rq_room_i            0.278
-  kdy_seq  seq_rq_room_o            0.278
-  kdy_seq  seq_stu_valid_o          0.650
-  kdy_stu  seq_stu_valid_i          0.650
-  kdy_dsp  seq_vxsat_set_i          0.868
-  kdy_seq  seq_vxsat_set_o          0.868
+  kdy_ldu  seq_ldu_valid_i          0.642
+  kdy_seq  seq_ldu_valid_o          0.642
+  kdy_prm  seq_prm_valid_i          0.548
+  kdy_seq  seq_prm_valid_o          0.548
+  kdy_dsp  seq_rq_room_i            0.276
+  kdy_seq  seq_rq_room_o            0.276
+  kdy_seq  seq_stu_valid_o          0.648
+  kdy_stu  seq_stu_valid_i          0.648
+  kdy_dsp  seq_vxsat_set_i          0.870
+  kdy_seq  seq_vxsat_set_o          0.870
   kdy_axi  stu_aw_addr_i            0.508
   kdy_stu  stu_aw_addr_o            0.508
   kdy_axi  stu_aw_len_i             0.524
@@ -346,16 +348,16 @@ set crossing_split {
   kdy_stu  stu_done_valid_o         0.480
   kdy_adr  stu_req_ready_i          0.378
   kdy_stu  stu_req_ready_o          0.378
-  kdy_dsp  stu_room_i               0.248
-  kdy_stu  stu_room_o               0.248
+  kdy_dsp  stu_room_i               0.246
+  kdy_stu  stu_room_o               0.246
   kdy_seq  stu_src_upd_id_i         0.448
   kdy_stu  stu_src_upd_id_o         0.448
   kdy_seq  stu_src_upd_prog_i       0.408
   kdy_stu  stu_src_upd_prog_o       0.408
   kdy_seq  stu_src_upd_valid_i      0.448
   kdy_stu  stu_src_upd_valid_o      0.448
-  kdy_dsp  stu_stt_empty_i          0.244
-  kdy_stu  stu_stt_empty_o          0.244
+  kdy_dsp  stu_stt_empty_i          0.242
+  kdy_stu  stu_stt_empty_o          0.242
   kdy_ldu  stu_stt_gen_i            0.248
   kdy_stu  stu_stt_gen_o            0.248
   kdy_ldu  stu_stt_line_i           0.276
@@ -376,24 +378,24 @@ set crossing_split {
   kdy_prm  prm_rd_data_i            0.276
   kdy_stu  stu_rd_data_i            0.276
   kdy_vrf  vrf_rd_data_o            0.276
-  kdy_adr  adr_rd_eg_o              0.298
-  kdy_alu  alu_rd_eg_o              0.298
-  kdy_fpu  fpu_rd_eg_o              0.298
-  kdy_prm  prm_rd_eg_o              0.298
-  kdy_stu  stu_rd_eg_o              0.298
-  kdy_vrf  vrf_rd_eg_i              0.298
-  kdy_adr  adr_rd_gnt_i             0.644
-  kdy_alu  alu_rd_gnt_i             0.644
-  kdy_fpu  fpu_rd_gnt_i             0.644
-  kdy_prm  prm_rd_gnt_i             0.644
-  kdy_stu  stu_rd_gnt_i             0.644
-  kdy_vrf  vrf_rd_gnt_o             0.644
-  kdy_adr  adr_rd_req_o             0.452
-  kdy_alu  alu_rd_req_o             0.452
-  kdy_fpu  fpu_rd_req_o             0.452
-  kdy_prm  prm_rd_req_o             0.452
-  kdy_stu  stu_rd_req_o             0.452
-  kdy_vrf  vrf_rd_req_i             0.452
+  kdy_adr  adr_rd_eg_o              0.306
+  kdy_alu  alu_rd_eg_o              0.306
+  kdy_fpu  fpu_rd_eg_o              0.306
+  kdy_prm  prm_rd_eg_o              0.306
+  kdy_stu  stu_rd_eg_o              0.306
+  kdy_vrf  vrf_rd_eg_i              0.306
+  kdy_adr  adr_rd_gnt_i             0.656
+  kdy_alu  alu_rd_gnt_i             0.656
+  kdy_fpu  fpu_rd_gnt_i             0.656
+  kdy_prm  prm_rd_gnt_i             0.656
+  kdy_stu  stu_rd_gnt_i             0.656
+  kdy_vrf  vrf_rd_gnt_o             0.656
+  kdy_adr  adr_rd_req_o             0.462
+  kdy_alu  alu_rd_req_o             0.462
+  kdy_fpu  fpu_rd_req_o             0.462
+  kdy_prm  prm_rd_req_o             0.462
+  kdy_stu  stu_rd_req_o             0.462
+  kdy_vrf  vrf_rd_req_i             0.462
   kdy_adr  vrf_v0_i                 0.220
   kdy_alu  vrf_v0_i                 0.220
   kdy_fpu  vrf_v0_i                 0.220
@@ -409,21 +411,21 @@ set crossing_split {
   kdy_ldu  ldu_wr_data_o            0.570
   kdy_prm  prm_wr_data_o            0.570
   kdy_vrf  vrf_wr_data_i            0.570
-  kdy_alu  alu_wr_eg_o              0.258
-  kdy_fpu  fpu_wr_eg_o              0.258
-  kdy_ldu  ldu_wr_eg_o              0.258
-  kdy_prm  prm_wr_eg_o              0.258
-  kdy_vrf  vrf_wr_eg_i              0.258
-  kdy_alu  alu_wr_gnt_i             0.612
-  kdy_fpu  fpu_wr_gnt_i             0.612
-  kdy_ldu  ldu_wr_gnt_i             0.612
-  kdy_prm  prm_wr_gnt_i             0.612
-  kdy_vrf  vrf_wr_gnt_o             0.612
-  kdy_alu  alu_wr_req_o             0.440
-  kdy_fpu  fpu_wr_req_o             0.440
-  kdy_ldu  ldu_wr_req_o             0.440
-  kdy_prm  prm_wr_req_o             0.440
-  kdy_vrf  vrf_wr_req_i             0.440
+  kdy_alu  alu_wr_eg_o              0.262
+  kdy_fpu  fpu_wr_eg_o              0.262
+  kdy_ldu  ldu_wr_eg_o              0.262
+  kdy_prm  prm_wr_eg_o              0.262
+  kdy_vrf  vrf_wr_eg_i              0.262
+  kdy_alu  alu_wr_gnt_i             0.620
+  kdy_fpu  fpu_wr_gnt_i             0.620
+  kdy_ldu  ldu_wr_gnt_i             0.620
+  kdy_prm  prm_wr_gnt_i             0.620
+  kdy_vrf  vrf_wr_gnt_o             0.620
+  kdy_alu  alu_wr_req_o             0.448
+  kdy_fpu  fpu_wr_req_o             0.448
+  kdy_ldu  ldu_wr_req_o             0.448
+  kdy_prm  prm_wr_req_o             0.448
+  kdy_vrf  vrf_wr_req_i             0.448
 }
 # End of split points
 
@@ -465,13 +467,14 @@ set sub_block_shares {
 
 # Sub-block pins that the parent decodes from a unit input
 # The integer write stage frees itself when the register file grants the
-# write, and the multiplier hold and the divider ready follow from that in
-# the same cycle. These pins take the grant's split point plus 6% of the
+# write, and the multiplier hold, the divider ready and the divider start
+# follow from that in the same cycle. These pins take the grant's split point plus 6% of the
 # period (150 ps) for the decode, the port buffer and the wire across the
 # parent, so that the sub-block layout sees the arrival that the parent has.
 set sub_block_late_pins {
   kdy_mul  mul_hold_i   kdy_alu  alu_wr_gnt_i
   kdy_div  div_ready_i  kdy_alu  alu_wr_gnt_i
+  kdy_div  div_valid_i  kdy_alu  alu_wr_gnt_i
 }
 set sub_block_decode_share 0.06
 
