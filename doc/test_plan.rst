@@ -338,7 +338,9 @@ each target one rule.
      - results and flags of the model
    * - ``fp16_estimate``
      - ``vfrec7.v`` and ``vfrsqrt7.v`` at e16 m8 on every binary16 bit
-       pattern, 128 at a time, with frm stepping through 0 to 4
+       pattern, 128 at a time, with frm stepping through 0 to 4, then
+       ``vfrec7.v`` on the 256 smallest subnormals of each sign under each
+       of the five modes
      - every estimate and its flags as the model gives them, subnormal
        results and overflow by the rounding mode included
    * - ``random_fp16``, ``random_fp16_red``

@@ -406,6 +406,17 @@ void test_fp16_estimate(Builder& b) {
     b.emit(enc::op(0x13, false, 8, 0x05, enc::OPFVV, 16));
     b.emit(enc::op(0x13, false, 8, 0x04, enc::OPFVV, 24));
   }
+
+  // Repeat the smallest subnormals of both signs, whose reciprocal
+  // overflows, under every rounding mode
+  for (uint8_t frm = 0; frm < 5; ++frm) {
+    b.context.frm = frm;
+    for (unsigned start : {0x0000u, 0x0080u, 0x8000u, 0x8080u}) {
+      b.emit(enc::op(0x14, false, 0, 0x11, enc::OPMVV, 8));
+      b.int_op(VADD, VX, 8, 8, 0, start, false);
+      b.emit(enc::op(0x13, false, 8, 0x05, enc::OPFVV, 16));
+    }
+  }
   b.context.frm = 0;
 }
 
