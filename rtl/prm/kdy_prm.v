@@ -159,6 +159,7 @@ module kdy_prm (
   wire c_pop;
   wire done_fire;
   wire g1_valid;
+  wire b_hold;
   wire x_slot;
 
   // Pipe queue and operand fetch
@@ -199,6 +200,7 @@ module kdy_prm (
       .slot_s2_base_o(pq_s2_base),
       .slot_frm_o(pq_frm),
       .a_hold_i(g1_valid),
+      .b_hold_i(b_hold),
       .chk_valid_o(opq_chk_valid),
       .chk_id_o(opq_chk_id),
       .chk_eg_o(opq_chk_eg),
@@ -335,6 +337,13 @@ module kdy_prm (
 
   assign prm_chk_id_o[CHK_V0*ID_W+:ID_W] = x_id;
   assign prm_age_id_o = x_id;
+
+  // Keep the index fetch off the bank of a waiting gather read while an index
+  // EG is queued, because the bank arbiter would otherwise turn to the fetch
+  // and cost the gather a cycle. Every term comes straight from a register.
+  wire gather_bank_match = (prm_rd_eg_o[0+:KDY_BANK_W] == opq_rd_eg[EG_W+:KDY_BANK_W]);
+
+  assign b_hold = g1_valid & prm_chk_valid_o[CHK_A] & b_valid & gather_bank_match;
 
   // Write stage
   kdy_prm_wb u_wb (

@@ -37,6 +37,7 @@ module kdy_prm_opq (
     slot_s2_base_o,
     slot_frm_o,
     a_hold_i,
+    b_hold_i,
     chk_valid_o,
     chk_id_o,
     chk_eg_o,
@@ -106,6 +107,7 @@ module kdy_prm_opq (
   output wire [EG_W-1:0] slot_s2_base_o;
   output wire [2:0] slot_frm_o;
   input wire a_hold_i;
+  input wire b_hold_i;
   output wire [2:0] chk_valid_o;
   output wire [3*ID_W-1:0] chk_id_o;
   output wire [3*EG_W-1:0] chk_eg_o;
@@ -319,6 +321,7 @@ module kdy_prm_opq (
       .prog_o      (fetch_prog[0+:CNT_W])
   );
 
+  // Index and mask fetch
   kdy_alu_fetch #(
       .DEPTH (3),
       .PTR_W (2),
@@ -343,7 +346,7 @@ module kdy_prm_opq (
       .chk_valid_o (chk_valid_o[1]),
       .chk_id_o    (chk_id_o[1*ID_W+:ID_W]),
       .chk_eg_o    (chk_eg_o[1*EG_W+:EG_W]),
-      .chk_ok_i    (chk_ok_i[1]),
+      .chk_ok_i    (chk_ok_i[1] & ~b_hold_i),
       .rd_req_o    (rd_req_o[1]),
       .rd_eg_o     (rd_eg_o[1*EG_W+:EG_W]),
       .rd_gnt_i    (rd_gnt_i[1]),
