@@ -11,6 +11,8 @@ module kdy_prm_sva (
     input logic [  4:0] chk_valid,
     input logic [  4:0] chk_ok,
     input logic [  2:0] rd_req,
+    input logic [ 17:0] rd_eg,
+    input logic         g1_valid,
     input logic         wr_req,
     input logic [  5:0] wr_eg,
     input logic [127:0] wr_data,
@@ -87,6 +89,11 @@ module kdy_prm_sva (
   a_one_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(g2_push && x_push));
 
+  // The index fetch never takes the bank of a waiting gather read while indices are queued
+  a_b_off_gather_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_req[1] && g1_valid && chk_valid[0] && opq_head_valid[1] |-> rd_eg[7:6] != rd_eg[1:0]);
+
   // Sources are never released before done
   a_no_src_upd :
   assert property (@(posedge clk_i) disable iff (!rst_ni) src_upd_valid == 4'd0);
@@ -142,6 +149,8 @@ bind kdy_prm kdy_prm_sva u_prm_sva (
     .chk_valid     (prm_chk_valid_o),
     .chk_ok        (prm_chk_ok_i),
     .rd_req        (prm_rd_req_o),
+    .rd_eg         (prm_rd_eg_o),
+    .g1_valid      (g1_valid),
     .wr_req        (prm_wr_req_o),
     .wr_eg         (prm_wr_eg_o),
     .wr_data       (prm_wr_data_o),
