@@ -1456,6 +1456,12 @@ register is empty, because the arriving element cannot be held. The
 register in front of the request keeps the index select and the VLMAX
 compare out of the path through the scoreboard and the bank arbiter.
 
+While a gather read waits on read port 8 and the B path holds an index EG,
+the B path does not request the bank of that read. The round-robin bank
+arbiter would otherwise grant the bank to the B path after a run of gather
+reads there, which costs the gather a cycle. The hold is formed from
+registers only, and the B path requests as usual once its queue is empty.
+
 vcompress walks vs2 one element per cycle and packs the selected elements
 into the assembly register. It writes every destination EG from 0 to the
 last body EG, with byte enables on the packed elements only, so an all-zero
