@@ -343,6 +343,13 @@ module kdy_dsp (
       .chk_csr_operand_o(dec_csr_operand)
   );
 
+  // Take the top bit of the vror.vi amount from funct6. The check stage
+  // sizes every other immediate at five bits.
+  wire dec_imm6 = (dec_op == KDY_ALU_ROR) && (dec_opsrc == KDY_OPSRC_VI);
+  wire [63:0] dec_operand = {
+    dec_scalar[63:6], dec_scalar[5] | (dec_imm6 & head_insn[26]), dec_scalar[4:0]
+  };
+
   // Pack the decode-time fields of the issue bus
   reg [KDY_ISS_W-1:0] dec_bus;
   always @* begin
@@ -356,7 +363,7 @@ module kdy_dsp (
     dec_bus[KDY_ISS_SEW+:2] = dec_sew;
     dec_bus[KDY_ISS_LMUL+:3] = dec_lmul;
     dec_bus[KDY_ISS_FRM+:3] = dq_head[Q_FRM+:3];
-    dec_bus[KDY_ISS_SCALAR+:64] = dec_scalar;
+    dec_bus[KDY_ISS_SCALAR+:64] = dec_operand;
     dec_bus[KDY_ISS_RS2+:64] = dq_head[Q_RS2+:64];
     dec_bus[KDY_ISS_DST_V] = dec_dst_v;
     dec_bus[KDY_ISS_DST_BASE+:KDY_EG_W] = {head_insn[11:7], 1'b0};

@@ -154,6 +154,10 @@ module kdy_dsp_dec_opv (
           known  = form_v | form_x;
           alu_op = KDY_ALU_MAX;
         end
+        KDY_F6_VANDN: begin
+          known  = form_v | form_x;
+          alu_op = KDY_ALU_ANDN;
+        end
         KDY_F6_VAND: begin
           known  = 1'b1;
           alu_op = KDY_ALU_AND;
@@ -209,6 +213,12 @@ module kdy_dsp_dec_opv (
           known   = form_v | form_x;
           alu_op  = KDY_ALU_MSBC;
           vd_kind = KDY_DSP_SHAPE_MASK;
+        end
+        KDY_F6_VROR, KDY_F6_VROL: begin
+          // Both vi cells are vror.vi, with bit 26 the top bit of the amount
+          known  = 1'b1;
+          alu_op = (funct6 == KDY_F6_VROL && !form_i) ? KDY_ALU_ROL : KDY_ALU_ROR;
+          uimm   = 1'b1;
         end
         KDY_F6_VMERGE: begin
           known  = 1'b1;
@@ -298,6 +308,14 @@ module kdy_dsp_dec_opv (
             default: alu_op = KDY_ALU_NCLIP;
           endcase
         end
+        KDY_F6_VWSLL: begin
+          known = 1'b1;
+          cls = KDY_DSP_CLS_WIDEN;
+          alu_op = KDY_ALU_WSLL;
+          vd_kind = KDY_DSP_SHAPE_WIDE;
+          needs_wide = 1'b1;
+          uimm = 1'b1;
+        end
         6'b110000, 6'b110001: begin
           known = form_v;
           cls = KDY_DSP_CLS_RED;
@@ -350,17 +368,28 @@ module kdy_dsp_dec_opv (
           end
         end
         KDY_F6_VXUNARY0: begin
-          known = form_v && (vs1[4:3] == 2'b00) && (vs1[2:1] != 2'b00);
+          // Split the extensions (vs1 below 01000) from the bit operations
           cls = KDY_DSP_CLS_IALU;
           vs1_kind = KDY_DSP_SHAPE_NONE;
-          vs2_kind = KDY_DSP_SHAPE_EXT;
-          vs2_aux = vs1[2] ? (vs1[1] ? 2'd1 : 2'd2) : 2'd3;
+          if (vs1[4:3] == 2'b00) begin
+            known = form_v && (vs1[2:1] != 2'b00);
+            vs2_kind = KDY_DSP_SHAPE_EXT;
+            vs2_aux = vs1[2] ? (vs1[1] ? 2'd1 : 2'd2) : 2'd3;
+          end else begin
+            known = form_v && (vs1[4:3] == 2'b01) && (vs1[2:0] != 3'b011) && (vs1[2:0] != 3'b111);
+          end
           case (vs1)
             KDY_VS1_VZEXT_VF2: alu_op = KDY_ALU_ZEXT2;
             KDY_VS1_VZEXT_VF4: alu_op = KDY_ALU_ZEXT4;
             KDY_VS1_VZEXT_VF8: alu_op = KDY_ALU_ZEXT8;
             KDY_VS1_VSEXT_VF2: alu_op = KDY_ALU_SEXT2;
             KDY_VS1_VSEXT_VF4: alu_op = KDY_ALU_SEXT4;
+            KDY_VS1_VBREV8:    alu_op = KDY_ALU_BREV8;
+            KDY_VS1_VREV8:     alu_op = KDY_ALU_REV8;
+            KDY_VS1_VBREV:     alu_op = KDY_ALU_BREV;
+            KDY_VS1_VCLZ:      alu_op = KDY_ALU_CLZ;
+            KDY_VS1_VCTZ:      alu_op = KDY_ALU_CTZ;
+            KDY_VS1_VCPOP:     alu_op = KDY_ALU_CPOP;
             default:           alu_op = KDY_ALU_SEXT8;
           endcase
         end

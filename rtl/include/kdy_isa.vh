@@ -49,6 +49,7 @@ localparam [4:0] KDY_LUMOP_FF    = 5'b10000;
 
 // OPIVV / OPIVX / OPIVI funct6
 localparam [5:0] KDY_F6_VADD      = 6'b000000;
+localparam [5:0] KDY_F6_VANDN     = 6'b000001;
 localparam [5:0] KDY_F6_VSUB      = 6'b000010;
 localparam [5:0] KDY_F6_VRSUB     = 6'b000011;
 localparam [5:0] KDY_F6_VMINU     = 6'b000100;
@@ -66,6 +67,8 @@ localparam [5:0] KDY_F6_VADC      = 6'b010000;
 localparam [5:0] KDY_F6_VMADC     = 6'b010001;
 localparam [5:0] KDY_F6_VSBC      = 6'b010010;
 localparam [5:0] KDY_F6_VMSBC     = 6'b010011;
+localparam [5:0] KDY_F6_VROR      = 6'b010100;
+localparam [5:0] KDY_F6_VROL      = 6'b010101;
 localparam [5:0] KDY_F6_VMERGE    = 6'b010111;
 localparam [5:0] KDY_F6_VMSEQ     = 6'b011000;
 localparam [5:0] KDY_F6_VMSNE     = 6'b011001;
@@ -90,6 +93,7 @@ localparam [5:0] KDY_F6_VNSRL     = 6'b101100;
 localparam [5:0] KDY_F6_VNSRA     = 6'b101101;
 localparam [5:0] KDY_F6_VNCLIPU   = 6'b101110;
 localparam [5:0] KDY_F6_VNCLIP    = 6'b101111;
+localparam [5:0] KDY_F6_VWSLL     = 6'b110101;
 
 // OPMVV funct6 used by the integer pipe
 localparam [5:0] KDY_F6_VXUNARY0  = 6'b010010;
@@ -99,6 +103,12 @@ localparam [4:0] KDY_VS1_VZEXT_VF4 = 5'b00100;
 localparam [4:0] KDY_VS1_VSEXT_VF4 = 5'b00101;
 localparam [4:0] KDY_VS1_VZEXT_VF2 = 5'b00110;
 localparam [4:0] KDY_VS1_VSEXT_VF2 = 5'b00111;
+localparam [4:0] KDY_VS1_VBREV8    = 5'b01000;
+localparam [4:0] KDY_VS1_VREV8     = 5'b01001;
+localparam [4:0] KDY_VS1_VBREV     = 5'b01010;
+localparam [4:0] KDY_VS1_VCLZ      = 5'b01100;
+localparam [4:0] KDY_VS1_VCTZ      = 5'b01101;
+localparam [4:0] KDY_VS1_VCPOP     = 5'b01110;
 
 // Vector CSR numbers
 localparam [11:0] KDY_CSR_VSTART = 12'h008;

@@ -84,6 +84,18 @@ localparam [6:0] KDY_ALU_WADDW  = 7'd52;
 localparam [6:0] KDY_ALU_WSUBUW = 7'd53;
 localparam [6:0] KDY_ALU_WSUBW  = 7'd54;
 
+// Bit manipulation, single-width except vwsll
+localparam [6:0] KDY_ALU_ANDN  = 7'd55;
+localparam [6:0] KDY_ALU_ROL   = 7'd56;
+localparam [6:0] KDY_ALU_ROR   = 7'd57;
+localparam [6:0] KDY_ALU_BREV8 = 7'd58;
+localparam [6:0] KDY_ALU_REV8  = 7'd59;
+localparam [6:0] KDY_ALU_BREV  = 7'd60;
+localparam [6:0] KDY_ALU_CLZ   = 7'd61;
+localparam [6:0] KDY_ALU_CTZ   = 7'd62;
+localparam [6:0] KDY_ALU_CPOP  = 7'd63;
+localparam [6:0] KDY_ALU_WSLL  = 7'd84;
+
 // Integer pipe mode bits, decoded at issue and kept per instruction
 localparam KDY_ALU_MODE_W      = 13;
 localparam KDY_ALU_M_A_SIGNED  = 0;

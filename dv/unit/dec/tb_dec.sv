@@ -278,6 +278,7 @@ module tb_dec;
   function automatic [6:0] opi_operation(input [5:0] f6, input bit vm);
     case (f6)
       6'b000000: opi_operation = KDY_ALU_ADD;
+      6'b000001: opi_operation = KDY_ALU_ANDN;
       6'b000010: opi_operation = KDY_ALU_SUB;
       6'b000011: opi_operation = KDY_ALU_RSUB;
       6'b000100: opi_operation = KDY_ALU_MINU;
@@ -291,6 +292,8 @@ module tb_dec;
       6'b010001: opi_operation = KDY_ALU_MADC;
       6'b010010: opi_operation = KDY_ALU_SBC;
       6'b010011: opi_operation = KDY_ALU_MSBC;
+      6'b010100: opi_operation = KDY_ALU_ROR;
+      6'b010101: opi_operation = form_vi ? KDY_ALU_ROR : KDY_ALU_ROL;
       6'b010111: opi_operation = vm ? KDY_ALU_MV : KDY_ALU_MERGE;
       6'b011000: opi_operation = KDY_ALU_MSEQ;
       6'b011001: opi_operation = KDY_ALU_MSNE;
@@ -313,6 +316,7 @@ module tb_dec;
       6'b101101: opi_operation = KDY_ALU_NSRA;
       6'b101110: opi_operation = KDY_ALU_NCLIPU;
       6'b101111: opi_operation = KDY_ALU_NCLIP;
+      6'b110101: opi_operation = KDY_ALU_WSLL;
       default: opi_operation = KDY_ALU_SRA;
     endcase
   endfunction
@@ -321,7 +325,7 @@ module tb_dec;
   task automatic model_opi(input [5:0] f6, input [4:0] vd, input [4:0] vs1, input [4:0] vs2, input bit vm);
     case (f6)
       6'b000000: begin accept(GRP_INT, 1); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
-      6'b000010, 6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
+      6'b000001, 6'b000010, 6'b000100, 6'b000101, 6'b000110, 6'b000111: begin
         if (form_vi) reserve();
         else begin accept(GRP_INT, 1); shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW); end
       end
@@ -375,6 +379,12 @@ module tb_dec;
           accept(GRP_INT, 1);
           shape(SHAPE_MASK, SHAPE_SEW, SHAPE_SEW);
         end
+      end
+      // vror and vrol, where both vi cells are vror.vi with a 6-bit amount
+      6'b010100, 6'b010101: begin
+        accept(GRP_INT, 1);
+        shape(SHAPE_SEW, SHAPE_SEW, SHAPE_SEW);
+        exp.uimm = form_vi;
       end
       6'b010111: begin
         if (vm && vs2 != 5'd0) reserve();
@@ -444,6 +454,11 @@ module tb_dec;
           exp.wide = 1'b1;
         end
       end
+      6'b110101: begin
+        accept(GRP_INT, 1);
+        shape(SHAPE_WIDE, SHAPE_SEW, SHAPE_SEW);
+        exp.uimm = form_vi;
+      end
       default: reserve();
     endcase
   endtask
@@ -492,7 +507,21 @@ module tb_dec;
         end
       end
       6'b010010: begin
-        if (!form_vv || vs1[4:3] != 2'b00 || vs1[2:1] == 2'b00) reserve();
+        // vbrev8, vrev8, vbrev, vclz, vctz and vcpop of Zvbb
+        if (form_vv && (vs1 == 5'b01000 || vs1 == 5'b01001 || vs1 == 5'b01010 ||
+                        vs1 == 5'b01100 || vs1 == 5'b01101 || vs1 == 5'b01110)) begin
+          accept(GRP_INT, 1);
+          shape(SHAPE_SEW, SHAPE_NONE, SHAPE_SEW);
+          exp.op_care = 1'b1;
+          case (vs1)
+            5'b01000: exp.op = KDY_ALU_BREV8;
+            5'b01001: exp.op = KDY_ALU_REV8;
+            5'b01010: exp.op = KDY_ALU_BREV;
+            5'b01100: exp.op = KDY_ALU_CLZ;
+            5'b01101: exp.op = KDY_ALU_CTZ;
+            default: exp.op = KDY_ALU_CPOP;
+          endcase
+        end else if (!form_vv || vs1[4:3] != 2'b00 || vs1[2:1] == 2'b00) reserve();
         else begin
           accept(GRP_INT, 1);
           shape(SHAPE_SEW, SHAPE_NONE, SHAPE_EXT);
