@@ -57,7 +57,7 @@ module kdy_alu_dec (
   wire ext4 = (op_i == KDY_ALU_ZEXT4) | (op_i == KDY_ALU_SEXT4);
   wire ext8 = (op_i == KDY_ALU_ZEXT8) | (op_i == KDY_ALU_SEXT8);
   wire xext = ext2 | ext4 | ext8;
-  wire wide_vv = (op_i >= KDY_ALU_WADDU) & (op_i <= KDY_ALU_WSUB);
+  wire wide_vv = ((op_i >= KDY_ALU_WADDU) & (op_i <= KDY_ALU_WSUB)) | (op_i == KDY_ALU_WSLL);
   wire wide_wv = (op_i >= KDY_ALU_WADDUW) & (op_i <= KDY_ALU_WSUBW);
   wire narrow = (op_i >= KDY_ALU_NCLIPU) & (op_i <= KDY_ALU_NSRA);
   wire mul = (op_i >= KDY_ALU_MUL) & (op_i <= KDY_ALU_SMUL);
@@ -86,6 +86,7 @@ module kdy_alu_dec (
     case (op_i)
       KDY_ALU_WADDU, KDY_ALU_WADD, KDY_ALU_WADDUW, KDY_ALU_WADDW: lop_o = KDY_ALU_ADD;
       KDY_ALU_WSUBU, KDY_ALU_WSUB, KDY_ALU_WSUBUW, KDY_ALU_WSUBW: lop_o = KDY_ALU_SUB;
+      KDY_ALU_WSLL: lop_o = KDY_ALU_SLL;
       KDY_ALU_NSRL: lop_o = KDY_ALU_SRL;
       KDY_ALU_NSRA: lop_o = KDY_ALU_SRA;
       KDY_ALU_NCLIPU: lop_o = KDY_ALU_SSRL;

@@ -70,6 +70,8 @@ module kdy_alu_lane (
   wire op_fx_signed = (op_i == KDY_ALU_SADD) | (op_i == KDY_ALU_SSUB) |
                       (op_i == KDY_ALU_AADD) | (op_i == KDY_ALU_ASUB);
   wire op_scale = (op_i == KDY_ALU_SSRL) | (op_i == KDY_ALU_SSRA);
+  wire op_rol = (op_i == KDY_ALU_ROL);
+  wire op_ror = (op_i == KDY_ALU_ROR);
 
   // Build the spaced adder operands
   reg [71:0] add_x;
@@ -126,17 +128,25 @@ module kdy_alu_lane (
     end
   end
 
-  // Shift amount per byte, from the low bits of its element
+  // Shift amount per byte, from the low bits of its element. A rotate
+  // shifts both ways, by the amount and by its complement to SEW, and ORs
+  // the two results.
   reg [5:0] amount[0:BYTES-1];
+  reg [5:0] amount_left[0:BYTES-1];
   reg [5:0] amount_mask;
+  reg [5:0] amount_rest;
   reg [BYTES-1:0] sign_fill;
   reg [2:0] base_byte;
 
   always @* begin
     amount_mask = {sew_i == 2'd3, sew_i >= 2'd2, sew_i >= 2'd1, 3'b111};
     for (j = 0; j < BYTES; j = j + 1) begin
-      base_byte    = j[2:0] & ~elem_mask;
-      amount[j]    = b_i[{base_byte, 3'b000}+:6] & amount_mask;
+      base_byte = j[2:0] & ~elem_mask;
+      amount_rest = (~b_i[{base_byte, 3'b000}+:6] + 6'd1) & amount_mask;
+      amount[j] = b_i[{base_byte, 3'b000}+:6] & amount_mask;
+      amount_left[j] = amount[j];
+      if (op_rol) amount[j] = amount_rest;
+      if (op_ror) amount_left[j] = amount_rest;
       sign_fill[j] = ((op_i == KDY_ALU_SRA) | (op_i == KDY_ALU_SSRA)) & a_i[8*top_of[j]+7];
     end
   end
@@ -163,12 +173,14 @@ module kdy_alu_lane (
         // Indices wrap only where the element edge already forces zero or fill
         below = bit_idx[5:0] - (6'd1 << stage);
         above = bit_idx[5:0] + (6'd1 << stage);
-        if (amount[bit_idx>>3][stage]) begin
+        if (amount_left[bit_idx>>3][stage]) begin
           if (bit_pos >= (6'd1 << stage)) begin
             shl_next[bit_idx] = shl[below];
           end else begin
             shl_next[bit_idx] = 1'b0;
           end
+        end
+        if (amount[bit_idx>>3][stage]) begin
           if ({1'b0, bit_pos} + (7'd1 << stage) <= {1'b0, elem_bits_m1}) begin
             shr_next[bit_idx] = shr[above];
           end else begin
@@ -201,15 +213,151 @@ module kdy_alu_lane (
     end
   end
 
+  // Reverse the bytes of each element, and the bits of each byte. Bytes
+  // mirror within an aligned element by flipping the low index bits.
+  reg [63:0] byte_rev;
+  reg [63:0] bit_rev8;
+  reg [63:0] bit_rev;
+  reg [ 2:0] mirror_byte;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      mirror_byte = j[2:0] ^ elem_mask;
+      byte_rev[8*j+:8] = a_i[{mirror_byte, 3'b000}+:8];
+      for (k = 0; k < 8; k = k + 1) begin
+        bit_rev8[8*j+k] = a_i[8*j+7-k];
+        bit_rev[8*j+k]  = byte_rev[8*j+7-k];
+      end
+    end
+  end
+
+  // Count per byte the set bits for vcpop, or else the zeros above its
+  // highest set bit while every higher byte of the element is zero. vctz
+  // counts on the reversed element. The set bits are taken straight from A,
+  // which keeps the reversal and the zero scan off the vcpop path.
+  reg [63:0] count_src;
+  reg [BYTES-1:0] byte_zero;
+  reg [BYTES-1:0] above_zero;
+  reg [3:0] lead_zeros;
+  reg [1:0] ones_low;
+  reg [1:0] ones_mid;
+  reg [1:0] ones_high;
+  reg [3:0] byte_count[0:BYTES-1];
+
+  always @* begin
+    count_src = (op_i == KDY_ALU_CTZ) ? bit_rev : a_i;
+    for (j = 0; j < BYTES; j = j + 1) begin
+      byte_zero[j] = (count_src[8*j+:8] == 8'd0);
+    end
+    for (j = 0; j < BYTES; j = j + 1) begin
+      above_zero[j] = 1'b1;
+      for (k = 0; k < BYTES; k = k + 1) begin
+        if (k > j && k <= top_of[j]) above_zero[j] = above_zero[j] & byte_zero[k];
+      end
+      lead_zeros = 4'd8;
+      for (k = 0; k < 8; k = k + 1) begin
+        if (count_src[8*j+k]) lead_zeros = 4'd7 - k[3:0];
+      end
+      ones_low  = {1'b0, a_i[8*j]} + {1'b0, a_i[8*j+1]} + {1'b0, a_i[8*j+2]};
+      ones_mid  = {1'b0, a_i[8*j+3]} + {1'b0, a_i[8*j+4]} + {1'b0, a_i[8*j+5]};
+      ones_high = {1'b0, a_i[8*j+6]} + {1'b0, a_i[8*j+7]};
+      if (op_i == KDY_ALU_CPOP) begin
+        byte_count[j] = {2'd0, ones_low} + {2'd0, ones_mid} + {2'd0, ones_high};
+      end else begin
+        byte_count[j] = lead_zeros & {4{above_zero[j]}};
+      end
+    end
+  end
+
+  // Add the byte counts per element of 16, 32 and 64 bits. The wider sums
+  // stay in carry-save form until one short add each.
+  function [6:0] carry_word;
+    input [6:0] x;
+    input [6:0] y;
+    input [6:0] z;
+    begin
+      carry_word = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+  endfunction
+
+  reg [6:0] count_word[0:BYTES-1];
+  reg [4:0] pair_count[0:3];
+  reg [6:0] part_sum;
+  reg [6:0] part_carry;
+  reg [6:0] quad_sum[0:1];
+  reg [6:0] quad_carry[0:1];
+  reg [6:0] quad_count[0:1];
+  reg [6:0] join_sum;
+  reg [6:0] join_carry;
+  reg [6:0] full_sum;
+  reg [6:0] full_carry;
+  reg [6:0] full_count;
+
+  always @* begin
+    for (j = 0; j < BYTES; j = j + 1) begin
+      count_word[j] = {3'd0, byte_count[j]};
+    end
+    for (j = 0; j < 4; j = j + 1) begin
+      pair_count[j] = {1'b0, byte_count[2*j]} + {1'b0, byte_count[2*j+1]};
+    end
+
+    // Compress four byte counts to a sum and a carry word
+    for (j = 0; j < 2; j = j + 1) begin
+      part_sum = count_word[4*j] ^ count_word[4*j+1] ^ count_word[4*j+2];
+      part_carry = carry_word(count_word[4*j], count_word[4*j+1], count_word[4*j+2]);
+      quad_sum[j] = part_sum ^ part_carry ^ count_word[4*j+3];
+      quad_carry[j] = carry_word(part_sum, part_carry, count_word[4*j+3]);
+      quad_count[j] = quad_sum[j] + quad_carry[j];
+    end
+
+    // Compress the two quad words to one sum and carry
+    join_sum   = quad_sum[0] ^ quad_carry[0] ^ quad_sum[1];
+    join_carry = carry_word(quad_sum[0], quad_carry[0], quad_sum[1]);
+    full_sum   = join_sum ^ join_carry ^ quad_carry[1];
+    full_carry = carry_word(join_sum, join_carry, quad_carry[1]);
+    full_count = full_sum + full_carry;
+  end
+
+  // Place each count in the low byte of its element
+  reg [63:0] count_res;
+
+  always @* begin
+    count_res = 64'd0;
+    case (sew_i)
+      2'd0: begin
+        for (j = 0; j < BYTES; j = j + 1) begin
+          count_res[8*j+:8] = {4'd0, byte_count[j]};
+        end
+      end
+      2'd1: begin
+        for (j = 0; j < 4; j = j + 1) begin
+          count_res[16*j+:8] = {3'd0, pair_count[j]};
+        end
+      end
+      2'd2: begin
+        for (j = 0; j < 2; j = j + 1) begin
+          count_res[32*j+:8] = {1'b0, quad_count[j]};
+        end
+      end
+      default: count_res[7:0] = {1'b0, full_count};
+    endcase
+  end
+
   // Select the element result
   always @* begin
     for (j = 0; j < BYTES; j = j + 1) begin
       case (op_i)
         KDY_ALU_AND: res_o[8*j+:8] = a_i[8*j+:8] & b_i[8*j+:8];
+        KDY_ALU_ANDN: res_o[8*j+:8] = a_i[8*j+:8] & ~b_i[8*j+:8];
         KDY_ALU_OR: res_o[8*j+:8] = a_i[8*j+:8] | b_i[8*j+:8];
         KDY_ALU_XOR: res_o[8*j+:8] = a_i[8*j+:8] ^ b_i[8*j+:8];
         KDY_ALU_SLL: res_o[8*j+:8] = shl[8*j+:8];
         KDY_ALU_SRL, KDY_ALU_SRA, KDY_ALU_SSRL, KDY_ALU_SSRA: res_o[8*j+:8] = shr[8*j+:8];
+        KDY_ALU_ROL, KDY_ALU_ROR: res_o[8*j+:8] = shl[8*j+:8] | shr[8*j+:8];
+        KDY_ALU_REV8: res_o[8*j+:8] = byte_rev[8*j+:8];
+        KDY_ALU_BREV8: res_o[8*j+:8] = bit_rev8[8*j+:8];
+        KDY_ALU_BREV: res_o[8*j+:8] = bit_rev[8*j+:8];
+        KDY_ALU_CLZ, KDY_ALU_CTZ, KDY_ALU_CPOP: res_o[8*j+:8] = count_res[8*j+:8];
         KDY_ALU_AADDU, KDY_ALU_AADD, KDY_ALU_ASUBU, KDY_ALU_ASUB: res_o[8*j+:8] = avg[8*j+:8];
         KDY_ALU_MINU, KDY_ALU_MIN: res_o[8*j+:8] = less_byte[j] ? a_i[8*j+:8] : b_i[8*j+:8];
         KDY_ALU_MAXU, KDY_ALU_MAX: res_o[8*j+:8] = less_byte[j] ? b_i[8*j+:8] : a_i[8*j+:8];
