@@ -8,7 +8,8 @@ also in program order. Memory is reached through one 128-bit AXI4 master,
 and addresses are translated with the core's Sv39 page-table walker.
 Besides RVV 1.0 with ELEN 64 and binary32 and binary64 FP, the unit
 implements the Zvfh and Zvfbfmin extensions (binary16 vector FP and the
-bfloat16 conversions).
+bfloat16 conversions) and Zvbb (vector bit manipulation, which contains
+Zvkb).
 
 This document is what you verify against. It gives every port, the vector
 CSRs, the response of every instruction, the illegal-instruction rules, the
@@ -315,8 +316,8 @@ Instructions
 ------------
 
 The unit implements every vector instruction of RVV 1.0 with ELEN 64,
-with binary32 and binary64 FP, and those of Zvfh and Zvfbfmin. Every other
-vector encoding raises an illegal-instruction trap.
+with binary32 and binary64 FP, and those of Zvfh, Zvfbfmin and Zvbb. Every
+other vector encoding raises an illegal-instruction trap.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +339,9 @@ vector encoding raises an illegal-instruction trap.
        vfrec7, vfrsqrt7 and every vfcvt, vfwcvt and vfncvt form
    * - bfloat16 (Zvfbfmin), SEW 16 only
      - vfwcvtbf16.f.f.v, vfncvtbf16.f.f.w
+   * - bit manipulation (Zvbb)
+     - vandn, vbrev.v, vbrev8.v, vrev8.v, vclz.v, vctz.v, vcpop.v, vrol,
+       vror and vwsll (see Bit manipulation)
    * - reductions, permutes and masks
      - the integer and FP reductions, vrgather, vrgatherei16, vcompress,
        the slides, whole-register moves, mask logic, vcpop.m, vfirst.m,
@@ -466,6 +470,8 @@ changes (vstart, vl, vtype, registers and memory keep their values):
 * widening FP instructions at SEW 64 and narrowing FP instructions whose
   wide operand would be wider than 64 bits,
 * vfwcvtbf16.f.f.v and vfncvtbf16.f.f.w at any SEW other than 16,
+* the Zvbb encodings and settings that the Bit manipulation section
+  lists as illegal,
 * floating-point instructions when frm holds a reserved rounding mode (5
   to 7), except vfmv.f.s, vfmv.s.f, vfslide1up.vf and vfslide1down.vf,
   which do not round,
@@ -586,6 +592,160 @@ least four elements per cycle.
 The unit holds no FP scalar register. A core that uses the binary16 forms
 needs Zfhmin or Zfh for its own flh, fsh, fmv.x.h and fmv.h.x, so that it
 can NaN-box a binary16 value into f[rs1] and read one back from vfmv.f.s.
+
+Bit manipulation (Zvbb)
+-----------------------
+
+Zvbb adds element-wise bit manipulation to the integer pipe. Every
+instruction below is an ordinary integer instruction. It is decoded at
+dispatch, starts at element vstart, writes only active elements, leaves
+tail and masked-off elements undisturbed, and gets its done response at
+issue. vcpop.v writes a vector of counts and has nothing to do with
+vcpop.m, which returns a scalar.
+
+.. list-table:: Encodings (major opcode OP-V, 1010111)
+   :header-rows: 1
+
+   * - Instruction
+     - funct6
+     - funct3
+     - Bits 19 to 15
+   * - vandn.vv vd, vs2, vs1, vm
+     - 000001
+     - OPIVV (000)
+     - vs1
+   * - vandn.vx vd, vs2, rs1, vm
+     - 000001
+     - OPIVX (100)
+     - rs1
+   * - vror.vv, vror.vx
+     - 010100
+     - OPIVV, OPIVX
+     - vs1, rs1
+   * - vror.vi vd, vs2, uimm6, vm
+     - 01010, then uimm6 bit 5 in bit 26
+     - OPIVI (011)
+     - uimm6 bits 4 to 0
+   * - vrol.vv, vrol.vx
+     - 010101
+     - OPIVV, OPIVX
+     - vs1, rs1
+   * - vwsll.vv, vwsll.vx
+     - 110101
+     - OPIVV, OPIVX
+     - vs1, rs1
+   * - vwsll.vi vd, vs2, uimm5, vm
+     - 110101
+     - OPIVI
+     - uimm5
+   * - vbrev8.v vd, vs2, vm
+     - 010010
+     - OPMVV (010)
+     - 01000
+   * - vrev8.v
+     - 010010
+     - OPMVV
+     - 01001
+   * - vbrev.v
+     - 010010
+     - OPMVV
+     - 01010
+   * - vclz.v
+     - 010010
+     - OPMVV
+     - 01100
+   * - vctz.v
+     - 010010
+     - OPMVV
+     - 01101
+   * - vcpop.v
+     - 010010
+     - OPMVV
+     - 01110
+
+Decode takes funct3, funct6 and, for OPMVV 010010 (VXUNARY0), the vs1
+field together. The same funct6 values name RVV 1.0 instructions under
+other funct3 values (viota.m and vid.v, vwadd.wv and vwaddu.wx,
+vredand.vs, vzext and vsext), and those keep their meaning. OPIVI 010100
+and 010101 are both vror.vi. There is no vrol.vi, and an assembler writes
+a left rotate by an immediate as vror.vi with SEW minus the amount.
+
+Results
+~~~~~~~
+
+Element ``i`` of vs2 is ``a``, an element of SEW bits. The operand ``b``
+is element ``i`` of vs1 (.vv), x[rs1] (.vx) or the zero-extended immediate
+(.vi). In the table, ``rot`` is ``b`` modulo SEW, taken from the low
+log2(SEW) bits of ``b``, so every other bit of ``b`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Result element ``i`` (SEW bits unless stated)
+   * - vandn
+     - ``a`` AND NOT ``b``, where ``b`` of the .vx form is the low SEW bits
+       of x[rs1]
+   * - vbrev.v
+     - ``a`` with its SEW bits in reverse order (bit ``k`` moves to bit
+       SEW - 1 - ``k``)
+   * - vbrev8.v
+     - ``a`` with the bits of each byte reversed, bytes in place
+   * - vrev8.v
+     - ``a`` with its bytes in reverse order, bits within a byte in place
+       (a copy of ``a`` at SEW 8)
+   * - vclz.v
+     - number of zero bits above the highest set bit of ``a``, SEW when
+       ``a`` is 0
+   * - vctz.v
+     - number of zero bits below the lowest set bit of ``a``, SEW when
+       ``a`` is 0
+   * - vcpop.v
+     - number of set bits of ``a``
+   * - vrol
+     - ``a`` rotated left by ``rot``: ``(a << rot) | (a >> (SEW - rot))``,
+       which is ``a`` when ``rot`` is 0
+   * - vror
+     - ``a`` rotated right by ``rot``
+   * - vwsll
+     - 2 x SEW bits: ``a`` zero-extended to 2 x SEW bits, shifted left by
+       the low log2(2 x SEW) bits of ``b``, and cut to 2 x SEW bits
+
+vror.vi takes a 6-bit amount, so ``vror.vi v4, v8, 40`` at SEW 64
+rotates by 40 and at SEW 32 by 8. vwsll.vi takes a 5-bit amount, which
+is also cut to its low four bits at SEW 8, so ``vwsll.vi v4, v8, 31`` at
+SEW 8 shifts by 15. The .vx forms read x[rs1] whole, and only the bits
+named above are used. vs1 of vwsll.vv is read at SEW, as in vwaddu.vv.
+
+Examples at SEW 16 with ``a`` = 0x8001: vror by 17 gives 0xC000, vrol by
+4 gives 0x0018, vclz gives 0, vctz gives 0, vcpop gives 2, vbrev gives
+0x8001, vbrev8 gives 0x0180, vrev8 gives 0x0180, vandn.vx with x[rs1] =
+0xF0F0 gives 0x0001, and vwsll by 31 gives 0x80000000.
+
+Legality
+~~~~~~~~
+
+The single-width instructions (all but vwsll) are legal at SEW 8, 16, 32
+and 64 and every LMUL that vtype allows, masked and unmasked. They follow
+the rules of any single-width integer instruction: vd, vs2 and, for .vv,
+vs1 must be aligned to LMUL, and vd must not be v0 when vm = 0.
+
+vwsll follows the rules of vwaddu.vv. It is legal at SEW 8, 16 and 32 with
+LMUL up to 4, so that the destination EMUL of 2 x LMUL is at most 8. vd
+must be aligned to 2 x LMUL, vs2 and vs1 to LMUL, and vd must not be v0
+when vm = 0. A source may overlap the destination only in the highest
+LMUL registers of the destination group, and only when LMUL is at least 1
+(``vwsll.vv v4, v6, v8`` at m2 is legal, ``vwsll.vv v4, v4, v8`` is not).
+
+Every instruction also obeys the rule on a register read at two EEWs, so
+``vclz.v v8, v0, v0.t`` is illegal. The following stay illegal:
+
+* vwsll at SEW 64, or with LMUL 8,
+* OPIVI with funct6 000001 (there is no vandn.vi),
+* VXUNARY0 with vs1 00000, 00001, 01011, 01111 or 10000 to 11111.
+
+Each of these raises the illegal-instruction trap of the Illegal
+instructions section before any state change.
 
 Memory accesses
 ---------------
