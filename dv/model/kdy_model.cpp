@@ -98,6 +98,7 @@ Outcome Model::execute(const Dispatch& d) {
   switch (opcode(insn)) {
     case kOpVector:
       if (funct3(insn) == 7) return execute_vset(d);
+      if (bitmanip_class(insn)) return execute_bitmanip(d);
       if (arith_class(insn)) return execute_arith(d);
       if (funct3(insn) == 2 && funct6(insn) == 0x12 && rs1_field(insn) >= 2 &&
           rs1_field(insn) <= 7)

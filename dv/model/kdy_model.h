@@ -160,6 +160,7 @@ class Model {
   Outcome execute_system(const Dispatch& d);
   Outcome execute_integer(const Dispatch& d);
   Outcome execute_extend(const Dispatch& d);
+  Outcome execute_bitmanip(const Dispatch& d);
   Outcome execute_memory(const Dispatch& d, bool store);
   bool decode_access(uint32_t insn, bool store, AccessShape& shape,
                      Outcome& trap);

@@ -125,6 +125,12 @@ void multiply_sources(uint32_t insn, SourceList& list) {
     return;
   }
 
+  // The Zvbb unary codes read vs2 at SEW
+  if (vv && f6 == 0x12 && vs1 >= 0x08) {
+    list.add(SourceField::Vs2, vs2, sew);
+    return;
+  }
+
   // vzext and vsext read SEW / factor
   if (vv && f6 == 0x12) {
     unsigned factor = vs1 <= 3 ? 8 : vs1 <= 5 ? 4 : 2;

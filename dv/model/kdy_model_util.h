@@ -23,6 +23,9 @@ const char* pending_class(uint32_t insn);
 // Encodings of the arithmetic, reduction and permute classes
 bool arith_class(uint32_t insn);
 
+// Encodings of the Zvbb instructions
+bool bitmanip_class(uint32_t insn);
+
 // Instruction fields
 inline uint32_t field(uint32_t insn, unsigned low, unsigned width) {
   return (insn >> low) & ((1u << width) - 1);

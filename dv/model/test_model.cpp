@@ -380,7 +380,7 @@ void test_illegal() {
 
   b.set_vtype(8, 1, 40);
   b.set_vstart(3);
-  expect_illegal(opv(0x01, 1, 2, 4, kOpi, 8), "reserved", "funct6 000001");
+  expect_illegal(opv(0x01, 1, 2, 4, kOpiImm, 8), "reserved", "OPIVI funct6 000001");
   expect_illegal(opv(kSub, 1, 2, 4, kOpiImm, 8), "reserved", "vsub.vi");
   expect_illegal(opv(kRsub, 1, 2, 4, kOpi, 8), "reserved", "vrsub.vv");
   expect_illegal(opv(kAdc, 1, 2, 4, kOpi, 8), "reserved", "vadc with vm 1");
@@ -2620,6 +2620,317 @@ void test_exhaustive_e8() {
   });
 }
 
+// Vector bit manipulation, with results worked out by hand
+
+constexpr unsigned kAndn = 0x01, kRor = 0x14, kRol = 0x15, kWsll = 0x35, kUnary0 = 0x12;
+constexpr unsigned kBrev8 = 0x08, kRev8 = 0x09, kBrev = 0x0a, kClz = 0x0c, kCtz = 0x0d,
+                   kCpop = 0x0e;
+
+uint32_t unary0(unsigned code, unsigned vm, unsigned vs2, unsigned vd) {
+  return opv(kUnary0, vm, vs2, code, kOpm, vd);
+}
+
+// vror.vi with its six-bit amount, bit 5 in funct6 bit 0
+uint32_t vror_vi(unsigned vm, unsigned vs2, unsigned amount, unsigned vd) {
+  return opv(kRor | (amount >> 5), vm, vs2, amount & 31, kOpiImm, vd);
+}
+
+// Runs one instruction on vs2 = v2, vs1 = v4 and vd = v8 at m1 and checks
+// every result element and the tail after it
+void bit_case(const std::string& name, unsigned sew, uint32_t insn,
+              std::initializer_list<uint64_t> a, std::initializer_list<uint64_t> b,
+              uint64_t scalar, std::initializer_list<uint64_t> want, unsigned dest_sew = 0) {
+  Bench bench;
+  unsigned dest = dest_sew ? dest_sew : sew;
+  bench.set_vtype(sew, 0, want.size());
+  bench.set_elems(2, sew, a);
+  bench.set_elems(4, sew, b);
+  bench.fill_reg(8, 0x5a);
+  bench.fill_reg(9, 0x5a);
+  Outcome out = bench.run(insn, scalar);
+  check(out.rsp.kind == RSP_DONE, name + " answers done (" + bench.model.illegal_reason() + ")");
+  unsigned i = 0;
+  for (uint64_t w : want) {
+    check_eq(bench.elem(8, dest, i), w, name + " element " + std::to_string(i));
+    ++i;
+  }
+  unsigned body_bytes = unsigned(want.size()) * dest / 8;
+  check_eq(bench.model.vreg(8)[body_bytes], 0x5a, name + " tail kept");
+  check_eq(out.writes.size(), (body_bytes + 15) / 16, name + " EG count");
+}
+
+// Counts of zero, all-ones and every single-bit element at one SEW
+void count_sweep(unsigned sew) {
+  std::string at = " e" + std::to_string(sew);
+  uint64_t ones = sew == 64 ? ~0ull : (1ull << sew) - 1;
+  bit_case("vclz.v zero" + at, sew, unary0(kClz, 1, 2, 8), {0, ones}, {}, 0, {sew, 0});
+  bit_case("vctz.v zero" + at, sew, unary0(kCtz, 1, 2, 8), {0, ones}, {}, 0, {sew, 0});
+  bit_case("vcpop.v zero" + at, sew, unary0(kCpop, 1, 2, 8), {0, ones}, {}, 0, {0, sew});
+  bit_case("vbrev.v ones" + at, sew, unary0(kBrev, 1, 2, 8), {0, ones}, {}, 0, {0, ones});
+  bit_case("vbrev8.v ones" + at, sew, unary0(kBrev8, 1, 2, 8), {0, ones}, {}, 0, {0, ones});
+  bit_case("vrev8.v ones" + at, sew, unary0(kRev8, 1, 2, 8), {0, ones}, {}, 0, {0, ones});
+
+  // Check each bit position on its own, four at a time
+  unsigned bad = 0;
+  for (unsigned k = 0; k < sew; ++k) {
+    Bench bench;
+    bench.set_vtype(sew, 0, 1);
+    bench.set_elems(2, sew, {1ull << k});
+    bench.run(unary0(kClz, 1, 2, 8));
+    bench.run(unary0(kCtz, 1, 2, 10));
+    bench.run(unary0(kCpop, 1, 2, 12));
+    bench.run(unary0(kBrev, 1, 2, 14));
+    bench.run(unary0(kBrev8, 1, 2, 16));
+    bench.run(unary0(kRev8, 1, 2, 18));
+    unsigned byte = k / 8, within = k % 8;
+    bad += bench.elem(8, sew, 0) != sew - 1 - k;
+    bad += bench.elem(10, sew, 0) != k;
+    bad += bench.elem(12, sew, 0) != 1;
+    bad += bench.elem(14, sew, 0) != 1ull << (sew - 1 - k);
+    bad += bench.elem(16, sew, 0) != 1ull << (8 * byte + 7 - within);
+    bad += bench.elem(18, sew, 0) != 1ull << (8 * (sew / 8 - 1 - byte) + within);
+  }
+  check_eq(bad, 0, "single-bit elements" + at);
+}
+
+void test_zvbb() {
+  section("bit manipulation");
+
+  // Count zero, all-ones and single-bit elements
+  for (unsigned sew : {8u, 16u, 32u, 64u}) count_sweep(sew);
+  bit_case("vclz.v e8", 8, unary0(kClz, 1, 2, 8), {0x5a, 0x01, 0x80, 0x3c}, {}, 0, {1, 7, 0, 2});
+  bit_case("vctz.v e16", 16, unary0(kCtz, 1, 2, 8), {0x0f00, 0x8000, 0x0001, 0x1230}, {}, 0,
+           {8, 15, 0, 4});
+  bit_case("vcpop.v e32", 32, unary0(kCpop, 1, 2, 8), {0x00010000, 0x80000001, 0x12345678, 0xfffffffe},
+           {}, 0, {1, 2, 13, 31});
+  bit_case("vclz.v e64", 64, unary0(kClz, 1, 2, 8), {0x8000000000000001ull, 0x00000000ffffffffull}, {}, 0,
+           {0, 32});
+  bit_case("vcpop.v e64", 64, unary0(kCpop, 1, 2, 8), {0x0123456789abcdefull, 0x8000000000000001ull}, {},
+           0, {32, 2});
+
+  // Reverse bits and bytes
+  bit_case("vbrev.v e8", 8, unary0(kBrev, 1, 2, 8), {0x01, 0x5a, 0xc4, 0x12}, {}, 0, {0x80, 0x5a, 0x23, 0x48});
+  bit_case("vbrev.v e16", 16, unary0(kBrev, 1, 2, 8), {0x0001, 0x1234}, {}, 0, {0x8000, 0x2c48});
+  bit_case("vbrev.v e32", 32, unary0(kBrev, 1, 2, 8), {0x12345678, 0x00000003}, {}, 0, {0x1e6a2c48, 0xc0000000});
+  bit_case("vbrev.v e64", 64, unary0(kBrev, 1, 2, 8), {0x0123456789abcdefull, 1}, {}, 0,
+           {0xf7b3d591e6a2c480ull, 0x8000000000000000ull});
+  bit_case("vbrev8.v e8", 8, unary0(kBrev8, 1, 2, 8), {0x12, 0x01}, {}, 0, {0x48, 0x80});
+  bit_case("vbrev8.v e16", 16, unary0(kBrev8, 1, 2, 8), {0x1234}, {}, 0, {0x482c});
+  bit_case("vbrev8.v e32", 32, unary0(kBrev8, 1, 2, 8), {0x12345678}, {}, 0, {0x482c6a1e});
+  bit_case("vbrev8.v e64", 64, unary0(kBrev8, 1, 2, 8), {0x0123456789abcdefull}, {}, 0, {0x80c4a2e691d5b3f7ull});
+  bit_case("vrev8.v e8", 8, unary0(kRev8, 1, 2, 8), {0x12, 0x80}, {}, 0, {0x12, 0x80});
+  bit_case("vrev8.v e16", 16, unary0(kRev8, 1, 2, 8), {0x1234, 0x00ff}, {}, 0, {0x3412, 0xff00});
+  bit_case("vrev8.v e32", 32, unary0(kRev8, 1, 2, 8), {0x12345678}, {}, 0, {0x78563412});
+  bit_case("vrev8.v e64", 64, unary0(kRev8, 1, 2, 8), {0x0123456789abcdefull}, {}, 0, {0xefcdab8967452301ull});
+
+  // And-not in both forms
+  bit_case("vandn.vv e8", 8, opv(kAndn, 1, 2, 4, kOpi, 8), {0xff, 0x0f, 0xaa, 0x00}, {0x0f, 0xff, 0x55, 0xff}, 0,
+           {0xf0, 0x00, 0xaa, 0x00});
+  bit_case("vandn.vx e32", 32, opv(kAndn, 1, 2, 11, kOpiX, 8), {0x12345678, 0xffffffff}, {},
+           0xffffffff0000ffffull, {0x12340000, 0xffff0000});
+  bit_case("vandn.vx e64", 64, opv(kAndn, 1, 2, 11, kOpiX, 8), {~0ull, 0x00000001ffffffffull}, {},
+           0x00000000ffffffffull, {0xffffffff00000000ull, 0x0000000100000000ull});
+
+  // Rotate by 0, SEW - 1, SEW and above
+  bit_case("vrol.vv e8", 8, opv(kRol, 1, 2, 4, kOpi, 8), {0x81, 0x81, 0x81, 0x81}, {0, 7, 8, 9}, 0,
+           {0x81, 0xc0, 0x81, 0x03});
+  bit_case("vror.vv e8", 8, opv(kRor, 1, 2, 4, kOpi, 8), {0x81, 0x81, 0x81, 0x81}, {1, 7, 8, 0xff}, 0,
+           {0xc0, 0x03, 0x81, 0x03});
+  bit_case("vrol.vv e16", 16, opv(kRol, 1, 2, 4, kOpi, 8), {0x8001, 0x8001, 0x8001, 0x1234}, {15, 16, 17, 4},
+           0, {0xc000, 0x8001, 0x0003, 0x2341});
+  bit_case("vror.vv e16", 16, opv(kRor, 1, 2, 4, kOpi, 8), {0x8001, 0x8001, 0x1234, 0x1234}, {0, 15, 4, 0xfff4},
+           0, {0x8001, 0x0003, 0x4123, 0x4123});
+  bit_case("vrol.vx e32 by 31", 32, opv(kRol, 1, 2, 11, kOpiX, 8), {0x80000001}, {}, 31, {0xc0000000});
+  bit_case("vrol.vx e32 by 32", 32, opv(kRol, 1, 2, 11, kOpiX, 8), {0x80000001}, {}, 32, {0x80000001});
+  bit_case("vrol.vx e32 by 33", 32, opv(kRol, 1, 2, 11, kOpiX, 8), {0x80000001}, {}, 33, {0x00000003});
+  bit_case("vror.vx e32 by 31", 32, opv(kRor, 1, 2, 11, kOpiX, 8), {0x80000001}, {}, 31, {0x00000003});
+  bit_case("vror.vx e64 by 63", 64, opv(kRor, 1, 2, 11, kOpiX, 8), {0x8000000000000001ull}, {}, 63, {3});
+  bit_case("vrol.vx e64 by 64", 64, opv(kRol, 1, 2, 11, kOpiX, 8), {0x8000000000000001ull}, {}, 64,
+           {0x8000000000000001ull});
+  bit_case("vrol.vx e64 by -191", 64, opv(kRol, 1, 2, 11, kOpiX, 8), {0x8000000000000001ull}, {},
+           0xffffffffffffff41ull, {3});
+  bit_case("vror.vi e8 by 0", 8, vror_vi(1, 2, 0, 8), {0x81}, {}, 0, {0x81});
+  bit_case("vror.vi e8 by 7", 8, vror_vi(1, 2, 7, 8), {0x81}, {}, 0, {0x03});
+  bit_case("vror.vi e8 by 8", 8, vror_vi(1, 2, 8, 8), {0x81}, {}, 0, {0x81});
+  bit_case("vror.vi e16 by 17", 16, vror_vi(1, 2, 17, 8), {0x8001}, {}, 0, {0xc000});
+  bit_case("vror.vi e32 by 40", 32, vror_vi(1, 2, 40, 8), {0x80000001}, {}, 0, {0x01800000});
+  bit_case("vror.vi e64 by 32", 64, vror_vi(1, 2, 32, 8), {0x8000000000000001ull}, {}, 0,
+           {0x0000000180000000ull});
+  bit_case("vror.vi e64 by 40", 64, vror_vi(1, 2, 40, 8), {0x8000000000000001ull}, {}, 0,
+           {0x0000000001800000ull});
+  bit_case("vror.vi e64 by 63", 64, vror_vi(1, 2, 63, 8), {0x8000000000000001ull}, {}, 0, {3});
+
+  // Shift wide by 0, 2 SEW - 1, 2 SEW and above
+  bit_case("vwsll.vv e8", 8, opv(kWsll, 1, 2, 4, kOpi, 8), {0x81, 0x81, 0x81, 0x81}, {0, 15, 16, 9}, 0,
+           {0x0081, 0x8000, 0x0081, 0x0200}, 16);
+  bit_case("vwsll.vi e8 by 31", 8, opv(kWsll, 1, 2, 31, kOpiImm, 8), {0x81, 0xff}, {}, 0, {0x8000, 0x8000}, 16);
+  bit_case("vwsll.vi e8 by 8", 8, opv(kWsll, 1, 2, 8, kOpiImm, 8), {0x81, 0xff}, {}, 0, {0x8100, 0xff00}, 16);
+  bit_case("vwsll.vv e16", 16, opv(kWsll, 1, 2, 4, kOpi, 8), {0xffff, 0xffff, 0xffff, 0x8001},
+           {31, 16, 32, 1}, 0, {0x80000000, 0xffff0000, 0x0000ffff, 0x00010002}, 32);
+  bit_case("vwsll.vi e16 by 31", 16, opv(kWsll, 1, 2, 31, kOpiImm, 8), {0x0003}, {}, 0, {0x80000000}, 32);
+  bit_case("vwsll.vx e32 by 63", 32, opv(kWsll, 1, 2, 11, kOpiX, 8), {0xffffffff, 1}, {}, 63,
+           {0x8000000000000000ull, 0x8000000000000000ull}, 64);
+  bit_case("vwsll.vx e32 by 64", 32, opv(kWsll, 1, 2, 11, kOpiX, 8), {0xffffffff}, {}, 64, {0xffffffff}, 64);
+  bit_case("vwsll.vx e32 by 71", 32, opv(kWsll, 1, 2, 11, kOpiX, 8), {0xffffffff}, {}, 71,
+           {0x7fffffff80ull}, 64);
+  bit_case("vwsll.vv e32", 32, opv(kWsll, 1, 2, 4, kOpi, 8), {0xffffffff, 0x80000000}, {32, 0xffffffc1}, 0,
+           {0xffffffff00000000ull, 0x0000000100000000ull}, 64);
+
+  // Keep masked-off, pre-vstart and tail elements
+  Bench b;
+  b.set_vtype(8, 0, 6);
+  b.set_elems(0, 8, {0x36});
+  b.set_elems(2, 8, {0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff, 0xff});
+  b.fill_reg(8, 0x5a);
+  b.set_vstart(1);
+  Outcome out = b.run(unary0(kCpop, 0, 2, 8));
+  check(out.rsp.kind == RSP_DONE, "masked vcpop.v answers done");
+  check_eq(b.elem(8, 8, 0), 0x5a, "masked vcpop.v keeps the element below vstart");
+  check_eq(b.elem(8, 8, 1), 8, "masked vcpop.v writes active element 1");
+  check_eq(b.elem(8, 8, 2), 8, "masked vcpop.v writes active element 2");
+  check_eq(b.elem(8, 8, 3), 0x5a, "masked vcpop.v keeps masked-off element 3");
+  check_eq(b.elem(8, 8, 4), 8, "masked vcpop.v writes active element 4");
+  check_eq(b.elem(8, 8, 5), 8, "masked vcpop.v writes active element 5");
+  check_eq(b.elem(8, 8, 6), 0x5a, "masked vcpop.v keeps tail element 6");
+  check(out.writes.size() == 1 && out.writes[0].eg == 16 && out.writes[0].be == 0x36,
+        "masked vcpop.v writes EG 16 with the active bytes enabled");
+  check_eq(b.model.vstart(), 0, "vcpop.v clears vstart");
+
+  b.set_vtype(8, 0, 8);
+  b.set_elems(2, 8, {0x81, 0x81, 0x81, 0x81, 0x81, 0x81, 0x81, 0x81});
+  b.fill_reg(8, 0x5a);
+  b.fill_reg(9, 0x5a);
+  b.set_vstart(3);
+  out = b.run(opv(kWsll, 0, 2, 9, kOpiImm, 8));
+  check_eq(b.elem(8, 16, 2), 0x5a5a, "masked vwsll.vi keeps the element below vstart");
+  check_eq(b.elem(8, 16, 3), 0x5a5a, "masked vwsll.vi keeps masked-off element 3");
+  check_eq(b.elem(8, 16, 4), 0x0200, "masked vwsll.vi writes active element 4");
+  check_eq(b.elem(8, 16, 5), 0x0200, "masked vwsll.vi writes active element 5");
+  check_eq(b.elem(8, 16, 7), 0x5a5a, "masked vwsll.vi keeps masked-off element 7");
+  check_eq(b.elem(8, 16, 8), 0x5a5a, "masked vwsll.vi keeps tail element 8");
+  check(out.writes.size() == 1 && out.writes[0].be == 0x0f00,
+        "masked vwsll.vi enables exactly the bytes of elements 4 and 5");
+
+  b.set_vtype(16, 0, 0);
+  b.fill_reg(8, 0x5a);
+  b.set_vstart(2);
+  out = b.run(opv(kRor, 1, 2, 4, kOpi, 8));
+  check(out.rsp.kind == RSP_DONE && out.writes.empty() && b.model.vstart() == 0,
+        "vror.vv at vl 0 writes nothing and clears vstart");
+
+  // Write a whole group, widening to m8
+  b.set_vtype(32, 2, 32);
+  out = b.run(opv(kWsll, 1, 4, 12, kOpi, 16));
+  check(out.rsp.kind == RSP_DONE && out.writes.size() == 16 && out.writes.front().eg == 32 &&
+            out.writes.back().eg == 47,
+        "vwsll.vv at e32 m4 writes an m8 destination, 16 EGs");
+  b.set_vtype(64, 3, 32);
+  out = b.run(unary0(kClz, 1, 8, 16));
+  check(out.rsp.kind == RSP_DONE && out.writes.size() == 16, "vclz.v at e64 m8 writes 16 EGs");
+  b.set_vtype(8, -3, 4);
+  out = b.run(opv(kRol, 1, 3, 11, kOpiX, 5), 3);
+  check(out.rsp.kind == RSP_DONE && out.writes.size() == 1, "vrol.vx at e8 mf8 is legal");
+  b.set_vtype(32, -1, 4);
+  out = b.run(opv(kWsll, 1, 3, 11, kOpiX, 5), 3);
+  check(out.rsp.kind == RSP_DONE && out.writes.size() == 2, "vwsll.vx at e32 mf2 writes one register");
+}
+
+void test_zvbb_illegal() {
+  section("bit manipulation, illegal cases");
+  Bench b;
+  for (unsigned reg = 0; reg < 32; ++reg) b.fill_reg(reg, 0x11);
+
+  auto illegal_as = [&](uint32_t insn, const char* reason, const char* what) {
+    uint64_t vl = b.model.vl(), vtype = b.model.vtype(), vstart = b.model.vstart();
+    uint8_t before[32 * 32];
+    for (unsigned r = 0; r < 32; ++r) std::memcpy(before + 32 * r, b.model.vreg(r), 32);
+    Outcome out = b.run(insn, 5);
+    check(is_illegal(out, insn), std::string("illegal: ") + what);
+    check(b.model.illegal_reason() == reason,
+          std::string("reason of ") + what + " is " + b.model.illegal_reason());
+    check(b.model.vl() == vl && b.model.vtype() == vtype && b.model.vstart() == vstart,
+          std::string("state kept: ") + what);
+    check(std::memcmp(before, b.model.vreg(0), sizeof(before)) == 0, std::string("registers kept: ") + what);
+    b.model.kill();
+  };
+  auto legal = [&](uint32_t insn, const char* what) {
+    Outcome out = b.run(insn, 5);
+    check(out.rsp.kind == RSP_DONE, std::string("legal: ") + what + " (" + b.model.illegal_reason() + ")");
+    b.model.kill();
+  };
+
+  illegal_as(unary0(kClz, 1, 2, 8), "vill", "vclz.v after reset");
+  illegal_as(opv(kWsll, 1, 2, 4, kOpi, 8), "vill", "vwsll.vv after reset");
+
+  // Leave the unused cells reserved
+  b.set_vtype(8, 1, 40);
+  b.set_vstart(3);
+  illegal_as(opv(kAndn, 1, 2, 4, kOpiImm, 8), "reserved", "OPIVI funct6 000001");
+  for (unsigned code : {0x00u, 0x01u, 0x0bu, 0x0fu, 0x10u, 0x11u, 0x1fu}) {
+    std::string what = "VXUNARY0 vs1 " + std::to_string(code);
+    illegal_as(unary0(code, 1, 2, 8), "reserved", what.c_str());
+  }
+  legal(opv(kAndn, 1, 2, 4, kOpi, 8), "vandn.vv at e8 m2 with vstart 3");
+
+  // Check the single-width groups
+  b.set_vtype(8, 1, 40);
+  illegal_as(unary0(kClz, 1, 8, 3), "alignment", "vclz.v v3, v8 at m2");
+  illegal_as(unary0(kCtz, 1, 9, 4), "alignment", "vctz.v v4, v9 at m2");
+  illegal_as(opv(kRol, 1, 2, 5, kOpi, 8), "alignment", "vrol.vv vs1 v5 at m2");
+  illegal_as(vror_vi(1, 2, 40, 7), "alignment", "vror.vi vd v7 at m2");
+  illegal_as(opv(kAndn, 0, 2, 4, kOpi, 0), "v0 destination", "masked vandn.vv into v0");
+  illegal_as(unary0(kClz, 0, 8, 0), "v0 destination", "masked vclz.v into v0");
+  b.set_vtype(8, 0, 32);
+  illegal_as(unary0(kClz, 0, 0, 8), "register read at two EEWs", "vclz.v v8, v0, v0.t");
+  illegal_as(opv(kRor, 0, 2, 0, kOpi, 8), "register read at two EEWs", "vror.vv v8, v2, v0, v0.t");
+  legal(unary0(kClz, 1, 0, 8), "vclz.v v8, v0");
+  legal(unary0(kClz, 0, 8, 8), "vclz.v v8, v8, v0.t");
+  legal(opv(kAndn, 1, 2, 11, kOpiX, 0), "vandn.vx v0, v2, x11");
+
+  // Check the widening range, groups and overlap
+  b.set_vtype(64, 0, 4);
+  illegal_as(opv(kWsll, 1, 2, 4, kOpi, 8), "EMUL out of range", "vwsll.vv at e64");
+  illegal_as(opv(kWsll, 1, 2, 3, kOpiImm, 8), "EMUL out of range", "vwsll.vi at e64");
+  b.set_vtype(8, 3, 64);
+  illegal_as(opv(kWsll, 1, 8, 11, kOpiX, 16), "EMUL out of range", "vwsll.vx at e8 m8");
+  b.set_vtype(16, 1, 16);
+  illegal_as(opv(kWsll, 1, 8, 10, kOpi, 6), "alignment", "vwsll.vv vd v6 at m2");
+  illegal_as(opv(kWsll, 1, 9, 10, kOpi, 4), "alignment", "vwsll.vv vs2 v9 at m2");
+  illegal_as(opv(kWsll, 1, 4, 8, kOpi, 4), "overlap", "vwsll.vv v4, v4, v8 at m2");
+  illegal_as(opv(kWsll, 1, 8, 4, kOpi, 4), "overlap", "vwsll.vv v4, v8, v4 at m2");
+  illegal_as(opv(kWsll, 1, 5, 8, kOpi, 4), "alignment", "vwsll.vv v4, v5, v8 at m2");
+  illegal_as(opv(kWsll, 0, 8, 10, kOpi, 0), "v0 destination", "masked vwsll.vv into v0");
+  legal(opv(kWsll, 1, 6, 8, kOpi, 4), "vwsll.vv v4, v6, v8 at m2");
+  legal(opv(kWsll, 1, 8, 6, kOpi, 4), "vwsll.vv v4, v8, v6 at m2");
+  legal(opv(kWsll, 1, 6, 6, kOpi, 4), "vwsll.vv v4, v6, v6 at m2");
+  b.set_vtype(8, -1, 16);
+  illegal_as(opv(kWsll, 1, 2, 11, kOpiX, 2), "overlap", "vwsll.vx v2, v2 at mf2");
+  legal(opv(kWsll, 1, 3, 11, kOpiX, 2), "vwsll.vx v2, v3 at mf2");
+
+  // Keep the RVV 1.0 instructions that share these funct6 values
+  b.set_vtype(8, 0, 32);
+  b.set_elems(2, 8, {1, 2, 3, 4});
+  b.set_elems(4, 8, {0xf0, 0xff, 0xff, 0xff}, 0xff);
+  b.set_elems(6, 8, {0x3c});
+  Outcome out = b.run(opv(0x01, 1, 4, 6, kOpm, 8));
+  check(out.rsp.kind == RSP_DONE, "vredand.vs shares funct6 000001");
+  check_eq(b.elem(8, 8, 0), 0x30, "vredand.vs result");
+  b.set_elems(0, 8, {0xff, 0xff, 0xff, 0xff});
+  out = b.run(opv(0x14, 1, 0, 0x11, kOpm, 10));
+  check_eq(b.elem(10, 8, 3), 3, "vid.v shares funct6 010100");
+  out = b.run(opv(0x14, 1, 0, 0x10, kOpm, 12));
+  check_eq(b.elem(12, 8, 3), 3, "viota.m shares funct6 010100");
+  b.set_vtype(16, 0, 4);
+  out = b.run(opv(0x12, 1, 4, 0x07, kOpm, 14));
+  check(out.rsp.kind == RSP_DONE, "vsext.vf2 shares VXUNARY0");
+  check_eq(b.elem(14, 16, 0), 0xfff0, "vsext.vf2 result");
+  b.set_vtype(8, 0, 4);
+  b.set_elems(16, 16, {0x100, 0x200, 0x300, 0x400});
+  out = b.run(opv(0x35, 1, 16, 2, kOpm, 16));
+  check(out.rsp.kind == RSP_DONE, "vwadd.wv shares funct6 110101");
+  check_eq(b.elem(16, 16, 3), 0x404, "vwadd.wv result");
+}
+
 }  // namespace
 
 // Floating point, with values worked out by hand
@@ -2997,6 +3308,8 @@ int main() {
   test_mask_unit();
   test_scalar_moves();
   test_exhaustive_e8();
+  test_zvbb();
+  test_zvbb_illegal();
   section(nullptr);
 
   std::printf("%d checks, %d failures\n", checks, failures);
