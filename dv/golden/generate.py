@@ -87,6 +87,7 @@ class Generator:
         self.eew_turn = None
         self.turns = {}
         self.tables = []
+        self.bit_tables = {}
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -880,6 +881,100 @@ def mask_memory_class(g):
         g.emit(f"vsm.v v{register}, (a0)")
 
 
+# Zvbb forms; vwsll is legal at SEW 8 to 32 with LMUL up to 4
+BITMANIP_FORMS = ("vandn.vv", "vandn.vx", "vbrev.v", "vbrev8.v", "vrev8.v", "vclz.v", "vctz.v", "vcpop.v",
+                  "vrol.vv", "vrol.vx", "vror.vv", "vror.vx", "vror.vi", "vwsll.vv", "vwsll.vx", "vwsll.vi")
+BIT_TABLE_BYTES = 4 * VLEN // 8 * 8
+
+
+# Zero, all-ones and single-bit elements, each bit position in turn
+def bit_values(sew):
+    values = []
+    for index in range(BIT_TABLE_BYTES * 8 // sew):
+        kind = index % 4
+        if kind < 2:
+            values.append(0 if kind == 0 else (1 << sew) - 1)
+        else:
+            values.append(1 << ((index // 4) * 2 + kind - 2) % sew)
+    return values
+
+
+# Amounts around SEW and 2 x SEW, which rotates and vwsll cut to their low bits
+def bit_amounts(sew):
+    corners = (0, 1, sew - 1, sew, sew + 1, 2 * sew - 1, 2 * sew, 2 * sew + 1, (1 << sew) - 1, sew // 2 + 3)
+    return [corners[index % len(corners)] for index in range(BIT_TABLE_BYTES * 8 // sew)]
+
+
+# Place the value and amount tables of this SEW in the data area once
+def bit_tables(g):
+    if g.sew not in g.bit_tables:
+        width = g.sew // 8
+        values = b"".join(value.to_bytes(width, "little") for value in bit_values(g.sew))
+        amounts = b"".join(value.to_bytes(width, "little") for value in bit_amounts(g.sew))
+        g.bit_tables[g.sew] = (data_table(g, values), data_table(g, amounts))
+    return g.bit_tables[g.sew]
+
+
+# Load a register group from a table at SEW, from an element offset that
+# moves on each time
+def load_bit_table(g, register, table):
+    offset = g.pick_turn("bit_offset", range(0, 72, 3)) * g.sew // 8
+    g.emit(f"li a0, {table + offset}")
+    g.emit(f"vle{g.sew}.v v{register}, (a0)")
+
+
+def bitmanip_class(g):
+    rng = g.random
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    wide_legal = g.sew <= 32 and g.lmul <= 4
+    form = g.pick_turn("bitmanip", BITMANIP_FORMS)
+    while form.startswith("vwsll") and not wide_legal:
+        form = g.pick_turn("bitmanip", BITMANIP_FORMS)
+    op, kind = form.split(".")
+
+    # Pick the groups; a vwsll source may sit in the high half of vd
+    if op == "vwsll":
+        wide = g.lmul * 2
+        vd = g.group(wide, mask_register=not masked)
+        high = vd + int(wide) // 2 if g.lmul >= 1 else None
+        clear = g.span(vd, wide)
+        vs2 = high if high is not None and rng.random() < 0.25 else g.group(g.lmul, avoid=clear, mask_register=not masked)
+        vs1 = high if high is not None and rng.random() < 0.25 else g.group(g.lmul, avoid=clear, mask_register=not masked)
+    else:
+        vd = g.group(g.lmul, mask_register=not masked)
+        vs2 = g.group(g.lmul, mask_register=not masked)
+        vs1 = g.group(g.lmul, mask_register=not masked)
+
+    # Fill the sources with corner values most of the time
+    values, amounts = bit_tables(g)
+    if g.pick_turn("bit_values", (True, True, False) if kind == "v" else (True, False, False)):
+        load_bit_table(g, vs2, values)
+    if kind == "vv" and g.pick_turn("bit_amounts", (True, True, False)):
+        load_bit_table(g, vs1, amounts)
+
+    if kind == "v":
+        g.emit(f"{form} v{vd}, v{vs2}{suffix}")
+    elif kind == "vv":
+        g.emit(f"{form} v{vd}, v{vs2}, v{vs1}{suffix}")
+    elif kind == "vx" and op == "vandn":
+        g.emit(f"{form} v{vd}, v{vs2}, {g.scalar()}{suffix}")
+    elif kind == "vx":
+        sew = g.sew
+        amount = g.pick_turn("bit_scalar", (0, sew - 1, sew, sew + 1, 2 * sew - 1, 2 * sew, 63, 64, -1, None))
+        amount = rng.getrandbits(64) - (1 << 63) if amount is None else amount
+        g.emit(f"li a1, {amount}")
+        g.emit(f"{form} v{vd}, v{vs2}, a1{suffix}")
+    elif op == "vror":
+        amount = g.pick_turn("bit_rotate", (0, 1, g.sew - 1, g.sew, 32, 40, 63, None))
+        amount = rng.randrange(64) if amount is None else min(amount, 63)
+        g.emit(f"{form} v{vd}, v{vs2}, {amount}{suffix}")
+    else:
+        amount = g.pick_turn("bit_shift", (0, 1, 2 * g.sew - 1, 2 * g.sew, 31, None))
+        amount = rng.randrange(32) if amount is None else min(amount, 31)
+        g.emit(f"{form} v{vd}, v{vs2}, {amount}{suffix}")
+
+
 CLASSES = {
     "config": config_class,
     "integer": integer_class,
@@ -901,6 +996,7 @@ CLASSES = {
     "fp_convert": fp_convert_class,
     "fp_reduction": fp_reduction_class,
     "fp_move": fp_move_class,
+    "bitmanip": bitmanip_class,
 }
 
 # Classes the design executes, which every sweep and mix takes; a class
@@ -927,6 +1023,13 @@ BUILT = [
     "permute",
     "mask",
 ]
+
+# Classes built after the mixed programs above were fixed, with the number of
+# forms that a full sweep takes at each setting. Each is swept and mixed in
+# programs of its own, so that the older programs keep their bytes.
+LATER_BUILT = {
+    "bitmanip": len(BITMANIP_FORMS),
+}
 
 
 def prologue(g):
@@ -1006,12 +1109,16 @@ BFLOAT16_TO_BINARY32 = (0x7F81, 0xFFC0, 0x0001, 0x8001, 0x7F80, 0xFF80, 0x3F80, 
                         0x7F7F, 0xFFFF, 0x7FBF, 0xC2F7, 0x0C01)
 
 
-def value_table(g, values, width):
-    data = b"".join(value.to_bytes(width, "little") for value in values)
-    data = (data * (8 * VLEN // 8 // len(data) + 1))[:8 * VLEN // 8]
+def data_table(g, data):
     address = BUFFER_BASE + sum(len(table) for _, table in g.tables)
     g.tables.append((address, data))
     return address
+
+
+def value_table(g, values, width):
+    data = b"".join(value.to_bytes(width, "little") for value in values)
+    data = (data * (8 * VLEN // 8 // len(data) + 1))[:8 * VLEN // 8]
+    return data_table(g, data)
 
 
 def vsetvli_max(g, sew, lmul):
@@ -1106,8 +1213,9 @@ def half_cases(g):
     g.configure(8, Fraction(1), VLEN // 8)
 
 
-# Walk every legal SEW and LMUL, five vl values and both mask settings
-def sweep(g, classes):
+# Walk every legal SEW and LMUL, five vl values and both mask settings, with
+# repeat instructions of each class at every setting
+def sweep(g, classes, repeat=1):
     g.eew_turn = 0
     for name in classes:
         for sew, lmul in legal_pairs():
@@ -1117,8 +1225,9 @@ def sweep(g, classes):
                 g.step()
                 for masked in (False, True):
                     g.want_masked = masked
-                    CLASSES[name](g)
-                    g.step()
+                    for _ in range(repeat):
+                        CLASSES[name](g)
+                        g.step()
     g.want_masked = None
 
 
@@ -1138,6 +1247,7 @@ def main():
     parser.add_argument("--mode", choices=("sweep", "mix", "cases"), default="mix")
     parser.add_argument("--classes", default=",".join(BUILT))
     parser.add_argument("--length", type=int, default=300)
+    parser.add_argument("--repeat", type=int, default=1, help="instructions of each class per sweep setting")
     parser.add_argument("--output", required=True)
     arguments = parser.parse_args()
 
@@ -1149,7 +1259,7 @@ def main():
     g = Generator(arguments.seed)
     prologue(g)
     if arguments.mode == "sweep":
-        sweep(g, classes)
+        sweep(g, classes, arguments.repeat)
     elif arguments.mode == "cases":
         half_cases(g)
     else:

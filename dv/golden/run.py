@@ -16,17 +16,20 @@ import generate  # noqa: E402
 
 VLEN_BYTES = generate.VLEN // 8
 CROSS = "riscv64-unknown-elf-"
-ISA = "rv64gcv_zvl256b_zve64d_zvfh_zvfbfmin"
-MARCH = "rv64gcv_zvfh_zvfbfmin"
+ISA = "rv64gcv_zvl256b_zve64d_zvfh_zvfbfmin_zvbb"
+MARCH = "rv64gcv_zvfh_zvfbfmin_zvbb"
 MEMORY = "0x80000000:0x100000"
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
 MAX_REPORTS = 10
 
 
 
-# Programs: name, mode, seed, classes, length and whether CI runs it
+# Programs: name, mode, seed, classes, length (instructions per setting for a
+# sweep) and whether CI runs it
 def program_table(classes):
-    listing = ",".join(classes)
+    older = [name for name in classes if name not in generate.LATER_BUILT]
+    later = [name for name in classes if name in generate.LATER_BUILT]
+    listing = ",".join(older)
     table = [(f"sweep_{name}", "sweep", 11 + index, name, 0, True) for index, name in enumerate(generate.CLASSES)
              if name in classes]
     table += [(f"sweep_{name}_2", "sweep", 61 + index, name, 0, False) for index, name in enumerate(generate.CLASSES)
@@ -34,6 +37,14 @@ def program_table(classes):
     table.append(("cases_half", "cases", 71, listing, 0, True))
     table += [(f"mix_{seed}", "mix", seed, listing, 400, seed <= 1008) for seed in range(1001, 1065)]
     table += [(f"long_{seed}", "mix", seed, listing, 3000, False) for seed in range(2001, 2005)]
+
+    # Sweep each later class with every one of its forms at every setting, and
+    # mix the later classes with the others, each drawn four times as often
+    table += [(f"sweep_{name}_all", "sweep", 81 + index, name, generate.LATER_BUILT[name], False)
+              for index, name in enumerate(later)]
+    if later:
+        table += [(f"mix_later_{seed}", "mix", seed, ",".join(older + later * 4), 400, False)
+                  for seed in range(3001, 3009)]
     return table
 
 LINKER_SCRIPT = f"""ENTRY(_start)
@@ -185,8 +196,9 @@ def prepare(program, folder, simulator):
     source = os.path.join(folder, name + ".S")
     elf = os.path.join(folder, name + ".elf")
     log = os.path.join(folder, name + ".log")
+    repeat = ["--repeat", str(length)] if mode == "sweep" and length else []
     run([sys.executable, os.path.join(HERE, "generate.py"), "--seed", str(seed), "--mode", mode,
-         "--classes", classes, "--length", str(length), "--output", source])
+         "--classes", classes, "--length", str(length), "--output", source] + repeat)
     run([CROSS + "gcc", f"-march={MARCH}", "-mabi=lp64d", "-nostdlib", "-nostartfiles",
          "-T", os.path.join(folder, "link.ld"), source, "-o", elf])
     data = os.path.join(folder, name + ".data")
@@ -223,14 +235,14 @@ def read_result(path):
 
 
 # Compare the harness results of one program with the ISA simulator
-def compare(name, expected, result_path):
+def compare(name, expected, result_path, side="design"):
     problems = []
 
     def report(text):
         problems.append(text)
 
     if not os.path.exists(result_path):
-        return [f"{name}: the harness wrote no results"]
+        return [f"{name}: the {side} side wrote no results"]
     responses, writes, dumped = read_result(result_path)
     steps = expected["steps"]
     rtl = [bytearray(VLEN_BYTES) for _ in range(32)]
@@ -243,13 +255,13 @@ def compare(name, expected, result_path):
         label = f"step {index} (0x{step.pc:x} {step.text or hex(step.insn)})"
         response = responses.get(index)
         if response is None:
-            report(f"{label}: no response from the design")
+            report(f"{label}: no response from the {side}")
             continue
         kind, scalar, fflags, vxsat = response
 
         # Check the response and the scalar result
         if kind == 2:
-            report(f"{label}: the design trapped, the ISA simulator did not")
+            report(f"{label}: the {side} trapped, the ISA simulator did not")
         opcode, funct3 = step.insn & 0x7F, step.insn >> 12 & 7
         is_vset = opcode == 0x57 and funct3 == 7
         want = step.csrs["vl"] if is_vset else step.rd
@@ -274,7 +286,7 @@ def compare(name, expected, result_path):
             rtl_vxsat = step.csrs["vxsat"]
         while fflags_reads and fflags_reads[0][0] == index + 1:
             if fflags_reads[0][1] != rtl_fflags:
-                report(f"{label}: fflags read 0x{fflags_reads[0][1]:x}, design accumulated 0x{rtl_fflags:x}")
+                report(f"{label}: fflags read 0x{fflags_reads[0][1]:x}, {side} accumulated 0x{rtl_fflags:x}")
             fflags_reads.pop(0)
 
         # Apply the register writes of both sides and compare what they touched
@@ -296,7 +308,7 @@ def compare(name, expected, result_path):
             if differ:
                 design_value = bytes(reversed(rtl[register])).hex()
                 golden_value = bytes(reversed(golden[register])).hex()
-                report(f"{label}: v{register} differs in bytes {differ[0]} to {differ[-1]}: design "
+                report(f"{label}: v{register} differs in bytes {differ[0]} to {differ[-1]}: {side} "
                        f"{design_value}, ISA simulator {golden_value}")
                 rtl[register][:] = golden[register]
 
@@ -313,11 +325,40 @@ def compare(name, expected, result_path):
     differ = [offset for offset in range(len(memory)) if seen[offset] != memory[offset]]
     if differ:
         report(f"final memory differs in {len(differ)} bytes, first at 0x{generate.DATA_BASE + differ[0]:x}: "
-               f"design 0x{seen[differ[0]]:02x}, ISA simulator 0x{memory[differ[0]]:02x}")
+               f"{side} 0x{seen[differ[0]]:02x}, ISA simulator 0x{memory[differ[0]]:02x}")
     extra = len(responses) - len(steps)
     if extra:
         report(f"{extra} more responses than vector instructions")
     return [f"{name}: {text}" for text in problems]
+
+
+# Replay the programs on the reference model alone and compare it with the
+# ISA simulator, which checks the model and the flow before the design has them
+def replay_on_model(build, folder, programs, expected):
+    driver = os.path.join(build, "model_replay")
+    model = os.path.join(ROOT, "dv", "model")
+    sources = [os.path.join(model, name) for name in sorted(os.listdir(model))
+               if name.endswith(".cpp") and not re.search(r"^int main", open(os.path.join(model, name)).read(), re.M)]
+    print("golden: building the reference model replay", flush=True)
+    run(["g++", "-std=c++17", "-O2", "-I" + model, os.path.join(HERE, "model_replay.cpp")] + sources + ["-o", driver])
+    failures = 0
+    for name, *_ in programs:
+        result = os.path.join(folder, name + ".result")
+        replay = subprocess.run([driver, os.path.join(folder, name + ".replay"), result], capture_output=True,
+                                text=True)
+        problems = [f"{name}: {line}" for line in replay.stdout.splitlines() if line.startswith("model_replay: step ")]
+        if replay.returncode not in (0, 1):
+            problems.append(f"{name}: the model replay failed: {replay.stderr.strip()}")
+        problems += compare(name, expected[name], result, "model")
+        if problems:
+            failures += 1
+            print(f"golden: FAIL {name} on the model, {len(problems)} differences")
+            for line in problems[:MAX_REPORTS]:
+                print("  " + line)
+        else:
+            print(f"golden: PASS {name} on the model, {len(expected[name]['steps'])} instructions match")
+    print(f"golden: {len(programs) - failures} passed, {failures} failed against the ISA simulator on the model")
+    return 1 if failures else 0
 
 
 def main():
@@ -325,8 +366,10 @@ def main():
     parser.add_argument("build", help="build folder")
     parser.add_argument("--harness", help="build folder of the harness (default: BUILD/tb)")
     parser.add_argument("--set", choices=("ci", "full"), default="ci")
-    parser.add_argument("--classes", default=",".join(generate.BUILT),
+    parser.add_argument("--classes", default=",".join(generate.BUILT + list(generate.LATER_BUILT)),
                         help="instruction classes to sweep and mix (default: those built)")
+    parser.add_argument("--model", action="store_true",
+                        help="replay on the reference model alone, in place of the design")
     parser.add_argument("names", nargs="*", help="programs to run (default: the whole set)")
     arguments = parser.parse_intermixed_args()
 
@@ -364,6 +407,9 @@ def main():
                 print(f"golden: {name}: {error}")
                 sys.exit(1)
             print(f"golden: {name}: {len(expected[name]['steps'])} vector instructions", flush=True)
+
+    if arguments.model:
+        sys.exit(replay_on_model(build, folder, programs, expected))
 
     # Replay every program through the design
     test_list = os.path.join(build, "golden_tests.txt")
