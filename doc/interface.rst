@@ -665,10 +665,10 @@ vcpop.m, which returns a scalar.
 
 Decode takes funct3, funct6 and, for OPMVV 010010 (VXUNARY0), the vs1
 field together. The same funct6 values name RVV 1.0 instructions under
-other funct3 values (viota.m and vid.v, vwadd.wv and vwaddu.wx,
+other funct3 values (viota.m and vid.v, vwadd.wv and vwadd.wx,
 vredand.vs, vzext and vsext), and those keep their meaning. OPIVI 010100
-and 010101 are both vror.vi. There is no vrol.vi, and an assembler writes
-a left rotate by an immediate as vror.vi with SEW minus the amount.
+and 010101 are both vror.vi. There is no vrol.vi, so a left rotate by an
+immediate is written as vror.vi by SEW minus the amount.
 
 Results
 ~~~~~~~
