@@ -906,7 +906,7 @@ def bit_amounts(sew):
 
 
 # Place the value and amount tables of this SEW in the data area once
-def bit_tables(g):
+def place_bit_tables(g):
     if g.sew not in g.bit_tables:
         width = g.sew // 8
         values = b"".join(value.to_bytes(width, "little") for value in bit_values(g.sew))
@@ -947,7 +947,7 @@ def bitmanip_class(g):
         vs1 = g.group(g.lmul, mask_register=not masked)
 
     # Fill the sources with corner values most of the time
-    values, amounts = bit_tables(g)
+    values, amounts = place_bit_tables(g)
     if g.pick_turn("bit_values", (True, True, False) if kind == "v" else (True, False, False)):
         load_bit_table(g, vs2, values)
     if kind == "vv" and g.pick_turn("bit_amounts", (True, True, False)):
