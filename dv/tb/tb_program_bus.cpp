@@ -31,9 +31,9 @@ Context translated() {
   return context;
 }
 
-// An encoding that RVV 1.0 reserves, so that it traps and the core kills what follows
+// An encoding that RVV 1.0 and Zvbb reserve, so that it traps and the core kills what follows
 void reserved(Builder& b) {
-  b.emit(enc::op(0x01, false, 4, 6, enc::OPIVV, 2)).verdict = Verdict::ILLEGAL;
+  b.emit(enc::op(0x01, false, 4, 6, enc::OPIVI, 2)).verdict = Verdict::ILLEGAL;
 }
 
 // Element offsets i << shift in the index group, under the current type
