@@ -586,7 +586,7 @@ void test_illegal(Builder& b) {
   b.set(32, 1, 16);
 
   // Reserved and unimplemented encodings
-  b.emit(enc::op(0x01, false, 4, 6, enc::OPIVV, 2));
+  b.emit(enc::op(0x01, false, 4, 6, enc::OPIVI, 2));
   b.emit(enc::op(0x11, false, 4, 6, enc::OPMVV, 2));
   b.emit(enc::op(0x0B, false, 4, 6, enc::OPFVV, 2));
   b.emit(enc::load(0, false, 0, false, 12, 1, 2), PLAIN_BASE);
