@@ -75,6 +75,52 @@ const char* const cover_names[COVER_COUNT] = {
     "overwrite_slide_source",
     "overwrite_reduction_source",
     "widen_lmul8_illegal",
+    "vandn_e8",
+    "vandn_e16",
+    "vandn_e32",
+    "vandn_e64",
+    "vbrev_e8",
+    "vbrev_e16",
+    "vbrev_e32",
+    "vbrev_e64",
+    "vbrev8_e8",
+    "vbrev8_e16",
+    "vbrev8_e32",
+    "vbrev8_e64",
+    "vrev8_e8",
+    "vrev8_e16",
+    "vrev8_e32",
+    "vrev8_e64",
+    "vclz_e8",
+    "vclz_e16",
+    "vclz_e32",
+    "vclz_e64",
+    "vctz_e8",
+    "vctz_e16",
+    "vctz_e32",
+    "vctz_e64",
+    "vcpop_e8",
+    "vcpop_e16",
+    "vcpop_e32",
+    "vcpop_e64",
+    "vrol_e8",
+    "vrol_e16",
+    "vrol_e32",
+    "vrol_e64",
+    "vror_e8",
+    "vror_e16",
+    "vror_e32",
+    "vror_e64",
+    "vwsll_e8",
+    "vwsll_e16",
+    "vwsll_e32",
+    "rotate_at_sew",
+    "rotate_above_sew",
+    "vror_vi_high",
+    "vwsll_past_sew",
+    "vclz_zero",
+    "vctz_zero",
+    "vcpop_zero",
 };
 
 constexpr unsigned OPIVV = 0, OPFVV = 1, OPMVV = 2, OPIVI = 3, OPIVX = 4, OPFVF = 5, OPMVX = 6;
@@ -84,8 +130,8 @@ unsigned field(uint32_t insn, unsigned low, unsigned bits) {
   return insn >> low & ((1u << bits) - 1);
 }
 
-uint64_t bit(CoverPoint point) {
-  return 1ull << point;
+std::bitset<COVER_COUNT> bit(CoverPoint point) {
+  return std::bitset<COVER_COUNT>().set(point);
 }
 
 // Registers of a group of the given size, as a mask
@@ -129,6 +175,27 @@ bool half_result(unsigned funct3, unsigned funct6, unsigned vs1, unsigned sew_by
     default:
       return funct6 >= 0x28 && funct6 <= 0x2F;
   }
+}
+
+// Bit-manipulation operation in the order of its cover points, or -1
+int bitmanip_operation(unsigned funct3, unsigned funct6, unsigned vs1) {
+  bool vector_scalar = funct3 == OPIVV || funct3 == OPIVX;
+  if (funct6 == 0x01 && vector_scalar) return 0;
+  if (funct6 == 0x12 && funct3 == OPMVV) {
+    switch (vs1) {
+      case 0x0A: return 1;
+      case 0x08: return 2;
+      case 0x09: return 3;
+      case 0x0C: return 4;
+      case 0x0D: return 5;
+      case 0x0E: return 6;
+      default: return -1;
+    }
+  }
+  if (funct6 == 0x15 && vector_scalar) return 7;
+  if ((funct6 == 0x14 && (vector_scalar || funct3 == OPIVI)) || (funct6 == 0x15 && funct3 == OPIVI)) return 8;
+  if (funct6 == 0x35 && (vector_scalar || funct3 == OPIVI)) return 9;
+  return -1;
 }
 
 }  // namespace
@@ -178,11 +245,11 @@ void Cover::dispatch(const kdy::Dispatch& dispatch, const kdy::Model& model, con
 
 void Cover::response(bool matched) {
   if (outstanding_.empty()) return;
-  uint64_t points = outstanding_.front().points;
+  std::bitset<COVER_COUNT> points = outstanding_.front().points;
   outstanding_.pop_front();
   if (!matched) return;
   for (unsigned point = 0; point < COVER_COUNT; ++point)
-    if (points >> point & 1) ++counts_[point];
+    if (points.test(point)) ++counts_[point];
 }
 
 void Cover::report() const {
@@ -402,6 +469,27 @@ Cover::Profile Cover::classify(const kdy::Dispatch& dispatch, const kdy::Model& 
     bool empty = true;
     for (uint64_t index = 0; index < vl && empty; ++index) empty = !(state_.vrf[vs1 * 32 + index / 8] >> (index % 8) & 1);
     if (empty) set(COVER_COMPRESS_ZERO_MASK);
+  }
+
+  // Bit manipulation at each SEW, its amounts at and past SEW, and zero counts
+  int bitmanip = bitmanip_operation(funct3, funct6, vs1);
+  if (bitmanip >= 0 && done && vstart < vl) {
+    unsigned sew_index = sew_bytes == 1 ? 0 : sew_bytes == 2 ? 1 : sew_bytes == 4 ? 2 : 3;
+    set(static_cast<CoverPoint>(COVER_VANDN_E8 + 4 * bitmanip + sew_index));
+    uint64_t sew_bits = 8ull * sew_bytes;
+    bool rotate = bitmanip == 7 || bitmanip == 8;
+    bool count = bitmanip >= 4 && bitmanip <= 6;
+    for (uint64_t index = vstart; index < vl; ++index) {
+      if (!active(insn, index)) continue;
+      uint64_t amount = ivv ? element(vs1, index, sew_bytes) : ivx ? dispatch.rs1 : vs1;
+      if (ivi && rotate) amount |= (funct6 & 1) << 5;
+      if (rotate && amount == sew_bits) set(COVER_ROTATE_AT_SEW);
+      if (rotate && amount > sew_bits) set(COVER_ROTATE_ABOVE_SEW);
+      if (rotate && ivi && amount >= 32) set(COVER_VROR_VI_HIGH);
+      if (bitmanip == 9 && (amount & (2 * sew_bits - 1)) >= sew_bits) set(COVER_VWSLL_PAST_SEW);
+      if (count && element(vs2, index, sew_bytes) == 0)
+        set(bitmanip == 4 ? COVER_VCLZ_ZERO : bitmanip == 5 ? COVER_VCTZ_ZERO : COVER_VCPOP_ZERO);
+    }
   }
   return profile;
 }

@@ -2,6 +2,7 @@
 #ifndef TB_COVER_H
 #define TB_COVER_H
 
+#include <bitset>
 #include <cstdint>
 #include <deque>
 
@@ -75,6 +76,54 @@ enum CoverPoint {
   COVER_OVERWRITE_SLIDE_SOURCE,
   COVER_OVERWRITE_REDUCTION_SOURCE,
   COVER_WIDEN_LMUL8_ILLEGAL,
+
+  // Bit manipulation, each operation at each SEW in this order
+  COVER_VANDN_E8,
+  COVER_VANDN_E16,
+  COVER_VANDN_E32,
+  COVER_VANDN_E64,
+  COVER_VBREV_E8,
+  COVER_VBREV_E16,
+  COVER_VBREV_E32,
+  COVER_VBREV_E64,
+  COVER_VBREV8_E8,
+  COVER_VBREV8_E16,
+  COVER_VBREV8_E32,
+  COVER_VBREV8_E64,
+  COVER_VREV8_E8,
+  COVER_VREV8_E16,
+  COVER_VREV8_E32,
+  COVER_VREV8_E64,
+  COVER_VCLZ_E8,
+  COVER_VCLZ_E16,
+  COVER_VCLZ_E32,
+  COVER_VCLZ_E64,
+  COVER_VCTZ_E8,
+  COVER_VCTZ_E16,
+  COVER_VCTZ_E32,
+  COVER_VCTZ_E64,
+  COVER_VCPOP_E8,
+  COVER_VCPOP_E16,
+  COVER_VCPOP_E32,
+  COVER_VCPOP_E64,
+  COVER_VROL_E8,
+  COVER_VROL_E16,
+  COVER_VROL_E32,
+  COVER_VROL_E64,
+  COVER_VROR_E8,
+  COVER_VROR_E16,
+  COVER_VROR_E32,
+  COVER_VROR_E64,
+  COVER_VWSLL_E8,
+  COVER_VWSLL_E16,
+  COVER_VWSLL_E32,
+  COVER_ROTATE_AT_SEW,
+  COVER_ROTATE_ABOVE_SEW,
+  COVER_VROR_VI_HIGH,
+  COVER_VWSLL_PAST_SEW,
+  COVER_VCLZ_ZERO,
+  COVER_VCTZ_ZERO,
+  COVER_VCPOP_ZERO,
   COVER_COUNT
 };
 
@@ -96,7 +145,7 @@ class Cover {
 
  private:
   struct Profile {
-    uint64_t points = 0;
+    std::bitset<COVER_COUNT> points;
     uint32_t gather_sources = 0;
     uint32_t slide_sources = 0;
     uint32_t reduction_sources = 0;
