@@ -1575,6 +1575,7 @@ const std::map<std::string, TestBuilder>& tests() {
     add_half_tests(entries);
     add_overlap_tests(entries);
     add_bank_tests(entries);
+    add_zvbb_tests(entries);
     return entries;
   }();
   return table;

@@ -259,6 +259,9 @@ void add_overlap_tests(std::map<std::string, TestBuilder>& table);
 // Register-bank contention and the rates of every pipe
 void add_bank_tests(std::map<std::string, TestBuilder>& table);
 
+// Bit manipulation (Zvbb)
+void add_zvbb_tests(std::map<std::string, TestBuilder>& table);
+
 // Fill the first elements of a group of up to four registers by sliding
 // each value in from the top, and return the group's register count
 unsigned fill(Builder& builder, unsigned sew, unsigned reg, const std::vector<uint64_t>& values, unsigned scratch);
