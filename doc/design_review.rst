@@ -308,3 +308,53 @@ the plan and the ratified specifications before its RTL was written.
      - Every FP scalar operand at SEW 16 is NaN-box checked (.vf and .wf
        forms, vfmerge.vfm, vfmv.v.f, vfmv.s.f and the FP slides).
      - ``half_nanbox``, ``cases_half``, ``random_fp16_*``
+
+Bit-manipulation review
+-----------------------
+
+The Zvbb change to the plan was reviewed against the rest of the plan and
+the ratified vector cryptography specification before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - ``vzext.vf2`` (OPMVV 010010, vs1 00110) shares VXUNARY0 with
+       ``vclz.v``, and ``viota.m``, ``vid.v``, ``vwadd.wv`` and
+       ``vredand.vs`` share funct6 values with ``vror``, ``vwsll`` and
+       ``vandn`` under other funct3 values. Treating the whole funct6 space
+       as Zvbb made them illegal, and ``vror.vi v4, v8, 40`` at e64 (bit 26
+       set, funct6 010101) trapped as a ``vrol.vi`` that does not exist.
+     - medium
+     - Decode takes funct3, funct6 and the vs1 field of VXUNARY0 together.
+       OPIVI 010100 and 010101 are both ``vror.vi``.
+     - ``zvbb_decode`` (every RVV 1.0 instruction on these funct6 values
+       beside the new ones, each with its verdict, and ``vror.vi`` with
+       every immediate at every SEW), ``zvbb_values``, ``random_zvbb_*``
+   * - 18
+     - ``vclz.v v0, v8, v0.t`` at e8 m1 with vl = 32 overwrote EG 0 of v0
+       with counts, and EG 1 took its mask bits from them.
+       ``vclz.v v3, v8`` at m2 (vd not aligned) fell through the same gap.
+     - low
+     - Single-width Zvbb instructions take the register checks of any
+       single-width instruction (alignment to LMUL, vd not v0 when
+       masked), and vwsll those of ``vwaddu.vv``.
+     - ``zvbb_illegal`` (both cases from vstart 3, then every form at
+       every SEW and the widening overlaps of ``vwsll``), ``zvbb_vwsll``
+   * - 19
+     - A 64-bit ``vcpop.v`` built from byte counts and three dependent
+       adds did not fit the execute stage beside the adder, and its
+       fallback to the rounding path made a chained ``vcpop.v`` write 4
+       cycles after the load (5 with one bank conflict).
+     - medium
+     - The counts settle in the execute stage at every SEW, the 64-bit
+       one through a carry-save tree of the byte counts and one short add.
+       There is no fallback path.
+     - ``zvbb_chain`` (a chained ``vcpop.v`` at e64 within 4 cycles of
+       the load's first EG write), ``zvbb_rate``, ``make synth``
