@@ -460,6 +460,94 @@ are also checked against an ISA simulator.
        or EG with no active element writes nothing new. These results are
        checked against the model only
 
+Bit-manipulation cases
+----------------------
+
+The Zvbb instructions run in the integer pipe, and every result is checked
+against the model like that of any other integer instruction. The directed
+tests below aim at the decode cells that Zvbb shares with RVV 1.0, the
+register checks, the overlap that ``vwsll`` allows, amounts at and past
+SEW, and the rate and chaining figures of the architecture. Each directed
+step states whether it must execute or trap, and the test fails when the
+model or the design disagrees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected outcome
+   * - ``zvbb_decode``
+     - every single-width form at e8 to e64 m1, masked at random,
+       ``vror.vi`` with immediates 0, 7, 31, 32, 33, 40, 47 and 63, and the
+       three ``vwsll`` forms up to e32; then at e32 m1 every RVV 1.0
+       instruction on funct6 000001, 010010, 010100 and 110101
+       (``vredand.vs``, ``vfredusum.vs``, ``vsbc.vvm``, ``vsbc.vxm``,
+       ``vzext`` and ``vsext`` vf2 and vf4, vf8 at e64, the six
+       single-width ``vfcvt`` forms, ``vfwcvt.f.f.v``, ``vfncvt.f.f.w``,
+       ``vmsbf.m``, ``vmsof.m``, ``vmsif.m``, ``viota.m``, ``vid.v``,
+       ``vwadd.wv`` and ``vwadd.wx``), each followed by a new instruction
+       of the same funct6 that reads its result, and the cells nearby that
+       stay reserved (OPIVI, OPMVX and OPFVF 000001, VXUNARY0 vs1 00000,
+       00001, 01011, 01111, 10000 and 11111, OPIVI and OPMVX 010010, OPFVV
+       010100, OPMVV and OPFVV 010101, OPFVV and OPFVF 110101); then
+       ``vror.vi v4, v8, 40`` at e64 and every immediate from 0 to 63 at
+       every SEW and m2
+     - every RVV 1.0 instruction keeps its meaning, every reserved cell
+       raises illegal instruction, and ``vror.vi`` rotates by its six-bit
+       immediate modulo SEW
+   * - ``zvbb_illegal``
+     - ``vclz.v v0, v8, v0.t`` at e8 m1 with vl 32 and ``vclz.v v3, v8`` at
+       e8 m2, each from vstart 3 and followed by reads of vstart, vl and
+       vtype, then their legal twins; v0 read as vs2 or vs1 under v0.t;
+       every single-width form with vd = v0 under a mask, with vd, vs2 or
+       vs1 misaligned at m2 (from vstart 1) and vd misaligned at m8;
+       ``vwsll`` at e64, at m8, with vd misaligned, on v0 under a mask,
+       with a source on the low half of vd or misaligned, and with a source
+       overlapping vd at mf2
+     - illegal instruction with vstart, vl, vtype and the registers
+       unchanged, and each legal twin executes
+   * - ``zvbb_vwsll``
+     - the three ``vwsll`` forms at e8 to e32 from mf8 to m4, with vs2 and
+       then vs1 on the highest LMUL registers of vd where LMUL is 1 or
+       more, at VLMAX and short of it, masked and unmasked, once from
+       vstart above 0, with amounts from 0 to 2 x SEW - 1; then a
+       ``vcpop.v`` of a result at its own width and a store of it
+     - the model's results, every source element read before the
+       destination overwrites it
+   * - ``zvbb_values``
+     - at every SEW, the data 0, 1, all ones, the sign bit alone, 0x80,
+       0x0123456789ABCDEF, 0x55.. and the lowest bit of the top byte
+       against the amounts 0, 1, SEW - 1, SEW, SEW + 1, 2 x SEW - 1,
+       2 x SEW and all ones, through every form (each amount in x[rs1] and
+       in the immediate where it fits), masked and unmasked, then the
+       counts from vstart 2, masked from vstart 1 and at vl 0
+     - SEW for ``vclz.v`` and ``vctz.v`` of zero, rotates by the low
+       log2(SEW) bits of the amount and ``vwsll`` by the low log2(2 x SEW)
+       bits
+   * - ``zvbb_chain``
+     - ``vle64.v v8`` and a chained ``vcpop.v v16, v8`` at e64 m8 with vl
+       32, three times from a quiet unit with the fixed memory, then the
+       same with ``vclz.v``, ``vctz.v``, ``vror.vi`` (by 40) and
+       ``vandn.vv`` once each
+     - each chained instruction writes its first EG at most 4 cycles after
+       the load's first EG write
+   * - ``zvbb_rate``
+     - every single-width form at m8 and VLMAX at e8 to e64, and the three
+       ``vwsll`` forms at m4 and e8 to e32, each from a quiet unit with its
+       operands in registers (vd v16, vs2 v8, vs1 v24 or v12) and the fixed
+       memory; the test prints the EGs and elements per cycle
+     - 16 destination EG writes each, one per cycle from the first to the
+       last
+   * - ``random_zvbb``
+     - generated programs of 700 steps, most of them Zvbb instructions at
+       SEW 8 to 64 and LMUL 1/8 to 8, masked and unmasked, vl from 0 to
+       VLMAX and now and then from vstart above 0, with amounts below, at
+       and past SEW, ``vwsll`` sources now and then on the high half of vd,
+       among unit-stride loads, stores and ``vadd.vv`` on the same
+       registers
+     - the model's results, and every step executes
+
 Arithmetic and permute cases
 ----------------------------
 
@@ -811,8 +899,8 @@ reaches, the SEW 8 arm of the multiplier lane's partial-product select,
 three forwarding arms of the scoreboard's v0 check, one store-unit W arm
 and one source select each in the integer and FP fetch. That run was made
 on the release without binary16. The twelve binary16, SEW 8 and bfloat16
-cover points below were added later and have not yet been through a
-coverage run.
+cover points below and the 46 bit-manipulation points were added later and
+have not yet been through a coverage run.
 
 Each cover point is one case of the tables above, counted by the harness
 (``dv/tb/tb_cover.cpp``) from the instruction, the model's state before it
@@ -961,3 +1049,22 @@ point of their own, because their own test checks them.
      - ``arith_illegal``
      - a widening integer instruction at LMUL 8 that raises illegal
        instruction
+   * - ``vandn_e8`` to ``vandn_e64``, and likewise ``vbrev``,
+       ``vbrev8``, ``vrev8``, ``vclz``, ``vctz``, ``vcpop``, ``vrol`` and
+       ``vror``; ``vwsll_e8`` to ``vwsll_e32``
+     - ``zvbb_values``
+     - that instruction at that SEW, in any form, completing with at least
+       one body element
+   * - ``rotate_at_sew``, ``rotate_above_sew``
+     - ``zvbb_values``
+     - a ``vrol`` or ``vror`` with an active element whose amount (element
+       of vs1, x[rs1] or immediate) equals SEW, or is above it
+   * - ``vror_vi_high``
+     - ``zvbb_decode``
+     - ``vror.vi`` with an immediate of 32 or more and an active element
+   * - ``vwsll_past_sew``
+     - ``zvbb_values``
+     - a ``vwsll`` whose amount on an active element is SEW or more
+   * - ``vclz_zero``, ``vctz_zero``, ``vcpop_zero``
+     - ``zvbb_values``
+     - that count over an active element that is zero
