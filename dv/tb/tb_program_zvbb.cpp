@@ -54,10 +54,18 @@ struct Instruction {
 enum SingleWidth { ANDN_VV, ANDN_VX, BREV, BREV8, REV8, CLZ, CTZ, CPOP, ROL_VV, ROL_VX, ROR_VV, ROR_VX, ROR_VI };
 
 const Instruction kSingleWidth[] = {
-    {"vandn.vv", VANDN, OPIVV, 0},      {"vandn.vx", VANDN, OPIVX, 0},      {"vbrev.v", VXUNARY0, OPMVV, VBREV},
-    {"vbrev8.v", VXUNARY0, OPMVV, VBREV8}, {"vrev8.v", VXUNARY0, OPMVV, VREV8}, {"vclz.v", VXUNARY0, OPMVV, VCLZ},
-    {"vctz.v", VXUNARY0, OPMVV, VCTZ},  {"vcpop.v", VXUNARY0, OPMVV, VCPOP}, {"vrol.vv", VROL, OPIVV, 0},
-    {"vrol.vx", VROL, OPIVX, 0},        {"vror.vv", VROR, OPIVV, 0},        {"vror.vx", VROR, OPIVX, 0},
+    {"vandn.vv", VANDN, OPIVV, 0},
+    {"vandn.vx", VANDN, OPIVX, 0},
+    {"vbrev.v", VXUNARY0, OPMVV, VBREV},
+    {"vbrev8.v", VXUNARY0, OPMVV, VBREV8},
+    {"vrev8.v", VXUNARY0, OPMVV, VREV8},
+    {"vclz.v", VXUNARY0, OPMVV, VCLZ},
+    {"vctz.v", VXUNARY0, OPMVV, VCTZ},
+    {"vcpop.v", VXUNARY0, OPMVV, VCPOP},
+    {"vrol.vv", VROL, OPIVV, 0},
+    {"vrol.vx", VROL, OPIVX, 0},
+    {"vror.vv", VROR, OPIVV, 0},
+    {"vror.vx", VROR, OPIVX, 0},
     {"vror.vi", VROR, OPIVI, 0},
 };
 
@@ -79,26 +87,14 @@ uint64_t vlmax_of(unsigned sew, unsigned lmul_code) {
 // SEW may not pass LMUL x ELEN
 bool legal_type(unsigned sew, unsigned lmul_code) { return lmul_code < 4 || sew <= (64u >> (8 - lmul_code)); }
 
-const char* lmul_name(unsigned lmul_code) {
-  switch (lmul_code) {
-    case MF8: return "mf8";
-    case MF4: return "mf4";
-    case MF2: return "mf2";
-    case M1: return "m1";
-    case M2: return "m2";
-    case M4: return "m4";
-    default: return "m8";
-  }
-}
-
 uint64_t ones_of(unsigned sew) { return sew == 64 ? ~0ull : (1ull << sew) - 1; }
 
 bool unary(const Instruction& instruction) { return instruction.funct3 == OPMVV; }
 
 bool reads_vs1(const Instruction& instruction) { return instruction.funct3 == OPIVV; }
 
-// Encode one new instruction: the amount is rs1 of a .vx form and the
-// immediate of a .vi form, where vror.vi keeps bit 5 in bit 26
+// Encode one new instruction. The amount goes to x[rs1] of a .vx form and
+// to the immediate of a .vi form, and vror.vi keeps its bit 5 in bit 26.
 Step& issue(Builder& b, const Instruction& instruction, unsigned vd, unsigned vs2, unsigned vs1, uint64_t amount,
             bool masked) {
   unsigned funct6 = instruction.funct6;
@@ -314,7 +310,6 @@ void test_zvbb_vwsll(Builder& b) {
     for (unsigned lmul_code : {MF8, MF4, MF2, M1, M2, M4}) {
       if (!legal_type(sew, lmul_code)) continue;
       unsigned narrow = regs_of(lmul_code);
-      unsigned wide = wide_regs_of(lmul_code);
       uint64_t vlmax = vlmax_of(sew, lmul_code);
       unsigned vd = 8;
       unsigned high = lmul_code < 4 ? vd + narrow : 24;
@@ -338,8 +333,6 @@ void test_zvbb_vwsll(Builder& b) {
           b.unit_load(8, 8, PLAIN_BASE + 0xF0000 + 0x100 * (trial + 1), false);
         }
       }
-      std::printf("[tb] vwsll e%u %s: vd v%u (%u registers), high half v%u\n", sew, lmul_name(lmul_code), vd, wide,
-                  high);
     }
   }
 
