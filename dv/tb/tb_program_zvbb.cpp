@@ -486,7 +486,7 @@ void test_zvbb_rate(Builder& b) {
         continue;
       }
       uint64_t span = static_cast<uint64_t>(last - first);
-      double per_cycle = static_cast<double>(trial.egs - 1) / static_cast<double>(span ? span : 1);
+      double per_cycle = static_cast<double>(writes->second - 1) / static_cast<double>(span ? span : 1);
       bool missed = per_cycle + 1e-9 < 1.0 || writes->second != trial.egs;
       worst = std::min(worst, per_cycle);
       std::printf("[tb] %s: %llu EG writes, first %lld and last %lld cycles after dispatch, %.2f EGs and %.2f "
