@@ -534,6 +534,90 @@ vl = VLMAX therefore takes:
 The ``div_m8_cycles`` test of ``make test`` measures these from dispatch to
 the last write, which adds the fetch and write cycles of the pipe.
 
+Bit manipulation
+~~~~~~~~~~~~~~~~
+
+The Zvbb instructions run in the integer pipe. The single-width ones are
+decoded with the operand shapes of vand and the widening vwsll with those of
+vwaddu.vv, so the sequencer, the scoreboard and the register file see an
+ordinary integer instruction, and the legality check applies the alignment,
+v0, SEW and overlap rules with no case of its own. ``kdy_dsp_dec_opv``
+decodes them by funct3, funct6 and, in VXUNARY0, vs1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Encoding
+     - Operation
+   * - vandn.vv, vandn.vx
+     - OPIVV, OPIVX, funct6 000001
+     - ``KDY_ALU_ANDN``
+   * - vror.vv, vror.vx
+     - OPIVV, OPIVX, funct6 010100
+     - ``KDY_ALU_ROR``
+   * - vrol.vv, vrol.vx
+     - OPIVV, OPIVX, funct6 010101
+     - ``KDY_ALU_ROL``
+   * - vror.vi
+     - OPIVI, funct6 010100 and 010101
+     - ``KDY_ALU_ROR``
+   * - vwsll.vv, vwsll.vx, vwsll.vi
+     - OPIVV, OPIVX, OPIVI, funct6 110101
+     - ``KDY_ALU_WSLL``
+   * - vbrev8.v, vrev8.v, vbrev.v
+     - OPMVV 010010, vs1 01000, 01001, 01010
+     - ``KDY_ALU_BREV8``, ``KDY_ALU_REV8``, ``KDY_ALU_BREV``
+   * - vclz.v, vctz.v, vcpop.v
+     - OPMVV 010010, vs1 01100, 01101, 01110
+     - ``KDY_ALU_CLZ``, ``KDY_ALU_CTZ``, ``KDY_ALU_CPOP``
+
+The RVV 1.0 instructions that share these funct6 values under another funct3
+or vs1 keep their decode. OPIVI 000001 and the VXUNARY0 vs1 values 01011,
+01111 and 10000 and above stay illegal. Bit 26 of vror.vi is the top bit of
+its 6-bit amount. The check stage sizes every other immediate at five bits,
+so ``kdy_dsp`` places that bit in bit 5 of the scalar operand on the issue
+bus.
+
+In the lane, vandn inverts B at the result select. A rotate uses both
+directions of the shifter at once. For vror the right shifter takes the
+amount n and the left shifter (SEW - n) mod SEW, vrol swaps the two, and the
+result is the OR of both. The amount is the low log2(SEW) bits of the element,
+as for the shifts. vrev8 takes byte ``i XOR (SEW/8 - 1)`` of the element into
+byte ``i``, vbrev8 mirrors the bits of each byte, and vbrev is vbrev8 applied
+to the vrev8 result.
+
+The counts share one tree per lane. Each byte first gives its own count,
+which for vcpop is its number of set bits and for vclz the number of zeros
+above its highest set bit, kept only while every higher byte of the element
+is zero. vctz takes the vclz count of the bit-reversed element from the
+vbrev wiring. The byte counts (0 to 8) are added in pairs for SEW 16. For SEW 32 each four are compressed to a sum
+and a carry word by two 3:2 rows and added, and for SEW 64 the two SEW-32
+word pairs are compressed again and added, so every width ends in one add of
+at most seven bits. A zero element counts eight in every byte, which gives
+SEW. The count fills the low byte of the element, and the other bytes are
+zero.
+
+vwsll passes the widening operand path of vwaddu, which zero-extends each
+vs2 element and each vs1 element or scalar to 2 x SEW, and the lane shifts
+left at the lane SEW, which takes the low log2(2 x SEW) bits of the amount.
+
+Every Zvbb operation takes the direct result path, so the single-width ones
+write one EG per cycle at the latency of vadd, and vwsll writes one
+destination EG per cycle like vwaddu.
+
+Synthesized alone at the slow corner, the integer pipe with its multiplier
+and divider measured 7,571.9 µm² and +157.9 ps of setup slack with Zvbb
+(+6.7 ps by the layout estimate), against 7,350.7 µm² and +80.0 ps (+3.4 ps)
+for the same tree without it, and dispatch 1,181.4 µm² against 1,179.8 µm².
+The Zvbb cost in the two units is therefore 222.8 µm² of the 800 µm² that
+the architecture allows. These figures come
+from ``make synth-unit UNIT=kdy_alu UNIT_FILES="rtl/alu/alu.f
+rtl/arith/arith.f rtl/mul/mul.f rtl/div/div.f" UNIT_SDC=syn/kdy_unit.sdc
+UNIT_AREA=9000`` and ``make synth-unit UNIT=kdy_dsp UNIT_FILES=rtl/dsp/dsp.f
+UNIT_SDC=syn/kdy_unit.sdc UNIT_AREA=1500``. The whole-design figure of
+``make synth`` was not measured with this change.
+
 FP pipe
 -------
 
