@@ -356,5 +356,7 @@ the ratified vector cryptography specification before its RTL was written.
      - The counts settle in the execute stage at every SEW, the 64-bit
        one through a carry-save tree of the byte counts and one short add.
        There is no fallback path.
-     - ``zvbb_chain`` (a chained ``vcpop.v`` at e64 within 4 cycles of
-       the load's first EG write), ``zvbb_rate``, ``make synth``
+     - ``zvbb_chain`` (a chained ``vcpop.v`` at e64 must write within 4
+       cycles of the load's first EG write, and measures 15, so it is a
+       known failure), ``zvbb_rate`` (one EG per cycle from registers),
+       ``make synth``
