@@ -436,7 +436,8 @@ the widening flag of B with the slot controls, so neither the counter's
 fan-out nor the mode decode sits in front of the operand muxes.
 
 The pipe takes its sources from OP, OPSRC and VM: vs2 except for vmv.v.*
-and vmerge with VM set, vs1 for .vv forms except vzext and vsext, and the
+and vmerge with VM set, vs1 for .vv forms except vzext, vsext and the
+VXUNARY0 forms of Zvbb (vbrev8, vrev8, vbrev, vclz, vctz, vcpop), and the
 old destination for mask results and multiply-adds, reported as the S3
 slot. vzext and vsext read each source EG once and use it for every
 destination EG it feeds. The queues of vs2 and vs1 hold three EGs and the

@@ -57,6 +57,7 @@ module kdy_alu_dec (
   wire ext4 = (op_i == KDY_ALU_ZEXT4) | (op_i == KDY_ALU_SEXT4);
   wire ext8 = (op_i == KDY_ALU_ZEXT8) | (op_i == KDY_ALU_SEXT8);
   wire xext = ext2 | ext4 | ext8;
+  wire bit_unary = (op_i >= KDY_ALU_BREV8) & (op_i <= KDY_ALU_CPOP);
   wire wide_vv = ((op_i >= KDY_ALU_WADDU) & (op_i <= KDY_ALU_WSUB)) | (op_i == KDY_ALU_WSLL);
   wire wide_wv = (op_i >= KDY_ALU_WADDUW) & (op_i <= KDY_ALU_WSUBW);
   wire narrow = (op_i >= KDY_ALU_NCLIPU) & (op_i <= KDY_ALU_NSRA);
@@ -118,7 +119,7 @@ module kdy_alu_dec (
   wire move = (op_i == KDY_ALU_MV) | ((op_i == KDY_ALU_MERGE) & vm_i);
   assign vv_o = (opsrc_i == KDY_OPSRC_VV);
   assign need_a_o = ~move;
-  assign need_b_o = vv_o & ~xext;
+  assign need_b_o = vv_o & ~xext & ~bit_unary;
 
   // Find the body in micro-op numbers, one micro-op per lane-SEW element
   // group. A vl of 256 wraps to 255 here, which is still the last element.
