@@ -70,8 +70,16 @@ module kdy_alu_sva (
     input logic [  2:0] fetch_slot,
     input logic [ 35:0] fetch_slot_base,
     input logic [ 11:0] fetch_idx,
-    input logic [ 17:0] fetch_eg
+    input logic [ 17:0] fetch_eg,
+    input logic         x_go,
+    input logic         x_need_b,
+    input logic [  6:0] x_op,
+    input logic [127:0] x_a,
+    input logic [127:0] lane_res
 );
+
+  `include "kdy_cfg.vh"
+  `include "kdy_uop.vh"
 
   wire w_fire = wr_req && wr_gnt;
 
@@ -192,6 +200,55 @@ module kdy_alu_sva (
   a_mask_be_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wr_req && head_mask_dst |-> (mask_be_fill & (mask_be_fill + 17'd1)) == '0);
+
+  // Bit counts stay within SEW and give SEW for a zero element. Rotates and
+  // reversals move bits without changing how many are set.
+  logic count_op;
+  logic ones_op;
+  logic count_fault;
+  logic ones_fault;
+  logic zero_fault;
+
+  always_comb begin
+    int bits;
+    logic [63:0] source;
+    logic [63:0] result;
+    logic [63:0] mask;
+
+    count_op = (x_op == KDY_ALU_CLZ) || (x_op == KDY_ALU_CTZ) || (x_op == KDY_ALU_CPOP);
+    ones_op = (x_op == KDY_ALU_ROL) || (x_op == KDY_ALU_ROR) || (x_op == KDY_ALU_BREV) ||
+              (x_op == KDY_ALU_BREV8) || (x_op == KDY_ALU_REV8) || (x_op == KDY_ALU_CPOP);
+    count_fault = 1'b0;
+    ones_fault = 1'b0;
+    zero_fault = 1'b0;
+    source = '0;
+    result = '0;
+    bits = 8 << x_sew;
+    mask = (bits == 64) ? '1 : (64'd1 << bits) - 64'd1;
+    for (int elem = 0; elem < 16; elem++) begin
+      if (elem < (16 >> x_sew)) begin
+        source = 64'(x_a >> (elem * bits)) & mask;
+        result = 64'(lane_res >> (elem * bits)) & mask;
+        if (result > 64'(bits)) count_fault = 1'b1;
+        if (source == '0 && x_op != KDY_ALU_CPOP && result != 64'(bits)) zero_fault = 1'b1;
+        if (x_op == KDY_ALU_CPOP ? result != 64'($countones(source)) :
+            $countones(result) != $countones(source))
+          ones_fault = 1'b1;
+      end
+    end
+  end
+
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_go && count_op |-> !count_fault);
+  a_count_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_go && count_op |-> !zero_fault);
+  a_bits_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_go && ones_op |-> !ones_fault);
+
+  // The one-operand forms of VXUNARY0 read no vs1
+  a_unary_no_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   x_live && (x_op >= KDY_ALU_BREV8) && (x_op <= KDY_ALU_CPOP) |-> !x_need_b);
 
   // Progress, done and source updates never share a cycle for one entry
   a_upd_or_done :
@@ -335,5 +392,10 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .fetch_slot({u_fetch_c.slot_q, u_fetch_b.slot_q, u_fetch_a.slot_q}),
     .fetch_slot_base({c_base, b_base, a_base}),
     .fetch_idx({u_fetch_c.idx, u_fetch_b.idx, u_fetch_a.idx}),
-    .fetch_eg({u_fetch_c.eg_q, u_fetch_b.eg_q, u_fetch_a.eg_q})
+    .fetch_eg({u_fetch_c.eg_q, u_fetch_b.eg_q, u_fetch_a.eg_q}),
+    .x_go(x_go),
+    .x_need_b(x_need_b),
+    .x_op(x_op),
+    .x_a(x_a),
+    .lane_res(lane_res)
 );

@@ -161,6 +161,26 @@ module kdy_dsp_sva #(
                    dsp_iss_valid_o && pipe != KDY_PIPE_NONE && iss_fp |->
                    (iss_bf16 ? iss_sew == KDY_SEW_16[1:0] : (iss_sew != KDY_SEW_8[1:0] || iss_int8)));
 
+  // vwsll issues at SEW 8 to 32 only, a masked single-width bit operation
+  // never writes v0, and vror.vi carries bit 26 as its sixth amount bit
+  wire [6:0] iss_op = dsp_iss_bus_o[KDY_ISS_OP+:KDY_ISS_OP_W];
+  wire [1:0] iss_opsrc = dsp_iss_bus_o[KDY_ISS_OPSRC+:KDY_ISS_OPSRC_W];
+  wire [63:0] iss_scalar = dsp_iss_bus_o[KDY_ISS_SCALAR+:64];
+  wire iss_bitop = (iss_op >= KDY_ALU_ANDN) && (iss_op <= KDY_ALU_CPOP);
+
+  a_wsll_sew :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && pipe == KDY_PIPE_ALU && iss_op == KDY_ALU_WSLL |->
+                   iss_sew != KDY_SEW_64[1:0]);
+  a_bitop_v0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && pipe == KDY_PIPE_ALU && iss_bitop && !insn[25] |->
+                   insn[11:7] != 5'd0);
+  a_ror_imm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && pipe == KDY_PIPE_ALU && iss_op == KDY_ALU_ROR &&
+                   iss_opsrc == KDY_OPSRC_VI |-> iss_scalar == {58'd0, insn[26], insn[19:15]});
+
   function automatic logic insn_is_mem(input logic [31:0] word);
     return (word[6:0] == KDY_OPC_LOAD_FP || word[6:0] == KDY_OPC_STORE_FP) &&
            (word[14:12] == KDY_W_E8 || word[14:12] >= KDY_W_E16);
