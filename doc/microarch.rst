@@ -608,10 +608,10 @@ write one EG per cycle at the latency of vadd, and vwsll writes one
 destination EG per cycle like vwaddu.
 
 Synthesized alone at the slow corner, the integer pipe with its multiplier
-and divider measured 7,571.9 µm² and +157.9 ps of setup slack with Zvbb
-(+6.7 ps by the layout estimate), against 7,350.7 µm² and +80.0 ps (+3.4 ps)
+and divider measured 7,577.6 µm² and +148.0 ps of setup slack with Zvbb
+(+32.1 ps by the layout estimate), against 7,350.7 µm² and +80.0 ps (+3.4 ps)
 for the same tree without it, and dispatch 1,181.4 µm² against 1,179.8 µm².
-The Zvbb cost in the two units is therefore 222.8 µm² of the 800 µm² that
+The Zvbb cost in the two units is therefore 228.5 µm² of the 800 µm² that
 the architecture allows. These figures come
 from ``make synth-unit UNIT=kdy_alu UNIT_FILES="rtl/alu/alu.f
 rtl/arith/arith.f rtl/mul/mul.f rtl/div/div.f" UNIT_SDC=syn/kdy_unit.sdc
