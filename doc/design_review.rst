@@ -357,6 +357,5 @@ the ratified vector cryptography specification before its RTL was written.
        one through a carry-save tree of the byte counts and one short add.
        There is no fallback path.
      - ``zvbb_chain`` (a chained ``vcpop.v`` at e64 must write within 4
-       cycles of the load's first EG write, and measures 15, so it is a
-       known failure), ``zvbb_rate`` (one EG per cycle from registers),
+       cycles of the load's first EG write, and measures 3), ``zvbb_rate`` (one EG per cycle from registers),
        ``make synth``
