@@ -14,6 +14,9 @@ GLUE_DELAY = 60.0
 # ends or starts at a port, about 70 ps on the first layouts of a path from
 # an input to an output, which a netlist timed without wires does not show.
 LAYOUT_ALLOWANCE = 75.0
+# Port paths also carry the reference register's early-to-late clock spread.
+REFERENCE_SPREAD = 16.5
+PORT_ALLOWANCE = LAYOUT_ALLOWANCE + REFERENCE_SPREAD
 SHARE_STEP = 0.002
 TABLE_START = "# Split points, written by syn/pnr/budget.py"
 TABLE_END = "# End of split points"
@@ -83,12 +86,12 @@ def read_port_timing(path):
         try:
             if fields[0] == "reg_out" and len(fields) == 3:
                 bus = bus_of(fields[1])
-                reg_out[bus] = max(reg_out.get(bus, 0.0), float(fields[2]) + LAYOUT_ALLOWANCE)
+                reg_out[bus] = max(reg_out.get(bus, 0.0), float(fields[2]) + PORT_ALLOWANCE)
             elif fields[0] == "in_reg" and len(fields) == 3:
-                in_reg[fields[1]] = float(fields[2]) + LAYOUT_ALLOWANCE
+                in_reg[fields[1]] = float(fields[2]) + PORT_ALLOWANCE
             elif fields[0] == "in_out" and len(fields) == 4:
                 key = (fields[1], bus_of(fields[2]))
-                in_out[key] = max(in_out.get(key, 0.0), float(fields[3]) + LAYOUT_ALLOWANCE)
+                in_out[key] = max(in_out.get(key, 0.0), float(fields[3]) + PORT_ALLOWANCE)
             else:
                 raise ValueError
         except (IndexError, ValueError) as error:
