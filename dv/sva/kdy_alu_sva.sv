@@ -7,9 +7,16 @@ module kdy_alu_sva (
     input logic         alu_room,
     input logic [  1:0] pq_valid,
     input logic [  4:0] chk_valid,
+    input logic [ 19:0] chk_id,
+    input logic [ 29:0] chk_eg,
     input logic [  4:0] chk_ok,
     input logic [  2:0] rd_req,
     input logic         wr_req,
+    input logic         w_valid,
+    input logic [  3:0] w_id,
+    input logic         w_load,
+    input logic [  3:0] y_id,
+    input logic [  5:0] y_eg,
     input logic [  5:0] wr_eg,
     input logic [127:0] wr_data,
     input logic [ 15:0] wr_be,
@@ -46,6 +53,9 @@ module kdy_alu_sva (
     input logic         x_wmul,
     input logic [  1:0] x_src_sew,
     input logic [  3:0] x_slot_first,
+    input logic [  5:0] x_dst_eg,
+    input logic [  5:0] x_dst_base,
+    input logic [  3:0] x_dst_idx,
     input logic [ 53:0] x_ctl,
     input logic [ 53:0] x_slot_ctl,
     input logic         x_push,
@@ -94,6 +104,9 @@ module kdy_alu_sva (
   a_x_elem :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    x_live |-> x_elem == ({4'd0, x_idx} << (3'd4 - {1'b0, x_sew})));
+  a_x_dst_eg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   x_live |-> x_dst_eg == x_dst_base + {2'd0, x_dst_idx});
   a_x_v0_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_live |-> x_v0_row == 16'd1 << x_elem[7:4]);
 
@@ -131,13 +144,38 @@ module kdy_alu_sva (
   a_v0_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    chk_valid[3] && !chk_ok[3] |=> chk_valid[3]);
+
+  // Record the triple behind each answer that the write register keeps
+  logic       ok_rec_q;
+  logic [3:0] ok_id_q;
+  logic [5:0] ok_eg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ok_rec_q <= 1'b0;
+      ok_id_q  <= '0;
+      ok_eg_q  <= '0;
+    end else if (!wr_req || w_fire) begin
+      ok_rec_q <= chk_valid[4] && chk_ok[4];
+      ok_id_q  <= chk_id[19:16];
+      ok_eg_q  <= chk_eg[29:24];
+    end
+  end
+
+  // A write uses an answer given for its own ID and EG
   a_wr_checked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> chk_valid[4] && chk_ok[4]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req |-> w_valid && ok_rec_q && ok_id_q == w_id && ok_eg_q == wr_eg);
+
+  // The write port shows the result that loads, as it loads
+  a_wr_port_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_load |-> chk_valid[4] && chk_id[19:16] == y_id && chk_eg[29:24] == y_eg);
 
   // A waiting result holds still
   a_wr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chk_valid[4] && !w_fire |=> chk_valid[4] && $stable(
+                   w_valid && !w_fire |=> w_valid && $stable(
       wr_eg
   ) && $stable(
       wr_data
@@ -236,9 +274,16 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .alu_room(alu_room_o),
     .pq_valid(u_queue.pq_valid_q),
     .chk_valid(alu_chk_valid_o),
+    .chk_id(alu_chk_id_o),
+    .chk_eg(alu_chk_eg_o),
     .chk_ok(alu_chk_ok_i),
     .rd_req(alu_rd_req_o),
     .wr_req(alu_wr_req_o),
+    .w_valid(u_wb.w_valid_q),
+    .w_id(u_wb.w_id_q),
+    .w_load(u_wb.w_load),
+    .y_id(u_wb.y_id),
+    .y_eg(u_wb.y_eg),
     .wr_eg(alu_wr_eg_o),
     .wr_data(alu_wr_data_o),
     .wr_be(alu_wr_be_o),
@@ -277,6 +322,9 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .x_wmul(x_mode[KDY_ALU_M_WMUL]),
     .x_src_sew(x_src_sew),
     .x_slot_first(u_queue.pq_first_q[u_queue.x_slot_q]),
+    .x_dst_eg(x_dst_eg),
+    .x_dst_base(u_queue.x_dst_base_q),
+    .x_dst_idx(x_dst_idx),
     .x_ctl({
       u_queue.x_op_q,
       u_queue.x_mode_q,

@@ -122,7 +122,7 @@ module kdy_alu (
   wire [1:0] x_src_sew;
   wire [1:0] x_ext_log;
   wire [DATA_W-1:0] x_brep;
-  wire [EG_W-1:0] x_dst_base;
+  wire [EG_W-1:0] x_dst_eg;
   wire [ID_W-1:0] x_id;
   wire [3:0] x_first_low;
   wire [3:0] x_last_low;
@@ -184,7 +184,7 @@ module kdy_alu (
       .x_src_sew_o    (x_src_sew),
       .x_ext_log_o    (x_ext_log),
       .x_brep_o       (x_brep),
-      .x_dst_base_o   (x_dst_base),
+      .x_dst_eg_o     (x_dst_eg),
       .x_id_o         (x_id),
       .x_first_low_o  (x_first_low),
       .x_last_low_o   (x_last_low),
@@ -512,20 +512,12 @@ module kdy_alu (
 
   localparam TAG_W = 3 + 2 + 16 + EG_W + ID_W + PROG_W;
   wire [TAG_W-1:0] x_tag = {
-    x_narrow,
-    x_idx[0],
-    x_write,
-    x_sew,
-    x_be,
-    x_dst_base + {{(EG_W - IDX_W) {1'b0}}, x_dst_idx},
-    x_id,
-    {1'b0, x_dst_idx} + 1'b1
+    x_narrow, x_idx[0], x_write, x_sew, x_be, x_dst_eg, x_id, {1'b0, x_dst_idx} + 1'b1
   };
 
   // Result paths and write stage
   wire x_direct = ~x_fixp & ~x_mul & ~x_div;
   wire x_push = x_go & x_direct & (~x_need_c | x_mask_end);
-  wire w_valid;
   wire [ID_W-1:0] w_id;
   wire w_last;
   wire [PROG_W-1:0] w_prog;
@@ -571,13 +563,16 @@ module kdy_alu (
       .mul_ready_o (mul_ready),
       .div_busy_o  (div_busy),
       .div_ready_o (div_ready),
+      .x_live_i    (x_live),
+      .chk_valid_o (alu_chk_valid_o[KDY_SB_ALU_W]),
+      .chk_id_o    (alu_chk_id_o[KDY_SB_ALU_W*ID_W+:ID_W]),
+      .chk_eg_o    (alu_chk_eg_o[KDY_SB_ALU_W*EG_W+:EG_W]),
       .chk_ok_i    (alu_chk_ok_i[KDY_SB_ALU_W]),
       .wr_req_o    (alu_wr_req_o),
       .wr_eg_o     (alu_wr_eg_o),
       .wr_data_o   (alu_wr_data_o),
       .wr_be_o     (alu_wr_be_o),
       .wr_gnt_i    (alu_wr_gnt_i),
-      .w_valid_o   (w_valid),
       .w_id_o      (w_id),
       .w_last_o    (w_last),
       .w_prog_o    (w_prog),
@@ -585,20 +580,16 @@ module kdy_alu (
       .w_fire_o    (w_fire)
   );
 
-  assign done_fire                             = w_fire & w_last;
-
-  assign alu_chk_valid_o[KDY_SB_ALU_W]         = w_valid;
-  assign alu_chk_id_o[KDY_SB_ALU_W*ID_W+:ID_W] = w_id;
-  assign alu_chk_eg_o[KDY_SB_ALU_W*EG_W+:EG_W] = alu_wr_eg_o;
-  assign alu_chk_write_o                       = 5'b10000;
+  assign done_fire           = w_fire & w_last;
+  assign alu_chk_write_o     = 5'b10000;
 
   // Done replaces the progress update of the final write
-  assign alu_dst_upd_valid_o                   = w_fire & ~w_last;
-  assign alu_dst_upd_id_o                      = w_id;
-  assign alu_dst_upd_prog_o                    = w_prog;
-  assign alu_done_valid_o                      = done_fire;
-  assign alu_done_id_o                         = w_id;
-  assign alu_done_vxsat_o                      = w_vxsat;
+  assign alu_dst_upd_valid_o = w_fire & ~w_last;
+  assign alu_dst_upd_id_o    = w_id;
+  assign alu_dst_upd_prog_o  = w_prog;
+  assign alu_done_valid_o    = done_fire;
+  assign alu_done_id_o       = w_id;
+  assign alu_done_vxsat_o    = w_vxsat;
 
   // Source progress. Only e8 finishes with v0 EG 0 before its last micro-op.
   wire [PROG_W-1:0] v0_prog = {{(PROG_W - 1) {1'b0}}, (x_sew == 2'd0) & (x_idx >= 4'd7)};

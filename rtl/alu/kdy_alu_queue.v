@@ -52,7 +52,7 @@ module kdy_alu_queue (
     x_src_sew_o,
     x_ext_log_o,
     x_brep_o,
-    x_dst_base_o,
+    x_dst_eg_o,
     x_id_o,
     x_first_low_o,
     x_last_low_o,
@@ -123,7 +123,7 @@ module kdy_alu_queue (
   output wire [1:0] x_src_sew_o;
   output wire [1:0] x_ext_log_o;
   output wire [DATA_W-1:0] x_brep_o;
-  output wire [EG_W-1:0] x_dst_base_o;
+  output wire [EG_W-1:0] x_dst_eg_o;
   output wire [ID_W-1:0] x_id_o;
   output wire [3:0] x_first_low_o;
   output wire [3:0] x_last_low_o;
@@ -455,6 +455,26 @@ module kdy_alu_queue (
     end
   end
 
+  // Find the destination EG of the next micro-op. The write check looks at
+  // it in the execute cycle, so it must come from a register, not the adder.
+  reg [EG_W-1:0] x_dst_eg_q;
+  wire load_need_c = x_from_iss ? iss_mask_dst : pq_need_c_q[x_other];
+  wire load_elem_hi = x_from_iss ? iss_elem[7] : other_elem[7];
+  wire [EG_W-1:0] load_dst_base = x_from_iss ? iss_dst_base : pq_dst_base_q[x_other];
+  wire [IDX_W-1:0] step_idx = x_idx_q + 1'b1;
+  wire [IDX_W-1:0] load_dst_idx = load_need_c ? {{(IDX_W - 1) {1'b0}}, load_elem_hi} :
+                                  load_mode[KDY_ALU_M_NARROW] ? (load_first >> 1) : load_first;
+  wire [IDX_W-1:0] step_dst_idx = x_need_c_q ? {{(IDX_W - 1) {1'b0}}, x_elem_step[7]} :
+                                  x_mode_q[KDY_ALU_M_NARROW] ? (step_idx >> 1) : step_idx;
+
+  always @(posedge clk_i) begin
+    if (x_load) begin
+      x_dst_eg_q <= load_dst_base + {{(EG_W - IDX_W) {1'b0}}, load_dst_idx};
+    end else if (go_i) begin
+      x_dst_eg_q <= x_dst_base_q + {{(EG_W - IDX_W) {1'b0}}, step_dst_idx};
+    end
+  end
+
   // Repeat the scalar operand when the slot is entered, which keeps the
   // repeat out of the execute stage
   wire [63:0] load_scalar = x_from_iss ? iss_scalar : pq_scalar_q[x_other];
@@ -501,7 +521,7 @@ module kdy_alu_queue (
   assign x_src_sew_o   = x_src_sew_q;
   assign x_ext_log_o   = x_ext_log_q;
   assign x_brep_o      = x_brep_q;
-  assign x_dst_base_o  = x_dst_base_q;
+  assign x_dst_eg_o    = x_dst_eg_q;
   assign x_id_o        = x_id_q;
   assign x_first_low_o = x_first_low_q;
   assign x_last_low_o  = x_last_low_q;

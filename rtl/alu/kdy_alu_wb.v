@@ -39,13 +39,16 @@ module kdy_alu_wb #(
     mul_ready_o,
     div_busy_o,
     div_ready_o,
+    x_live_i,
+    chk_valid_o,
+    chk_id_o,
+    chk_eg_o,
     chk_ok_i,
     wr_req_o,
     wr_eg_o,
     wr_data_o,
     wr_be_o,
     wr_gnt_i,
-    w_valid_o,
     w_id_o,
     w_last_o,
     w_prog_o,
@@ -101,13 +104,16 @@ module kdy_alu_wb #(
   output wire mul_ready_o;
   output wire div_busy_o;
   output wire div_ready_o;
+  input wire x_live_i;
+  output wire chk_valid_o;
+  output wire [ID_W-1:0] chk_id_o;
+  output wire [EG_W-1:0] chk_eg_o;
   input wire chk_ok_i;
   output wire wr_req_o;
   output wire [EG_W-1:0] wr_eg_o;
   output wire [DATA_W-1:0] wr_data_o;
   output wire [BYTES-1:0] wr_be_o;
   input wire wr_gnt_i;
-  output wire w_valid_o;
   output wire [ID_W-1:0] w_id_o;
   output wire w_last_o;
   output wire [PROG_W-1:0] w_prog_o;
@@ -358,6 +364,8 @@ module kdy_alu_wb #(
   reg               w_vxsat_q;
   reg               sat_acc_q;
 
+  reg               w_ok_q;
+
   wire              w_fire = wr_req_o & wr_gnt_i;
   wire              w_load = y_push & y_write;
 
@@ -376,6 +384,36 @@ module kdy_alu_wb #(
       if (y_push) begin
         sat_acc_q <= ~y_last & (sat_acc_q | y_sat);
       end
+    end
+  end
+
+  // Check the write a cycle ahead. The port shows the held result while its
+  // answer is no, and otherwise the result that can load next, which the
+  // valid flags of the paths pick before the execute stage decides. An
+  // answer of yes stays true until the write, because only older entries
+  // count and they only make progress.
+  wire            w_wait = w_valid_q & ~w_ok_q;
+  wire            n_mul = mul_tag_valid_q[KDY_MUL_LAT-1];
+  wire [EG_W-1:0] n_eg;
+  wire [ID_W-1:0] n_id;
+
+  assign n_eg = r_valid_q ? r_tag_q[ID_W+PROG_W+:EG_W] :
+                n_mul ? mul_tag[ID_W+PROG_W+:EG_W] :
+                div_busy_q ? div_tag_q[ID_W+PROG_W+:EG_W] : x_tag_i[ID_W+PROG_W+:EG_W];
+  assign n_id = r_valid_q ? r_tag_q[PROG_W+:ID_W] :
+                n_mul ? mul_tag[PROG_W+:ID_W] :
+                div_busy_q ? div_tag_q[PROG_W+:ID_W] : x_tag_i[PROG_W+:ID_W];
+
+  assign chk_valid_o = w_wait | r_valid_q | n_mul | div_busy_q | x_live_i;
+  assign chk_id_o = w_wait ? w_id_q : n_id;
+  assign chk_eg_o = w_wait ? w_eg_q : n_eg;
+
+  // Keep the answer of an allowed result until it is written
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_ok_q <= 1'b0;
+    end else if (!(w_valid_q & w_ok_q) | w_fire) begin
+      w_ok_q <= chk_ok_i;
     end
   end
 
@@ -398,11 +436,10 @@ module kdy_alu_wb #(
   assign div_busy_o  = div_busy_q;
   assign div_ready_o = div_ready;
 
-  assign wr_req_o    = w_valid_q & chk_ok_i;
+  assign wr_req_o    = w_valid_q & w_ok_q;
   assign wr_eg_o     = w_eg_q;
   assign wr_data_o   = w_data_q;
   assign wr_be_o     = w_be_q;
-  assign w_valid_o   = w_valid_q;
   assign w_id_o      = w_id_q;
   assign w_last_o    = w_last_q;
   assign w_prog_o    = w_prog_q;
