@@ -28,7 +28,11 @@ module kdy_fpu_sva (
     input logic [127:0] w_data,
     input logic [ 15:0] w_be,
     input logic         wr_req,
+    input logic         chk_valid_w,
+    input logic [  3:0] chk_id_w,
+    input logic [  5:0] chk_eg_w,
     input logic         chk_ok_w,
+    input logic [  3:0] w_id,
     input logic         dst_upd_valid,
     input logic [  3:0] dst_upd_id,
     input logic         done_valid,
@@ -104,8 +108,28 @@ module kdy_fpu_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> w_count == 2'd2);
   a_w_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_count <= 2'd2);
+
+  // Record the triple behind each answer that the write stage keeps
+  logic       ok_rec_q;
+  logic [3:0] ok_id_q;
+  logic [5:0] ok_eg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ok_rec_q <= 1'b0;
+      ok_id_q  <= '0;
+      ok_eg_q  <= '0;
+    end else if (!wr_req || w_fire) begin
+      ok_rec_q <= chk_valid_w && chk_ok_w;
+      ok_id_q  <= chk_id_w;
+      ok_eg_q  <= chk_eg_w;
+    end
+  end
+
+  // A write uses an answer given for its own ID and EG
   a_w_checked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req |-> w_valid && chk_ok_w);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_req |-> w_valid && ok_rec_q && ok_id_q == w_id && ok_eg_q == w_eg);
 
   // Progress and done name the oldest instruction
   a_done_head :
@@ -246,7 +270,11 @@ bind kdy_fpu kdy_fpu_sva u_fpu_sva (
     .w_data(u_exec.u_wb.w_data_q),
     .w_be(u_exec.u_wb.w_be_q),
     .wr_req(fpu_wr_req_o),
+    .chk_valid_w(fpu_chk_valid_o[4]),
+    .chk_id_w(fpu_chk_id_o[16+:4]),
+    .chk_eg_w(fpu_chk_eg_o[24+:6]),
     .chk_ok_w(fpu_chk_ok_i[4]),
+    .w_id(u_exec.u_wb.w_id_q),
     .dst_upd_valid(fpu_dst_upd_valid_o),
     .dst_upd_id(fpu_dst_upd_id_o),
     .done_valid(fpu_done_valid_o),

@@ -298,11 +298,26 @@ module kdy_fpu_wb (
     end
   end
 
-  assign wb_chk_valid_o = w_valid;
-  assign wb_chk_id_o = w_id_q;
-  assign wb_chk_eg_o = w_eg_q;
+  // Check the head's write a cycle ahead. The port shows the head while its
+  // answer is no, and otherwise the EG that moves into the head next: the
+  // second entry when both are held, or else the arriving result.
+  reg  w_ok_q;
+  wire w_wait = w_valid & ~w_ok_q;
 
-  assign wb_req_o = w_valid & wb_chk_ok_i;
+  assign wb_chk_valid_o = w_wait | hold | wb_valid_i;
+  assign wb_chk_id_o = w_wait ? w_id_q : hold ? n_id_q : wb_id_i;
+  assign wb_chk_eg_o = w_wait ? w_eg_q : hold ? n_eg_q : wb_eg_i;
+
+  // Keep the answer of an allowed head until it is written
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_ok_q <= 1'b0;
+    end else if (!(w_valid & w_ok_q) | w_fire) begin
+      w_ok_q <= wb_chk_ok_i;
+    end
+  end
+
+  assign wb_req_o = w_valid & w_ok_q;
   assign wb_eg_o = w_eg_q;
   assign wb_data_o = w_data_q;
   assign wb_be_o = w_be_q;
