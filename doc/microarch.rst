@@ -493,6 +493,20 @@ has been handed to the write register. A multiplier result that finds the
 write register busy freezes every multiplier stage (``mul_hold``) and the
 execute stage stops feeding it.
 
+The write register takes its scoreboard answer a cycle ahead and keeps it
+in a flag of its own (``w_ok_q``), so the write request is ``w_valid_q``
+and that flag, and no path runs from ``alu_chk_ok`` to the register file.
+While the register holds a result whose answer was no, write check port 4
+shows that result and the flag is loaded again every cycle. Otherwise the
+port shows the result that can load next, picked by the registered valid
+flags of the paths: the rounding stage, the last multiplier stage, the
+divider, or else the execute stage, whose destination EG the pipe queue
+keeps in a register (``x_dst_eg_q``) so that no adder sits in front of the
+port. An answer of yes stays true until the write, because the check looks
+only at older entries and they only make progress. A result that waits for
+an older reader or writer is written one cycle after the progress that
+allows it, and a run of allowed results still writes one EG per cycle.
+
 The rounding stage adds the rounding increment of every element, chosen by
 the vxrm snapshot from the kept LSB, the half bit and the bits below it, and
 then replaces saturated elements by the limit of their result width. For
@@ -645,6 +659,13 @@ FMA, the other lanes and the tags. Because ``hold`` comes from registered
 state only, the bank grant does not reach the enables of those stages. A
 micro-op is written seven cycles after it leaves the operand queues when
 nothing stalls.
+
+The head of the write stage keeps its scoreboard answer in a flag, as the
+integer pipe's write register does, so ``fpu_wr_req`` does not depend on
+``fpu_chk_ok`` of the same cycle. Write check port 14 shows the head while
+its answer is no, the second entry when both are held, and otherwise the
+result that arrives from the lanes or the divider. The answer is loaded
+into the flag whenever the head is empty, waits on a no, or is written.
 
 FMA operands
 ~~~~~~~~~~~~
