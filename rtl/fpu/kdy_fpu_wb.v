@@ -300,11 +300,13 @@ module kdy_fpu_wb (
 
   // Check the head's write a cycle ahead. The port shows the head while its
   // answer is no, and otherwise the EG that moves into the head next: the
-  // second entry when both are held, or else the arriving result.
+  // second entry when both are held, or else the arriving result. A
+  // reduction step of the permute pipe carries no in-flight ID of this pipe,
+  // so it must not raise the check.
   reg  w_ok_q;
   wire w_wait = w_valid & ~w_ok_q;
 
-  assign wb_chk_valid_o = w_wait | hold | wb_valid_i;
+  assign wb_chk_valid_o = w_wait | hold | (wb_valid_i & ~wb_rsp_i);
   assign wb_chk_id_o = w_wait ? w_id_q : hold ? n_id_q : wb_id_i;
   assign wb_chk_eg_o = w_wait ? w_eg_q : hold ? n_eg_q : wb_eg_i;
 
