@@ -664,8 +664,10 @@ The head of the write stage keeps its scoreboard answer in a flag, as the
 integer pipe's write register does, so ``fpu_wr_req`` does not depend on
 ``fpu_chk_ok`` of the same cycle. Write check port 14 shows the head while
 its answer is no, the second entry when both are held, and otherwise the
-result that arrives from the lanes or the divider. The answer is loaded
-into the flag whenever the head is empty, waits on a no, or is written.
+result that arrives from the lanes or the divider. A reduction step of the
+permute pipe carries no ID of this pipe and leaves the port low. The answer
+is loaded into the flag whenever the head is empty, waits on a no, or is
+written.
 
 FMA operands
 ~~~~~~~~~~~~
