@@ -22,6 +22,7 @@ module kdy_stu_sva (
     input logic         stu_chk_ok_i,
     input logic         stu_rd_req_o,
     input logic         stu_rd_gnt_i,
+    input logic [  5:0] stu_rd_eg_o,
     input logic         axi_b_done_i,
     input logic         req_alloc,
     input logic [ 63:0] req_be,
@@ -62,13 +63,14 @@ module kdy_stu_sva (
   assert property (stu_w_valid_o && !axi_w_ready_i |=> stu_w_valid_o && $stable(
       {stu_w_data_o, stu_w_strb_o, stu_w_last_o}
   ));
-  chk_hold :
-  assert property (stu_chk_valid_o && !(stu_rd_req_o && stu_rd_gnt_i) |=>
-      stu_chk_valid_o && $stable(
-      {stu_chk_id_o, stu_chk_eg_o}
-  ));
+  rd_hold :
+  assert property (stu_rd_req_o && !stu_rd_gnt_i |=> stu_rd_req_o && $stable(stu_rd_eg_o));
   rd_checked :
-  assert property (stu_rd_req_o |-> stu_chk_valid_o && stu_chk_ok_i && !stu_chk_write_o);
+  assert property (stu_rd_req_o && !$past(
+      stu_rd_req_o && !stu_rd_gnt_i
+  ) |-> $past(
+      stu_chk_valid_o && stu_chk_ok_i && !stu_chk_write_o
+  ));
   issue_room :
   assert property (seq_stu_valid_i |-> stu_room_o);
 
@@ -96,7 +98,7 @@ module kdy_stu_sva (
   built_after_fill :
   assert property (gat_built |-> gat_valid && gat_row && !gat_fill);
   no_read_while_filling :
-  assert property (gat_fill || gat_built |-> !stu_chk_valid_o);
+  assert property (gat_fill || gat_built |-> !stu_rd_req_o);
 
   // Writes
   w_after_hazard :
@@ -134,6 +136,7 @@ bind kdy_stu kdy_stu_sva u_stu_sva (
     .stu_chk_ok_i   (stu_chk_ok_i),
     .stu_rd_req_o   (stu_rd_req_o),
     .stu_rd_gnt_i   (stu_rd_gnt_i),
+    .stu_rd_eg_o    (stu_rd_eg_o),
     .axi_b_done_i   (axi_b_done_i),
     .req_alloc      (req_alloc),
     .req_be         (adr_req_be_i),

@@ -245,6 +245,10 @@ module kdy_stu (
   wire [5:0] req_highest = highest64(adr_req_be_i);
   wire [5:0] req_first = adr_req_rev_i ? {req_lowest[5:4], ~req_highest[3:0]} : req_lowest;
   wire [5:0] req_final = adr_req_rev_i ? {req_lowest[5:4], ~req_lowest[3:0]} : req_highest;
+  wire [OFF_W-1:0] req_first_pos = adr_req_dst_off_i + {{(OFF_W - 6) {1'b0}}, req_first};
+  wire req_row = adr_req_pitch_i != {KDY_PITCH_W{1'b0}};
+  wire [5:0] req_rd_eg = req_row ? iq_top_q[iq_req_q] + {2'd0, req_first_pos[OFF_W-1:7]} :
+                                   iq_base_q[iq_req_q] + req_first_pos[9:4];
 
   // Match loads of the same line that still wait for data
   reg [STT_N-1:0] ld_match;
@@ -301,6 +305,11 @@ module kdy_stu (
   reg [1:0] gat_fshift_q;
   reg [2:0] gat_field_q;
   reg [5:0] gat_rd_eg_q;
+  reg [5:0] gat_nx_eg_q;
+  reg gat_ok_q;
+  reg pre_valid_q;
+  reg [5:0] pre_eg_q;
+  reg [3:0] pre_id_q;
   reg [VEG_W-1:0] gat_eg_q;
   reg [VEG_W-1:0] gat_eg_last_q;
   reg gat_read_done_q;
@@ -317,20 +326,31 @@ module kdy_stu (
   wire load_row = iq_pitch_q[load_slot] != {KDY_PITCH_W{1'b0}};
   wire [       5:0] load_rd_eg = load_row ? iq_top_q[load_slot] + {2'd0, load_first_pos[OFF_W-1:7]} :
                                             iq_base_q[load_slot] + load_first_pos[9:4];
+  wire [5:0] load_field_egs = 6'd2 << iq_fshift_q[load_slot];
+  wire [5:0] load_nx_eg = load_row ? load_rd_eg - load_field_egs : load_rd_eg + 6'd1;
   wire gat_move;
   wire gat_load = (~gat_valid_q | gat_move) & (gat_pend_q != 0);
 
   // Read source EGs, in order for linear entries and from the last field down in a row
-  assign stu_chk_valid_o = gat_valid_q & ~gat_read_done_q;
-  assign stu_chk_id_o    = gat_id_q;
-  assign stu_chk_eg_o    = gat_rd_eg_q;
-  assign stu_chk_write_o = 1'b0;
-  assign stu_rd_req_o    = stu_chk_valid_o & stu_chk_ok_i;
-  assign stu_rd_eg_o     = stu_chk_eg_o;
-
-  wire rd_fire = stu_rd_req_o & stu_rd_gnt_i;
+  wire gat_reading = gat_valid_q & ~gat_read_done_q;
   wire rd_final = gat_row_q ? (gat_field_q == 3'd0) : (gat_eg_q == gat_eg_last_q);
   wire [5:0] field_egs = 6'd2 << gat_fshift_q;
+
+  assign stu_rd_req_o = gat_reading & gat_ok_q;
+  assign stu_rd_eg_o  = gat_rd_eg_q;
+
+  wire rd_fire = stu_rd_req_o & stu_rd_gnt_i;
+
+  // Ask one read ahead. gat_ok_q holds the answer for gat_rd_eg_q, which stays
+  // allowed until the read, so the port asks about the next EG while it is
+  // allowed, about the same EG while it is blocked, and about the next line's
+  // first EG once this line has nothing left to ask.
+  wire chk_line = gat_reading & ~(gat_ok_q & rd_final);
+
+  assign stu_chk_valid_o = chk_line | pre_valid_q;
+  assign stu_chk_id_o    = chk_line ? gat_id_q : pre_id_q;
+  assign stu_chk_eg_o    = ~chk_line ? pre_eg_q : gat_ok_q ? gat_nx_eg_q : gat_rd_eg_q;
+  assign stu_chk_write_o = 1'b0;
 
   // Build the row image, then hand its slices on one per cycle
   wire [127:0] row_slice;
@@ -491,6 +511,8 @@ module kdy_stu (
       stt_head_q      <= {STT_W{1'b0}};
       stt_count_q     <= {(STT_W + 1) {1'b0}};
       gat_valid_q     <= 1'b0;
+      gat_ok_q        <= 1'b0;
+      pre_valid_q     <= 1'b0;
       gat_ptr_q       <= {STT_W{1'b0}};
       gat_pend_q      <= {(STT_W + 1) {1'b0}};
       gat_read_done_q <= 1'b0;
@@ -550,6 +572,22 @@ module kdy_stu (
         gat_read_done_q <= 1'b1;
       end
       gat_data_q <= rd_fire;
+
+      // Register the answer for the EG that gat_rd_eg_q holds next cycle
+      if (gat_load) begin
+        gat_ok_q <= pre_valid_q & stu_chk_ok_i;
+      end else if (rd_fire) begin
+        gat_ok_q <= ~rd_final & stu_chk_ok_i;
+      end else if (!gat_ok_q) begin
+        gat_ok_q <= gat_reading & stu_chk_ok_i;
+      end
+
+      // Look up the first EG of the next line a cycle before it loads
+      if (gat_pend_q == 0) begin
+        pre_valid_q <= req_alloc;
+      end else begin
+        pre_valid_q <= ~gat_load;
+      end
 
       // Pass the row image on once its field 0 is in
       if (fill_start) begin
@@ -646,12 +684,14 @@ module kdy_stu (
       gat_fshift_q  <= iq_fshift_q[load_slot];
       gat_field_q   <= iq_nf_q[load_slot];
       gat_rd_eg_q   <= load_rd_eg;
+      gat_nx_eg_q   <= load_nx_eg;
       gat_eg_q      <= load_first_pos[OFF_W-1:4];
       gat_eg_last_q <= load_final_pos[OFF_W-1:4];
     end else begin
       // Step linear reads up by one EG and row reads down by one field
       if (rd_fire && !rd_final) begin
-        gat_rd_eg_q <= gat_row_q ? gat_rd_eg_q - field_egs : gat_rd_eg_q + 6'd1;
+        gat_rd_eg_q <= gat_nx_eg_q;
+        gat_nx_eg_q <= gat_row_q ? gat_nx_eg_q - field_egs : gat_nx_eg_q + 6'd1;
         gat_field_q <= gat_field_q - 3'd1;
         if (!gat_row_q) begin
           gat_eg_q <= gat_eg_q + 1'b1;
@@ -673,6 +713,15 @@ module kdy_stu (
       gat_buf_q <= gat_buf_next;
     end
 
+    // Take a new line's first EG from its request when no other line waits
+    if (gat_pend_q == 0) begin
+      pre_eg_q <= req_rd_eg;
+      pre_id_q <= iq_id_q[iq_req_q];
+    end else begin
+      pre_eg_q <= load_rd_eg;
+      pre_id_q <= iq_id_q[load_slot];
+    end
+
     if (gat_move) begin
       emt_idx_q   <= gat_idx_q;
       emt_line_q  <= gat_line_q;
@@ -691,7 +740,7 @@ module kdy_stu (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, adr_req_id_i, dsp_iss_bus_i, iss_index, qry_store_i, gat_first_byte[3:0],
                      gat_final_byte[3:0], rd_twice[255:128], qry_end[5:0],
-                     load_first_pos[3:0], load_final_pos[3:0]};
+                     load_first_pos[3:0], load_final_pos[3:0], req_first_pos[3:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
