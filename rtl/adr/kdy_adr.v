@@ -266,7 +266,10 @@ module kdy_adr (
   assign flush = dsp_sfence_i | (accept & iss_xlate & (iss_asid != tlb_asid_q));
 
   // Wait for both v0 element groups
-  assign v0_ready = &(ok_seen_q | adr_chk_ok_i);
+  // Only registered answers count, so no path runs from the check port to the
+  // setup. An allowed answer stays allowed, because older entries only make
+  // progress, and a masked access pays one cycle for it.
+  assign v0_ready = &ok_seen_q;
   assign setup_fire = (state_q == ST_SETUP) | ((state_q == ST_V0) & v0_ready);
 
   assign adr_chk_valid_o = {2{state_q == ST_V0}} & ~ok_seen_q;

@@ -159,7 +159,6 @@ module kdy_adr_elem (
   reg [63:0] stride_q;
   reg [KDY_VSTART_W-1:0] vstart_q;
   reg [KDY_VL_W-1:0] evl_q;
-  reg [KDY_EG_W-1:0] idx_base_q;
 
   always @(posedge clk_i) begin
     if (accept_i) begin
@@ -174,9 +173,13 @@ module kdy_adr_elem (
       stride_q      <= iss_strided ? iss_stride : {57'd0, iss_seg_bytes};
       vstart_q      <= dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
       evl_q         <= dsp_iss_bus_i[KDY_ISS_VL+:KDY_VL_W];
-      idx_base_q    <= dsp_iss_bus_i[KDY_ISS_S2_BASE+:KDY_EG_W];
     end
   end
+
+  // Find the first index EG at issue, so that it can be checked as the walk starts
+  wire [11:0] iss_first_byte = {4'd0, dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W]} << iss_eew;
+  wire [KDY_EG_W-1:0] iss_first_eg = dsp_iss_bus_i[KDY_ISS_S2_BASE+:KDY_EG_W] +
+                                     {1'b0, iss_first_byte[8:4]};
 
   wire row_space = (pitch_q != {KDY_PITCH_W{1'b0}});
 
@@ -195,6 +198,8 @@ module kdy_adr_elem (
   reg f_run_q;
   reg [4:0] f_eg_q;
   reg [KDY_EG_W-1:0] f_abs_q;
+  reg [KDY_EG_W-1:0] f_abs_next_q;
+  reg f_ok_q;
   reg [4:0] f_last_q;
   reg [4:0] f_head_q;
   reg [1:0] f_count_q;
@@ -295,11 +300,17 @@ module kdy_adr_elem (
   wire [11:0] f_first_byte = {4'd0, vstart_q} << ishift_q;
   wire [11:0] f_last_byte = ({3'd0, evl_q} << ishift_q) - 12'd1;
   wire f_room = ({1'b0, f_count_q} + {2'd0, f_inflight_q}) < 3'd2;
-  assign idx_chk_valid_o = f_run_q & (f_eg_q <= f_last_q) & f_room;
-  assign idx_chk_eg_o    = f_abs_q;
-  assign idx_rd_req_o    = idx_chk_valid_o & idx_chk_ok_i;
-  assign idx_rd_eg_o     = idx_chk_eg_o;
+  wire f_want = f_run_q & (f_eg_q <= f_last_q);
+  wire f_final = f_eg_q == f_last_q;
+  assign idx_rd_req_o = f_want & f_room & f_ok_q;
+  assign idx_rd_eg_o  = f_abs_q;
   wire f_fire = idx_rd_req_o & idx_rd_gnt_i;
+
+  // Check the next index EG while the current one is allowed, as the store
+  // unit does, so that the read request starts from f_ok_q
+  wire f_start = start_i & index_q & ({1'b0, vstart_q} < evl_q);
+  assign idx_chk_valid_o = f_start | (f_want & ~(f_ok_q & f_final));
+  assign idx_chk_eg_o    = f_ok_q ? f_abs_next_q : f_abs_q;
   wire f_push = f_inflight_q & f_run_q;
   assign idx_upd_valid_o = upd_valid_q;
   assign idx_upd_prog_o  = upd_prog_q;
@@ -379,6 +390,7 @@ module kdy_adr_elem (
       fault_q      <= 1'b0;
       walk_done_q  <= 1'b0;
       f_run_q      <= 1'b0;
+      f_ok_q       <= 1'b0;
       f_eg_q       <= 5'd0;
       f_last_q     <= 5'd0;
       f_head_q     <= 5'd0;
@@ -406,6 +418,7 @@ module kdy_adr_elem (
         fault_q      <= 1'b0;
         e_open_q     <= 1'b1;
         f_run_q      <= index_q & ({1'b0, vstart_q} < evl_q);
+        f_ok_q       <= f_start & idx_chk_ok_i;
         f_eg_q       <= f_first_byte[8:4];
         f_head_q     <= f_first_byte[8:4];
         f_last_q     <= f_last_byte[8:4];
@@ -431,6 +444,15 @@ module kdy_adr_elem (
         // Fill and drain the index queue
         if (f_fire) begin
           f_eg_q <= f_eg_q + 5'd1;
+        end
+
+        // Register the answer for the EG that f_abs_q holds next cycle
+        if (g_stop) begin
+          f_ok_q <= 1'b0;
+        end else if (f_fire) begin
+          f_ok_q <= ~f_final & idx_chk_ok_i;
+        end else if (!f_ok_q) begin
+          f_ok_q <= f_want & idx_chk_ok_i;
         end
         f_inflight_q <= f_fire;
         if (f_push) begin
@@ -552,10 +574,12 @@ module kdy_adr_elem (
       x_pos_q  <= r_pos_q;
     end
 
-    if (start_i) begin
-      f_abs_q <= idx_base_q + {1'b0, f_first_byte[8:4]};
+    if (accept_i) begin
+      f_abs_q      <= iss_first_eg;
+      f_abs_next_q <= iss_first_eg + 1'b1;
     end else if (f_fire) begin
-      f_abs_q <= f_abs_q + 1'b1;
+      f_abs_q      <= f_abs_next_q;
+      f_abs_next_q <= f_abs_next_q + 1'b1;
     end
 
     if (x_to_check) begin
@@ -608,7 +632,8 @@ module kdy_adr_elem (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, f_first_byte[11:9], f_first_byte[3:0], f_last_byte[11:9], f_last_byte[3:0],
-                     idx_shifted[127:64], x_line_end[5:0], iss_q[3]};
+                     idx_shifted[127:64], x_line_end[5:0], iss_q[3], iss_first_byte[11:9],
+                     iss_first_byte[3:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
