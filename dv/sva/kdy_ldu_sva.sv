@@ -16,6 +16,7 @@ module kdy_ldu_sva (
     input logic [  5:0] ldu_chk_eg_o,
     input logic         ldu_chk_write_o,
     input logic         ldu_wr_req_o,
+    input logic [  5:0] ldu_wr_eg_o,
     input logic         ldu_wr_gnt_i,
     input logic         ldu_chk_ok_i,
     input logic [127:0] ldu_wr_data_o,
@@ -73,7 +74,7 @@ module kdy_ldu_sva (
   logic [ 2:0] req_pitch_q;
 
   // Offset of the written EG in its group
-  assign wr_off   = 5'(ldu_chk_eg_o - base_q[ldu_chk_id_o]);
+  assign wr_off   = 5'(ldu_wr_eg_o - base_q[ldu_dst_upd_id_o]);
   assign row_mask = (5'd2 << iss_fshift) - 5'd1;
   logic [63:0] ar_bytes;
   logic [ 5:0] ar_bytes_each;
@@ -136,13 +137,16 @@ module kdy_ldu_sva (
   assert property (ldu_ar_valid_o && !axi_ar_ready_i |=> ldu_ar_valid_o && $stable(
       {ldu_ar_addr_o, ldu_ar_size_o, ldu_ar_len_o, ldu_ar_prot_o}
   ));
-  chk_hold :
-  assert property (ldu_chk_valid_o && !(ldu_wr_req_o && ldu_wr_gnt_i) |=>
-      ldu_chk_valid_o && $stable(
-      {ldu_chk_id_o, ldu_chk_eg_o, ldu_wr_data_o, ldu_wr_be_o}
+  wr_hold :
+  assert property (ldu_wr_req_o && !ldu_wr_gnt_i |=> ldu_wr_req_o && $stable(
+      {ldu_dst_upd_id_o, ldu_wr_eg_o, ldu_wr_data_o, ldu_wr_be_o}
   ));
   wr_checked :
-  assert property (ldu_wr_req_o |-> ldu_chk_valid_o && ldu_chk_ok_i && ldu_chk_write_o);
+  assert property (ldu_wr_req_o && !$past(
+      ldu_wr_req_o && !ldu_wr_gnt_i
+  ) |-> $past(
+      ldu_chk_valid_o && ldu_chk_ok_i && ldu_chk_write_o
+  ));
   issue_room :
   assert property (seq_ldu_valid_i |-> ldu_room_o);
 
@@ -219,6 +223,7 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .ldu_chk_eg_o      (ldu_chk_eg_o),
     .ldu_chk_write_o   (ldu_chk_write_o),
     .ldu_wr_req_o      (ldu_wr_req_o),
+    .ldu_wr_eg_o       (ldu_wr_eg_o),
     .ldu_wr_gnt_i      (ldu_wr_gnt_i),
     .ldu_chk_ok_i      (ldu_chk_ok_i),
     .ldu_wr_data_o     (ldu_wr_data_o),

@@ -407,7 +407,13 @@ module kdy_ldu (
     end
   end
 
-  wire wr_fire = wr_valid & ldu_chk_ok_i & ldu_wr_gnt_i;
+  // Write-port answer and the EG expected at the next push
+  reg wr_ok_q;
+  reg pred_valid_q;
+  reg [5:0] pred_eg_q;
+  reg [3:0] pred_id_q;
+
+  wire wr_fire = wr_valid & wr_ok_q & ldu_wr_gnt_i;
   wire wr_free = wq_count_q != 2'd2;
   wire wb_active = iq_valid_q[head] & wb_started_q;
   wire win_own = win_valid & (win_slot == head) & wb_active;
@@ -483,12 +489,28 @@ module kdy_ldu (
     end
   endfunction
 
+  // Check the EG that will head the write queue next cycle. wr_ok_q holds the
+  // answer for the head, which stays allowed until it is written, so the port
+  // asks about the head only while it is blocked, and otherwise about the
+  // second entry or the EG that the next push is expected to carry.
+  wire chk_head = wr_valid & ~wr_ok_q;
+  wire chk_second = wr_valid & wr_ok_q & (wq_count_q == 2'd2);
+
+  // Take the answer for a push only if the push carries the expected EG
+  wire push_expected = pred_valid_q & (wq_push_eg == pred_eg_q) & (iq_id_q[head] == pred_id_q);
+
+  // Expect the EG after the one pushed, or the next push of the head when none is
+  wire [2:0] row_field_next = row_field_q + 3'd1;
+  wire [5:0] row_next_off = ({3'd0, row_field_next} << (row_fshift + 2'd1)) + {1'b0, wb_cur_q};
+  wire [5:0] push_next_eg = iq_base_q[head] + ((row_head & ~row_done) ? row_next_off : {1'b0, cur_next});
+  wire [5:0] push_now_eg = iq_base_q[head] + ((row_head & row_flush_q) ? row_wr_off : {1'b0, wb_cur_q});
+
   // Write port and progress
-  assign ldu_chk_valid_o     = wr_valid;
-  assign ldu_chk_id_o        = wr_id;
-  assign ldu_chk_eg_o        = wr_eg;
+  assign ldu_chk_valid_o     = chk_head | chk_second | pred_valid_q;
+  assign ldu_chk_id_o        = chk_head ? wr_id : chk_second ? wq_id_q[~wq_head_q] : pred_id_q;
+  assign ldu_chk_eg_o        = chk_head ? wr_eg : chk_second ? wq_eg_q[~wq_head_q] : pred_eg_q;
   assign ldu_chk_write_o     = 1'b1;
-  assign ldu_wr_req_o        = wr_valid & ldu_chk_ok_i;
+  assign ldu_wr_req_o        = wr_valid & wr_ok_q;
   assign ldu_wr_eg_o         = wr_eg;
   assign ldu_wr_data_o       = wq_data_q[wq_head_q];
   assign ldu_wr_be_o         = wq_be_q[wq_head_q];
@@ -521,6 +543,8 @@ module kdy_ldu (
       row_flush_q   <= 1'b0;
       row_field_q   <= 3'd0;
       wq_count_q    <= 2'd0;
+      wr_ok_q       <= 1'b0;
+      pred_valid_q  <= 1'b0;
       wq_head_q     <= 1'b0;
       wq_tail_q     <= 1'b0;
       wq_last_q     <= 2'b00;
@@ -588,6 +612,22 @@ module kdy_ldu (
         wq_head_q <= ~wq_head_q;
       end
       wq_count_q <= wq_count_q + {1'b0, wb_push} - {1'b0, wr_fire};
+
+      // Register the answer for next cycle's head
+      if (wq_push_head) begin
+        wr_ok_q <= push_expected & ldu_chk_ok_i;
+      end else if (wr_fire) begin
+        wr_ok_q <= (wq_count_q == 2'd2) & ldu_chk_ok_i;
+      end else if (!wr_ok_q) begin
+        wr_ok_q <= wr_valid & ldu_chk_ok_i;
+      end
+
+      // Keep the expectation on an instruction in the queue
+      if (wb_push) begin
+        pred_valid_q <= ~wb_finish | iq_valid_q[next];
+      end else begin
+        pred_valid_q <= iq_valid_q[head] & wb_started_q;
+      end
 
       // Release the queue slot once its last EG is handed to the write port
       if (wb_finish) begin
@@ -672,6 +712,15 @@ module kdy_ldu (
       wq_be_q[wq_tail_q]   <= row_head ? row_field_be : asm0_be_q;
       wq_id_q[wq_tail_q]   <= iq_id_q[head];
       wq_prog_q[wq_tail_q] <= (row_head & ~row_done) ? wb_cur_q : cur_next;
+    end
+
+    // Expect the next instruction's first EG after the last push
+    if (wb_push && wb_finish) begin
+      pred_eg_q <= iq_base_q[next] + {1'b0, iq_first_q[next]};
+      pred_id_q <= iq_id_q[next];
+    end else begin
+      pred_eg_q <= wb_push ? push_next_eg : push_now_eg;
+      pred_id_q <= iq_id_q[head];
     end
 
     // Keep the head's EG and id in their own registers, so the scoreboard
