@@ -279,6 +279,58 @@ Each port is ``chk_valid``, ``chk_id`` (4 bits), ``chk_eg`` (6 bits) and
 ``chk_write`` into ``kdy_seq``, and ``chk_ok`` back, packed as vectors with
 port ``p`` at ``[p*w +: w]``.
 
+Registered answers. For one ID, EG and direction the answer can only change
+from blocked to allowed. Older entries only make progress, an entry that is
+allocated later is younger and never counts, and a kill flushes only the
+dispatch queue, so no in-flight entry is removed. An allowed answer
+therefore stays allowed until the requester uses it, while a blocked one
+can turn at any cycle and must be asked again. The requesters below keep
+the answer in a register and request from it, so no path runs from
+``chk_ok`` to their read or write request in the same cycle. The register
+holds the answer for exactly one ID and EG, which are also registered, and
+the port asks in each cycle about the EG that will stand there in the next
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Answer register
+     - The port asks about
+   * - 5
+     - ``wr_ok_q``, for ``wr_eg_q`` of ``wr_id_q`` (the write queue's head)
+     - the head while its answer is blocked, otherwise the second entry, or
+       the EG that the next push is expected to carry (``pred_eg_q``). The
+       answer for an expected EG is kept only if the push carries exactly
+       that ID and EG
+   * - 6
+     - ``gat_ok_q``, for ``gat_rd_eg_q`` of ``gat_id_q``
+     - the line's next EG (``gat_nx_eg_q``) while the answer is allowed,
+       ``gat_rd_eg_q`` while it is blocked, and the next line's first EG
+       (``pre_eg_q``) once the line has no read left. ``pre_eg_q`` is
+       looked up a cycle ahead from the store table, or from the request
+       itself when no other line waits
+   * - 7, 8
+     - ``ok_seen_q``, one bit per v0 EG
+     - EG 0 and EG 1 of v0, each until it is allowed
+   * - 9
+     - ``f_ok_q``, for ``f_abs_q``
+     - the first index EG, found at issue, in the cycle the walk starts,
+       then the next index EG (``f_abs_next_q``) while the answer is
+       allowed and ``f_abs_q`` while it is blocked
+
+A requester that loses bank arbitration keeps its allowed answer and
+discards the one it got for the next EG. The cost is one cycle each time
+an answer was blocked, because the read follows the cycle in which the EG
+became allowed. Behind a producer that writes one EG per cycle, the store
+unit falls one cycle behind once and then keeps the rate, because it asks
+about each EG in the cycle it reads the one before. A masked memory
+instruction spends one more cycle waiting for v0, and a load write whose
+push carries another EG than ``pred_eg_q`` one more cycle before its
+request. ``kdy_chk_hold_sva``, bound once per registered port, recomputes
+the check from the in-flight table for every request that uses a
+registered answer.
+
 Progress and completion ports into ``kdy_seq``:
 
 .. list-table::
