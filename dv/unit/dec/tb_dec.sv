@@ -1123,45 +1123,70 @@ module tb_dec;
     end
   endtask
 
-  // Hand-written two-EEW cases
-  string case_name[$];
-  bit [31:0] case_word[$];
-  bit [1:0] case_sew[$];
-  bit [2:0] case_lmul[$];
-  bit case_illegal[$];
-  int case_count;
+  // How a queued case is judged after the field checks, and the two group markers
+  localparam [2:0] JUDGE_FIELDS = 3'd0;
+  localparam [2:0] JUDGE_EEW = 3'd1;
+  localparam [2:0] JUDGE_LEGAL = 3'd2;
+  localparam [2:0] JUDGE_FP_RULE = 3'd3;
+  localparam [2:0] GROUP_START = 3'd4;
+  localparam [2:0] GROUP_END = 3'd5;
 
-  function automatic void add_case(input string name, input [31:0] word, input [1:0] sew,
-                                   input [2:0] lmul, input bit want_illegal);
-    case_name.push_back(name);
-    case_word.push_back(word);
-    case_sew.push_back(sew);
-    case_lmul.push_back(lmul);
-    case_illegal.push_back(want_illegal);
-    case_count++;
+  // One queued case, which keeps its own vtype and frm when held
+  typedef struct packed {
+    bit [31:0] word;
+    bit [2:0]  judge;
+    bit        hold;
+    bit [1:0]  sew;
+    bit [2:0]  lmul;
+    bit [2:0]  rounding;
+    bit        want_illegal;
+  } case_t;
+
+  // Every case is queued first and then applied from one place. The Verilator
+  // build expands each call of apply in full, and one call per case made it
+  // larger than the harness. A group marker carries its title.
+  case_t pending[$];
+  string pending_name[$];
+  int    group_cases;
+
+  // Queue one case
+  function automatic void push_case(input string name, input [31:0] word, input [2:0] judge,
+                                    input bit hold, input [1:0] sew, input [2:0] lmul,
+                                    input [2:0] rounding, input bit want_illegal);
+    case_t one;
+    one.word = word;
+    one.judge = judge;
+    one.hold = hold;
+    one.sew = sew;
+    one.lmul = lmul;
+    one.rounding = rounding;
+    one.want_illegal = want_illegal;
+    pending.push_back(one);
+    pending_name.push_back(name);
   endfunction
 
-  // Check a hand-written case whose only possible fault is the two-EEW rule
-  task automatic directed(input string name, input [31:0] word, input [1:0] sew, input [2:0] lmul,
-                          input bit want_illegal);
-    hold_vtype = 1'b1;
-    vt_sew = sew;
-    vt_lmul = lmul;
-    apply(word);
-    hold_vtype = 1'b0;
-    checks += 2;
-    group_checks += 2;
-    if (exp.known && !exp.bad && eew_clash_of(word) != want_illegal) begin
-      errors++;
-      $display("MISMATCH %s: testbench rule gives %0d, case states %0d", name, !want_illegal,
-               want_illegal);
-    end
-    if (illegal !== want_illegal) begin
-      errors++;
-      $display("MISMATCH %s insn %08h e%0d vlmul %b expected illegal %0d seen %0d", name, word,
-               8 << sew, lmul, want_illegal, illegal);
-    end
-  endtask
+  // Queue one word of a sweep, at a random legal vtype
+  function automatic void add_word(input [31:0] word);
+    push_case("", word, JUDGE_FIELDS, 1'b0, 2'd0, LMUL_1, 3'd0, 1'b0);
+  endfunction
+
+  // Queue a hand-written case whose only possible fault is the two-EEW rule
+  function automatic void add_case(input string name, input [31:0] word, input [1:0] sew,
+                                   input [2:0] lmul, input bit want_illegal);
+    push_case(name, word, JUDGE_EEW, 1'b1, sew, lmul, 3'd0, want_illegal);
+  endfunction
+
+  // Queue one word's legality check at a held vtype and frm
+  function automatic void legality(input string name, input [31:0] word, input [1:0] sew,
+                                   input [2:0] lmul, input [2:0] rounding, input bit want_illegal);
+    push_case(name, word, JUDGE_LEGAL, 1'b1, sew, lmul, rounding, want_illegal);
+  endfunction
+
+  // Queue one word of the FP sweep, whose expected legality follows from the reference
+  function automatic void fp_sweep_case(input [31:0] word, input [1:0] sew, input [2:0] lmul,
+                                        input [2:0] rounding);
+    push_case("FP sweep", word, JUDGE_FP_RULE, 1'b1, sew, lmul, rounding, 1'b0);
+  endfunction
 
   // SEWs at which an FP encoding is legal, from Zvfh and Zvfbfmin: the
   // bfloat16 conversions at 16 only, the six integer conversions of 8-bit
@@ -1179,29 +1204,77 @@ module tb_dec;
     return sew != 2'd0;
   endfunction
 
-  // Check one word's legality at a held vtype and frm
-  task automatic legality(input string name, input [31:0] word, input [1:0] sew, input [2:0] lmul,
-                          input [2:0] rounding, input bit want_illegal);
-    hold_vtype = 1'b1;
-    vt_sew = sew;
-    vt_lmul = lmul;
-    frm = rounding;
-    apply(word);
+  // Apply one queued case and judge it
+  task automatic run_case(input case_t one, input string name);
+    bit want;
+
+    hold_vtype = one.hold;
+    vt_sew = one.sew;
+    vt_lmul = one.lmul;
+    frm = one.rounding;
+    apply(one.word);
     hold_vtype = 1'b0;
     frm = 3'd0;
-    checks++;
-    group_checks++;
-    if (illegal !== want_illegal) begin
-      errors++;
-      $display("MISMATCH %s insn %08h e%0d vlmul %b frm %0d expected illegal %0d seen %0d", name,
-               word, 8 << sew, lmul, rounding, want_illegal, illegal);
+
+    // Two-EEW case, checked against the testbench rule as well
+    if (one.judge == JUDGE_EEW) begin
+      checks += 2;
+      group_checks += 2;
+      if (exp.known && !exp.bad && eew_clash_of(one.word) != one.want_illegal) begin
+        errors++;
+        $display("MISMATCH %s: testbench rule gives %0d, case states %0d", name, !one.want_illegal,
+                 one.want_illegal);
+      end
+      if (illegal !== one.want_illegal) begin
+        errors++;
+        $display("MISMATCH %s insn %08h e%0d vlmul %b expected illegal %0d seen %0d", name,
+                 one.word, 8 << one.sew, one.lmul, one.want_illegal, illegal);
+      end
+    end
+
+    // Check legality at the held vtype. The FP sweep judges recognized encodings only,
+    // by the FP SEWs, frm and the EMUL of 16 that a wide operand takes at LMUL 8.
+    if (one.judge == JUDGE_LEGAL || (one.judge == JUDGE_FP_RULE && exp.known && !exp.bad)) begin
+      want = one.want_illegal;
+      if (one.judge == JUDGE_FP_RULE)
+        want = !fp_sew_legal(one.word, one.sew) || (one.rounding > 3'd4) ||
+               ((exp.vd_kind == SHAPE_WIDE || exp.vs2_kind == SHAPE_WIDE) && one.lmul == LMUL_8);
+      checks++;
+      group_checks++;
+      if (illegal !== want) begin
+        errors++;
+        $display("MISMATCH %s insn %08h e%0d vlmul %b frm %0d expected illegal %0d seen %0d", name,
+                 one.word, 8 << one.sew, one.lmul, one.rounding, want, illegal);
+      end
     end
   endtask
 
-  // Report one finished group
-  task automatic close_group(input string name);
-    $display("  %s: %0d checks", name, group_checks);
-    group_checks = 0;
+  // Open a group with its title
+  function automatic void open_group(input string title);
+    push_case(title, 32'd0, GROUP_START, 1'b0, 2'd0, LMUL_1, 3'd0, 1'b0);
+  endfunction
+
+  // Close a group, whose report gives its name
+  function automatic void close_group(input string name);
+    push_case(name, 32'd0, GROUP_END, 1'b0, 2'd0, LMUL_1, 3'd0, 1'b0);
+  endfunction
+
+  // Apply every queued case and report each group as it ends
+  task automatic run_cases();
+    foreach (pending[index]) begin
+      if (pending[index].judge == GROUP_START) begin
+        $display("%s", pending_name[index]);
+        group_cases = 0;
+        group_checks = 0;
+      end else if (pending[index].judge == GROUP_END) begin
+        $display("  %s: %0d cases, %0d checks", pending_name[index], group_cases, group_checks);
+      end else begin
+        run_case(pending[index], pending_name[index]);
+        group_cases++;
+      end
+    end
+    pending.delete();
+    pending_name.delete();
   endtask
 
   // Build an OP-V word
@@ -1219,16 +1292,35 @@ module tb_dec;
   initial begin
     bit [31:0] word;
     bit [4:0]  vd;
+    bit [5:0]  f6;
+    bit [2:0]  f3;
+    bit        vm;
+    bit        form;
+    bit        high;
+    bit [4:0]  sel;
+    bit [4:0]  vs1;
+    bit [4:0]  vs2;
+    bit [4:0]  reg_num;
+    bit [4:0]  umop;
+    bit [4:0]  rs1;
+    bit [1:0]  sew;
+    bit [2:0]  lmul;
+    bit [2:0]  nf;
+    bit [2:0]  width;
+    bit [1:0]  mop;
+    bit        mew;
+    bit        store;
+    bit [3:0]  csr_sel;
     checks = 0;
     errors = 0;
     group_checks = 0;
     eew_cases = 0;
-    case_count = 0;
     hold_vtype = 1'b0;
     frm = 3'd0;
     insn = '0;
 
     // Follow most illegal cases with a legal twin that moves the shared register away
+    open_group("Applying the two-EEW cases");
     add_case("vwadd.wv vs1 in vs2", opv_word(6'b110101, 1, 5'd2, 5'd3, KDY_F3_OPMVV, 5'd4), 2'd1,
              LMUL_1, 1);
     add_case("vwadd.wv apart", opv_word(6'b110101, 1, 5'd2, 5'd6, KDY_F3_OPMVV, 5'd4), 2'd1, LMUL_1,
@@ -1345,13 +1437,9 @@ module tb_dec;
              2'd2, LMUL_1, 0);
     add_case("vle8.v masked", mem_word(0, 3'd0, KDY_MOP_UNIT, 0, KDY_LUMOP_UNIT, KDY_W_E8, 5'd8),
              2'd0, LMUL_F2, 0);
-    $display("Applying %0d two-EEW cases", case_count);
-    for (int index = 0; index < case_count; index++)
-      directed(case_name[index], case_word[index], case_sew[index], case_lmul[index],
-               case_illegal[index]);
     close_group("two-EEW cases");
 
-    $display("Applying directed cases of the FP SEWs");
+    open_group("Applying directed cases of the FP SEWs");
     legality("vfadd.vv e16", opv_word(6'b000000, 1, 5'd2, 5'd3, KDY_F3_OPFVV, 5'd1), 2'd1, LMUL_1,
              3'd0, 0);
     legality("vfadd.vf e8", opv_word(6'b000000, 1, 5'd2, 5'd3, KDY_F3_OPFVF, 5'd1), 2'd0, LMUL_1,
@@ -1471,148 +1559,128 @@ module tb_dec;
              2'd1, LMUL_1, 3'd0, 0);
     close_group("FP SEW cases");
 
+    // Each sweep is one loop over its fields packed into an index. Nested
+    // short loops are unrolled by Verilator, and unrolled, the sweeps took
+    // minutes to build.
+
     // Every FP encoding at every vtype, on registers that no group rule can
     // reject except for the EMUL of 16 that a wide operand takes at LMUL 8
-    $display("Sweeping FP encodings over SEW, LMUL and frm");
-    for (int f6 = 0; f6 < 64; f6++)
-      for (int form = 0; form < 2; form++)
-        for (int sel = 0; sel < 32; sel++)
-          for (int vs2 = 0; vs2 < 2; vs2++)
-            for (int sew = 0; sew < 4; sew++)
-              for (int lmul = 0; lmul < 8; lmul++) begin
-                bit want;
-                bit [2:0] rounding;
-                if (lmul == 3'b100) continue;
-                if (lmul == LMUL_F8 && sew != 0) continue;
-                if (lmul == LMUL_F4 && sew > 1) continue;
-                if (lmul == LMUL_F2 && sew > 2) continue;
-                if (sel != 24 && !(f6 == 6'b010000 || f6 == 6'b010010 || f6 == 6'b010011)) continue;
-                word = opv_word(f6, 1, vs2 ? 5'd16 : 5'd0, sel, form ? KDY_F3_OPFVF : KDY_F3_OPFVV,
-                                5'd8);
-                rounding = $urandom;
-                model(word);
-                if (!exp.known || exp.bad) continue;
-                want = !fp_sew_legal(word, sew) || (rounding > 3'd4) ||
-                       ((exp.vd_kind == SHAPE_WIDE || exp.vs2_kind == SHAPE_WIDE) && lmul == LMUL_8);
-                legality("FP sweep", word, sew, lmul, rounding, want);
-              end
+    open_group("Sweeping FP encodings over SEW, LMUL and frm");
+    for (int index = 0; index < (1 << 18); index++) begin
+      {f6, form, sel, high, sew, lmul} = index[17:0];
+      if (lmul == 3'b100) continue;
+      if (lmul == LMUL_F8 && sew != 0) continue;
+      if (lmul == LMUL_F4 && sew > 1) continue;
+      if (lmul == LMUL_F2 && sew > 2) continue;
+      if (sel != 24 && !(f6 == 6'b010000 || f6 == 6'b010010 || f6 == 6'b010011)) continue;
+      word = opv_word(f6, 1, high ? 5'd16 : 5'd0, sel, form ? KDY_F3_OPFVF : KDY_F3_OPFVV, 5'd8);
+      fp_sweep_case(word, sew, lmul, $urandom);
+    end
     close_group("FP SEW sweep");
 
-    $display("Sweeping funct6 x funct3 x vm x vs1");
-    for (int f6 = 0; f6 < 64; f6++)
-      for (int f3 = 0; f3 < 7; f3++)
-        for (int vm = 0; vm < 2; vm++)
-          for (int vs1 = 0; vs1 < 32; vs1++) begin
-            vd = $urandom;
-            apply(opv_word(f6, vm, $urandom, vs1, f3, vd));
-            apply(opv_word(f6, vm, 5'd0, vs1, f3, vd));
-          end
+    open_group("Sweeping funct6 x funct3 x vm x vs1");
+    for (int index = 0; index < (1 << 15); index++) begin
+      {f6, f3, vm, vs1} = index[14:0];
+      if (f3 == 3'd7) continue;
+      vd = $urandom;
+      add_word(opv_word(f6, vm, $urandom, vs1, f3, vd));
+      add_word(opv_word(f6, vm, 5'd0, vs1, f3, vd));
+    end
     close_group("OP-V vs1 sweep");
 
-    $display("Sweeping funct6 x funct3 x vm x vs2");
-    for (int f6 = 0; f6 < 64; f6++)
-      for (int f3 = 0; f3 < 7; f3++)
-        for (int vm = 0; vm < 2; vm++)
-          for (int vs2 = 0; vs2 < 32; vs2++) begin
-            apply(opv_word(f6, vm, vs2, $urandom, f3, $urandom));
-            apply(opv_word(f6, vm, vs2, 5'd0, f3, 5'd0));
-          end
+    open_group("Sweeping funct6 x funct3 x vm x vs2");
+    for (int index = 0; index < (1 << 15); index++) begin
+      {f6, f3, vm, vs2} = index[14:0];
+      if (f3 == 3'd7) continue;
+      add_word(opv_word(f6, vm, vs2, $urandom, f3, $urandom));
+      add_word(opv_word(f6, vm, vs2, 5'd0, f3, 5'd0));
+    end
     close_group("OP-V vs2 sweep");
 
-    $display("Sweeping register numbers of the unary groups");
-    for (int f3 = 0; f3 < 7; f3++)
-      for (int vm = 0; vm < 2; vm++)
-        for (int sel = 0; sel < 32; sel++)
-          for (int reg_num = 0; reg_num < 32; reg_num++) begin
-            apply(opv_word(6'b010000, vm, sel, reg_num, f3, reg_num));
-            apply(opv_word(6'b010000, vm, reg_num, sel, f3, reg_num));
-            apply(opv_word(6'b010010, vm, reg_num, sel, f3, reg_num));
-            apply(opv_word(6'b010011, vm, reg_num, sel, f3, reg_num));
-            apply(opv_word(6'b010100, vm, reg_num, sel, f3, reg_num));
-            apply(opv_word(6'b010111, vm, sel, reg_num, f3, reg_num));
-            apply(opv_word(6'b100111, vm, reg_num, sel, f3, reg_num));
-          end
+    open_group("Sweeping register numbers of the unary groups");
+    for (int index = 0; index < (1 << 14); index++) begin
+      {f3, vm, sel, reg_num} = index[13:0];
+      if (f3 == 3'd7) continue;
+      add_word(opv_word(6'b010000, vm, sel, reg_num, f3, reg_num));
+      add_word(opv_word(6'b010000, vm, reg_num, sel, f3, reg_num));
+      add_word(opv_word(6'b010010, vm, reg_num, sel, f3, reg_num));
+      add_word(opv_word(6'b010011, vm, reg_num, sel, f3, reg_num));
+      add_word(opv_word(6'b010100, vm, reg_num, sel, f3, reg_num));
+      add_word(opv_word(6'b010111, vm, sel, reg_num, f3, reg_num));
+      add_word(opv_word(6'b100111, vm, reg_num, sel, f3, reg_num));
+    end
     close_group("unary sub-encodings");
 
-    $display("Sweeping configuration instructions");
-    for (int top = 0; top < 128; top++)
-      for (int rep = 0; rep < 64; rep++) begin
-        word = {$urandom} & 32'h01FF_FFFF;
-        word[31:25] = top;
-        word[14:12] = KDY_F3_OPCFG;
-        word[6:0] = KDY_OPC_OP_V;
-        apply(word);
-      end
+    open_group("Sweeping configuration instructions");
+    for (int index = 0; index < (1 << 13); index++) begin
+      word = {$urandom} & 32'h01FF_FFFF;
+      word[31:25] = index[12:6];
+      word[14:12] = KDY_F3_OPCFG;
+      word[6:0] = KDY_OPC_OP_V;
+      add_word(word);
+    end
     close_group("vsetvli vsetivli vsetvl");
 
-    $display("Sweeping loads and stores");
-    for (int store = 0; store < 2; store++)
-      for (int nf = 0; nf < 8; nf++)
-        for (int mew = 0; mew < 2; mew++)
-          for (int mop = 0; mop < 4; mop++)
-            for (int vm = 0; vm < 2; vm++)
-              for (int umop = 0; umop < 32; umop++)
-                for (int width = 0; width < 8; width++) begin
-                  word = $urandom;
-                  word[31:29] = nf;
-                  word[28] = mew;
-                  word[27:26] = mop;
-                  word[25] = vm;
-                  word[14:12] = width;
-                  word[6:0] = store ? KDY_OPC_STORE_FP : KDY_OPC_LOAD_FP;
-                  if (mop == 0 || mop == 2) word[24:20] = umop;
-                  apply(word);
-                  word[11:7] = nf == 0 ? word[11:7] : {word[11:10], 3'b000};
-                  apply(word);
-                end
+    open_group("Sweeping loads and stores");
+    for (int index = 0; index < (1 << 16); index++) begin
+      {store, nf, mew, mop, vm, umop, width} = index[15:0];
+      word = $urandom;
+      word[31:29] = nf;
+      word[28] = mew;
+      word[27:26] = mop;
+      word[25] = vm;
+      word[14:12] = width;
+      word[6:0] = store ? KDY_OPC_STORE_FP : KDY_OPC_LOAD_FP;
+      if (mop == 0 || mop == 2) word[24:20] = umop;
+      add_word(word);
+      word[11:7] = nf == 0 ? word[11:7] : {word[11:10], 3'b000};
+      add_word(word);
+    end
     close_group("memory fields");
 
-    $display("Sweeping whole-register register numbers");
-    for (int store = 0; store < 2; store++)
-      for (int nf = 0; nf < 8; nf++)
-        for (int width = 0; width < 8; width++)
-          for (int reg_num = 0; reg_num < 32; reg_num++) begin
-            word = $urandom;
-            word[31:29] = nf;
-            word[28:25] = 4'b0001;
-            word[24:20] = KDY_LUMOP_WHOLE;
-            word[14:12] = width;
-            word[11:7] = reg_num;
-            word[6:0] = store ? KDY_OPC_STORE_FP : KDY_OPC_LOAD_FP;
-            apply(word);
-          end
+    open_group("Sweeping whole-register register numbers");
+    for (int index = 0; index < (1 << 12); index++) begin
+      {store, nf, width, reg_num} = index[11:0];
+      word = $urandom;
+      word[31:29] = nf;
+      word[28:25] = 4'b0001;
+      word[24:20] = KDY_LUMOP_WHOLE;
+      word[14:12] = width;
+      word[11:7] = reg_num;
+      word[6:0] = store ? KDY_OPC_STORE_FP : KDY_OPC_LOAD_FP;
+      add_word(word);
+    end
     close_group("whole-register forms");
 
-    $display("Sweeping CSR accesses and sfence.vma");
-    for (int f3 = 0; f3 < 8; f3++)
-      for (int sel = 0; sel < 16; sel++)
-        for (int rs1 = 0; rs1 < 32; rs1++) begin
-          word = $urandom;
-          case (sel)
-            0: word[31:20] = KDY_CSR_VSTART;
-            1: word[31:20] = KDY_CSR_VXSAT;
-            2: word[31:20] = KDY_CSR_VXRM;
-            3: word[31:20] = KDY_CSR_VCSR;
-            4: word[31:20] = KDY_CSR_VL;
-            5: word[31:20] = KDY_CSR_VTYPE;
-            6: word[31:20] = KDY_CSR_VLENB;
-            7: word[31:20] = 12'h003;
-            8: word[31:20] = 12'h001;
-            9: word[31:20] = 12'hC00;
-            10: word[31:25] = KDY_F7_SFENCE_VMA;
-            11: begin word[31:25] = KDY_F7_SFENCE_VMA; word[11:7] = 5'd0; end
-            12: word[31:20] = 12'h000;
-            13: word[31:20] = 12'h105;
-            default: ;
-          endcase
-          word[19:15] = rs1;
-          word[14:12] = f3;
-          word[6:0] = KDY_OPC_SYSTEM;
-          apply(word);
-        end
+    open_group("Sweeping CSR accesses and sfence.vma");
+    for (int index = 0; index < (1 << 12); index++) begin
+      {f3, csr_sel, rs1} = index[11:0];
+      word = $urandom;
+      case (csr_sel)
+        0: word[31:20] = KDY_CSR_VSTART;
+        1: word[31:20] = KDY_CSR_VXSAT;
+        2: word[31:20] = KDY_CSR_VXRM;
+        3: word[31:20] = KDY_CSR_VCSR;
+        4: word[31:20] = KDY_CSR_VL;
+        5: word[31:20] = KDY_CSR_VTYPE;
+        6: word[31:20] = KDY_CSR_VLENB;
+        7: word[31:20] = 12'h003;
+        8: word[31:20] = 12'h001;
+        9: word[31:20] = 12'hC00;
+        10: word[31:25] = KDY_F7_SFENCE_VMA;
+        11: begin word[31:25] = KDY_F7_SFENCE_VMA; word[11:7] = 5'd0; end
+        12: word[31:20] = 12'h000;
+        13: word[31:20] = 12'h105;
+        default: ;
+      endcase
+      word[19:15] = rs1;
+      word[14:12] = f3;
+      word[6:0] = KDY_OPC_SYSTEM;
+      add_word(word);
+    end
     close_group("system");
 
-    $display("Applying random words");
+    open_group("Applying random words");
     for (int rep = 0; rep < 200000; rep++) begin
       word = $urandom;
       case (rep % 5)
@@ -1622,9 +1690,12 @@ module tb_dec;
         3: word[6:0] = KDY_OPC_SYSTEM;
         default: ;
       endcase
-      apply(word);
+      add_word(word);
     end
     close_group("random");
+
+    // Apply them all
+    run_cases();
 
     $display("  two-EEW rule: %0d words read a register at two EEWs", eew_cases);
     if (eew_cases == 0) $fatal(1, "FAIL: the sweeps drew no word that breaks the two-EEW rule");
