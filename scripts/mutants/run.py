@@ -13,9 +13,11 @@ UNIT_BUILD = os.environ.get("MUTANT_UNIT_BUILD", "")
 UNIT_COMMAND = os.environ.get("MUTANT_UNIT_TEST", "")
 TOP_COMMAND = os.environ.get("MUTANT_TOP_TEST", "")
 HERE = os.path.dirname(os.path.abspath(__file__))
-LINT_COMMAND = ("verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
-                "-f rtl/kdy_vpu.f --top-module kdy_vpu && "
-                f"{HERE}/../flatten_f.sh rtl/kdy_vpu.f > flat.f && "
+
+# Elaborate the whole copy in slang, which takes seconds, and let the test's
+# own build show that the part it runs compiles. A Verilator lint of each
+# copy was dropped, because it cost about 80 CPU seconds a mutant.
+ELAB_COMMAND = (f"{HERE}/../flatten_f.sh rtl/kdy_vpu.f > flat.f && "
                 "slang --quiet -Irtl/include -f flat.f --top kdy_vpu")
 
 
@@ -53,8 +55,10 @@ def run(row, build):
         shutil.copytree(folder, os.path.join(root, folder))
     if not apply(row, root):
         return row, "line gone"
-    lint = subprocess.run(["bash", "-c", LINT_COMMAND], cwd=root, capture_output=True, text=True)
-    if lint.returncode != 0:
+    elab = subprocess.run(["bash", "-c", ELAB_COMMAND], cwd=root, capture_output=True, text=True)
+    if elab.returncode != 0:
+        with open(os.path.join(root, "build.log"), "w") as log:
+            log.write(elab.stdout + elab.stderr)
         return row, "build error"
     kind, name = row["test"].split(":")
     # Build the unit testbench on its own, so that a compile error is never
