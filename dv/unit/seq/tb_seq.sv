@@ -853,21 +853,64 @@ module tb_seq;
     last_issue = s_issue;
   endtask
 
-  task automatic set_phase(input string name, input int issue, input int ready, input int done,
-                           input int xlt, input int upd, input int none, input int mem,
-                           input int fp, input int late, input int trap, input bit narrow);
-    p_issue = issue;
-    p_ready = ready;
-    p_done = done;
-    p_xlt = xlt;
-    p_upd = upd;
-    p_none = none;
-    p_mem = mem;
-    p_fp = fp;
-    p_late = late;
-    p_trap = trap;
-    narrow_regs = narrow;
-    $display("[%0t] phase %s", $time, name);
+  // One traffic phase: its length, a reset under traffic before it, and the knobs
+  typedef struct {
+    string name;
+    int    cycles;
+    bit    reset_first;
+    int    issue;
+    int    ready;
+    int    done;
+    int    xlt;
+    int    upd;
+    int    none;
+    int    mem;
+    int    fp;
+    int    late;
+    int    trap;
+    bit    narrow;
+  } phase_t;
+
+  // The phases are queued and run from one place, because the Verilator
+  // build expands every call of run in full
+  phase_t phases[$];
+
+  // Queue one phase
+  function automatic void add_phase(input string name, input int cycles, input bit reset_first,
+                                    input int issue, input int ready, input int done, input int xlt,
+                                    input int upd, input int none, input int mem, input int fp,
+                                    input int late, input int trap, input bit narrow);
+    phase_t phase;
+    phase.name = name;
+    phase.cycles = cycles;
+    phase.reset_first = reset_first;
+    phase.issue = issue;
+    phase.ready = ready;
+    phase.done = done;
+    phase.xlt = xlt;
+    phase.upd = upd;
+    phase.none = none;
+    phase.mem = mem;
+    phase.fp = fp;
+    phase.late = late;
+    phase.trap = trap;
+    phase.narrow = narrow;
+    phases.push_back(phase);
+  endfunction
+
+  task automatic set_phase(input phase_t phase);
+    p_issue = phase.issue;
+    p_ready = phase.ready;
+    p_done = phase.done;
+    p_xlt = phase.xlt;
+    p_upd = phase.upd;
+    p_none = phase.none;
+    p_mem = phase.mem;
+    p_fp = phase.fp;
+    p_late = phase.late;
+    p_trap = phase.trap;
+    narrow_regs = phase.narrow;
+    $display("[%0t] phase %s", $time, phase.name);
   endtask
 
   task automatic run(input int cycles);
@@ -984,25 +1027,22 @@ module tb_seq;
     rst_ni = 1'b1;
     $display("[%0t] reset released", $time);
 
-    //        name                 issue ready done xlt upd none mem fp late trap narrow
-    set_phase("back-to-back", 100, 100, 60, 80, 60, 20, 20, 15, 10, 0, 0);
-    run(2000);
-    set_phase("table full", 90, 90, 3, 50, 40, 10, 25, 15, 20, 0, 1);
-    run(4000);
-    set_phase("late memory", 80, 70, 20, 8, 50, 25, 45, 10, 40, 2, 1);
-    run(6000);
-    set_phase("response backpressure", 90, 15, 40, 40, 50, 30, 30, 15, 30, 1, 0);
-    run(6000);
-    set_phase("FP lanes", 90, 80, 15, 40, 50, 10, 15, 75, 20, 0, 1);
-    run(6000);
-    reset_under_traffic();
-    set_phase("after reset", 100, 80, 30, 30, 50, 20, 30, 20, 20, 1, 1);
-    run(Cycles / 4);
-    reset_under_traffic();
-    set_phase("random mix", 70, 70, 25, 30, 50, 20, 30, 25, 25, 1, 1);
-    run(Cycles / 2);
-    set_phase("drain", 0, 100, 100, 100, 50, 20, 30, 25, 25, 0, 1);
-    run(300);
+    //        name, cycles, reset, issue, ready, done, xlt, upd, none, mem, fp, late, trap, narrow
+    add_phase("back-to-back", 2000, 0, 100, 100, 60, 80, 60, 20, 20, 15, 10, 0, 0);
+    add_phase("table full", 4000, 0, 90, 90, 3, 50, 40, 10, 25, 15, 20, 0, 1);
+    add_phase("late memory", 6000, 0, 80, 70, 20, 8, 50, 25, 45, 10, 40, 2, 1);
+    add_phase("response backpressure", 6000, 0, 90, 15, 40, 40, 50, 30, 30, 15, 30, 1, 0);
+    add_phase("FP lanes", 6000, 0, 90, 80, 15, 40, 50, 10, 15, 75, 20, 0, 1);
+    add_phase("after reset", Cycles / 4, 1, 100, 80, 30, 30, 50, 20, 30, 20, 20, 1, 1);
+    add_phase("random mix", Cycles / 2, 1, 70, 70, 25, 30, 50, 20, 30, 25, 25, 1, 1);
+    add_phase("drain", 300, 0, 0, 100, 100, 100, 50, 20, 30, 25, 25, 0, 1);
+
+    // Run the phases
+    foreach (phases[index]) begin
+      if (phases[index].reset_first) reset_under_traffic();
+      set_phase(phases[index]);
+      run(phases[index].cycles);
+    end
     if (rspq.size() != 0 || live_count() != 0 || seq_idle_o !== 1'b1) fail("did not drain");
 
     if (errors > 0) $fatal(1, "tb_seq: %0d mismatches", errors);
