@@ -105,8 +105,7 @@ unit-tests: $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
 # A second run of a unit testbench with the options given here
 UNIT_SECOND_RUN_adr := +index_vstart
 
-# Compile each unit testbench in two parts at once, because the decoder's
-# generated code alone is larger than the whole harness
+# Compile jobs of each unit testbench build
 UNIT_BUILD_JOBS ?= 2
 
 # The second run's counters stay out of the coverage figures
