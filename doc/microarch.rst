@@ -297,6 +297,10 @@ one.
    * - Port
      - Answer register
      - The port asks about
+   * - 4
+     - ``w_ok_q``, for the integer pipe's write register
+     - the held result while its answer is blocked, otherwise the result
+       that can load next (see the integer pipe's write stage)
    * - 5
      - ``wr_ok_q``, for ``wr_eg_q`` of ``wr_id_q`` (the write queue's head)
      - the head while its answer is blocked, otherwise the second entry, or
@@ -318,6 +322,15 @@ one.
      - the first index EG, found at issue, in the cycle the walk starts,
        then the next index EG (``f_abs_next_q``) while the answer is
        allowed and ``f_abs_q`` while it is blocked
+
+   * - 14
+     - the answer flag of the FP pipe's write-stage head
+     - the head while its answer is blocked, otherwise the next result
+       (see the FP pipe's write stage)
+
+The source reads of the integer, FP and permute pipes (ports 0 to 3, 10 to
+13 and 15 to 17) and the permute pipe's write (port 19) still request in
+the cycle of their answer.
 
 A requester that loses bank arbitration keeps its allowed answer and
 discards the one it got for the next EG. The cost is one cycle each time
