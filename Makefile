@@ -111,7 +111,7 @@ UNIT_BUILD_JOBS ?= 2
 # The second run's counters stay out of the coverage figures
 unit-test-%:
 	@echo "unit test: $*"
-	@mkdir -p $(COVERAGE_DATA)
+	@mkdir -p $(COVERAGE_DATA) $(BUILD)/unit
 	@$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  -j $(UNIT_BUILD_JOBS) -f dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/unit/$* \
 	  >$(BUILD)/unit_$*.build.log 2>&1 \
