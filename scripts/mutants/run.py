@@ -70,7 +70,13 @@ def run(row, build):
             with open(os.path.join(root, "build.log"), "w") as log:
                 log.write(build.stdout + build.stderr)
             return row, "build error"
-    command = UNIT_COMMAND.format(name=name) if kind == "unit" else TOP_COMMAND
+    # A top-level row runs the whole list, or only the tests it names
+    if kind == "unit":
+        command = UNIT_COMMAND.format(name=name)
+    elif name == "all":
+        command = TOP_COMMAND
+    else:
+        command = TOP_COMMAND + " " + name.replace(",", " ")
     try:
         result = subprocess.run(["bash", "-c", command], cwd=root, capture_output=True,
                                 text=True, timeout=900)
