@@ -49,16 +49,26 @@ module kdy_prm_red (
   wire [2:0] acc_op = wide_i ? KDY_PRM_RED_SUM : op_i;
 
   // Neutral element of the operation, byte by byte
-  function [KDY_DLEN-1:0] identity;
-    input [2:0] op;
+  function [BYTES-1:0] top_of_width;
     input [1:0] width;
     reg [3:0] elem_mask;
-    reg top;
     integer b;
     begin
       elem_mask = (4'd1 << width) - 4'd1;
       for (b = 0; b < BYTES; b = b + 1) begin
-        top = ((b[3:0] & elem_mask) == elem_mask);
+        top_of_width[b] = ((b[3:0] & elem_mask) == elem_mask);
+      end
+    end
+  endfunction
+
+  function [KDY_DLEN-1:0] identity;
+    input [2:0] op;
+    input [BYTES-1:0] top_bytes;
+    reg top;
+    integer b;
+    begin
+      for (b = 0; b < BYTES; b = b + 1) begin
+        top = top_bytes[b];
         case (op)
           KDY_PRM_RED_AND, KDY_PRM_RED_MINU: identity[8*b+:8] = 8'hff;
           KDY_PRM_RED_MIN: identity[8*b+:8] = top ? 8'h7f : 8'hff;
@@ -104,7 +114,11 @@ module kdy_prm_red (
   // accumulate paths
   reg [2:0] acc_op_q;
   reg [1:0] acc_width_q;
-  reg [1:0] p_sew_q;
+  // Mark the top byte of each element, and decode SEW into flags, so that
+  // no SEW register fans out across the whole EG in front of the pair adder
+  reg [BYTES-1:0] p_top_q;
+  reg p_sew8_q;
+  reg p_sew16_q;
   reg p_wide_q;
   reg p_signed_q;
 
@@ -112,7 +126,9 @@ module kdy_prm_red (
     if (init_i) begin
       acc_op_q    <= acc_op;
       acc_width_q <= acc_width;
-      p_sew_q     <= sew_i;
+      p_top_q     <= top_of_width(sew_i);
+      p_sew8_q    <= (sew_i == 2'd0);
+      p_sew16_q   <= (sew_i == 2'd1);
       p_wide_q    <= wide_i;
       p_signed_q  <= signed_i;
     end
@@ -122,7 +138,7 @@ module kdy_prm_red (
   reg [KDY_DLEN-1:0] step_masked;
 
   always @* begin
-    step_masked = identity(acc_op_q, p_sew_q);
+    step_masked = identity(acc_op_q, p_top_q);
     for (j = 0; j < BYTES; j = j + 1) begin
       if (m_active_q[j]) step_masked[8*j+:8] = step_data_i[8*j+:8];
     end
@@ -137,28 +153,26 @@ module kdy_prm_red (
   always @* begin
     even_wide = {KDY_DLEN{1'b0}};
     odd_wide  = {KDY_DLEN{1'b0}};
-    case (p_sew_q)
-      2'd0: begin
-        for (j = 0; j < 8; j = j + 1) begin
-          even_wide[16*j+:16] = {{8{p_signed_q & step_masked[16*j+7]}}, step_masked[16*j+:8]};
-          odd_wide[16*j+:16]  = {{8{p_signed_q & step_masked[16*j+15]}}, step_masked[16*j+8+:8]};
-        end
+    even_elem = 64'd0;
+    odd_elem  = 64'd0;
+    if (p_sew8_q) begin
+      for (j = 0; j < 8; j = j + 1) begin
+        even_wide[16*j+:16] = {{8{p_signed_q & step_masked[16*j+7]}}, step_masked[16*j+:8]};
+        odd_wide[16*j+:16]  = {{8{p_signed_q & step_masked[16*j+15]}}, step_masked[16*j+8+:8]};
       end
-      2'd1: begin
-        for (j = 0; j < 4; j = j + 1) begin
-          even_wide[32*j+:32] = {{16{p_signed_q & step_masked[32*j+15]}}, step_masked[32*j+:16]};
-          odd_wide[32*j+:32]  = {{16{p_signed_q & step_masked[32*j+31]}}, step_masked[32*j+16+:16]};
-        end
+    end else if (p_sew16_q) begin
+      for (j = 0; j < 4; j = j + 1) begin
+        even_wide[32*j+:32] = {{16{p_signed_q & step_masked[32*j+15]}}, step_masked[32*j+:16]};
+        odd_wide[32*j+:32]  = {{16{p_signed_q & step_masked[32*j+31]}}, step_masked[32*j+16+:16]};
       end
-      default: begin
-        for (j = 0; j < 2; j = j + 1) begin
-          even_elem = {{32{p_signed_q & step_masked[64*j+31]}}, step_masked[64*j+:32]};
-          odd_elem = {{32{p_signed_q & step_masked[64*j+63]}}, step_masked[64*j+32+:32]};
-          even_wide[64*j+:64] = even_elem;
-          odd_wide[64*j+:64] = odd_elem;
-        end
+    end else begin
+      for (j = 0; j < 2; j = j + 1) begin
+        even_elem = {{32{p_signed_q & step_masked[64*j+31]}}, step_masked[64*j+:32]};
+        odd_elem = {{32{p_signed_q & step_masked[64*j+63]}}, step_masked[64*j+32+:32]};
+        even_wide[64*j+:64] = even_elem;
+        odd_wide[64*j+:64] = odd_elem;
       end
-    endcase
+    end
   end
 
   wire [KDY_DLEN-1:0] pair_sum;
@@ -219,7 +233,7 @@ module kdy_prm_red (
 
   always @* begin
     width_bytes = 4'd1 << acc_width;
-    init_acc = identity(acc_op, acc_width);
+    init_acc = identity(acc_op, top_of_width(acc_width));
     for (j = 0; j < 8; j = j + 1) begin
       if (j[3:0] < width_bytes) init_acc[8*j+:8] = init_data_i[8*j+:8];
     end
