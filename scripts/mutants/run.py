@@ -45,6 +45,38 @@ def apply(row, root):
     return True
 
 
+# Prove a faulted module equal to the original with a miter and a SAT proof
+# over all its inputs; the module must have no submodules
+PROOF_SCRIPT = """read_verilog -Irtl/include {gold}
+prep -top {module}
+rename {module} gold
+design -stash gold
+read_verilog -Irtl/include {file}
+prep -top {module}
+rename {module} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+tee -o proof.log sat -verify -prove-asserts miter
+"""
+
+
+def prove(row, root):
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    script = PROOF_SCRIPT.format(gold=os.path.abspath(row["file"]), module=module, file=row["file"])
+    with open(os.path.join(root, "proof.ys"), "w") as handle:
+        handle.write(script)
+    result = subprocess.run(["yosys", "-q", "-s", "proof.ys"], cwd=root, capture_output=True,
+                            text=True, timeout=900)
+    proof = os.path.join(root, "proof.log")
+    text = open(proof).read() if os.path.exists(proof) else ""
+    if result.returncode == 0 and "SUCCESS" in text:
+        return row, "proved equal"
+    return row, "not proved"
+
+
 def run(row, build):
     if row["test"].startswith("waived:"):
         return row, "waived"
@@ -55,6 +87,8 @@ def run(row, build):
         shutil.copytree(folder, os.path.join(root, folder))
     if not apply(row, root):
         return row, "line gone"
+    if row["test"] == "proved:miter":
+        return prove(row, root)
     elab = subprocess.run(["bash", "-c", ELAB_COMMAND], cwd=root, capture_output=True, text=True)
     if elab.returncode != 0:
         with open(os.path.join(root, "build.log"), "w") as log:
@@ -111,6 +145,7 @@ def main():
     print(f"mutants: running {len(rows)} of the table's rows, {args.jobs} at a time", flush=True)
     failures = 0
     waived = 0
+    proved = 0
 
     # Start the rows of the top-level list first, because they take longest
     # and the unit rows fill the gaps they leave at the end
@@ -123,10 +158,12 @@ def main():
                   f"({row['test']}): {outcome}", flush=True)
             if outcome == "waived":
                 waived += 1
+            elif outcome == "proved equal":
+                proved += 1
             elif outcome != "killed":
                 failures += 1
-    print(f"mutants: {len(rows) - failures - waived} killed, "
-          f"{waived} waived, {failures} not")
+    print(f"mutants: {len(rows) - failures - waived - proved} killed, "
+          f"{proved} proved equal, {waived} waived, {failures} not")
     # At most two rows may be waived, each with its reason in the README
     return 1 if failures or waived > 2 else 0
 
