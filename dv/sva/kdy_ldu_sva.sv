@@ -61,7 +61,9 @@ module kdy_ldu_sva (
     input logic         row_merge,
     input logic         row_flush,
     input logic [  2:0] row_slice,
-    input logic [ 15:0] row_hi
+    input logic [ 15:0] row_hi,
+    input logic [  1:0] wq_count,
+    input logic         wr_fire
 );
 
   logic [15:0] written_q   [16];
@@ -149,6 +151,10 @@ module kdy_ldu_sva (
   ));
   issue_room :
   assert property (seq_ldu_valid_i |-> ldu_room_o);
+
+  // An allowed answer for the second queued write is kept when it becomes the head
+  wr_second_kept :
+  assert property (wr_fire && wq_count == 2'd2 && ldu_chk_ok_i |=> ldu_wr_req_o);
 
   // Queues
   lrq_no_overflow :
@@ -268,5 +274,7 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .row_merge         (row_merge),
     .row_flush         (row_flush_q),
     .row_slice         (win_eg[2:0]),
-    .row_hi            (win_hi)
+    .row_hi            (win_hi),
+    .wq_count          (wq_count_q),
+    .wr_fire           (wr_fire)
 );
