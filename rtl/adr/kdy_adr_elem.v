@@ -417,7 +417,7 @@ module kdy_adr_elem (
         g_col_q      <= 7'd0;
         fault_q      <= 1'b0;
         e_open_q     <= 1'b1;
-        f_run_q      <= index_q & ({1'b0, vstart_q} < evl_q);
+        f_run_q      <= f_start;
         f_ok_q       <= f_start & idx_chk_ok_i;
         f_eg_q       <= f_first_byte[8:4];
         f_head_q     <= f_first_byte[8:4];
