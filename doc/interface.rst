@@ -891,7 +891,22 @@ once. A read transfer of size ``s`` at address ``a`` reads bytes
 ``[a, a + s)``; a write reads nothing and writes exactly the bytes whose
 strobe is set. Every burst is INCR, stays within one 64-byte line, and is
 at most four transfers long. Reads of fully active 16-byte beats use size
-16; partly active beats are read with element-sized transfers.
+16. A partly active beat is read as the naturally aligned chunks of 1, 2, 4
+or 8 bytes, none wider than the data EEW, that cover exactly its active
+bytes, taking the largest such chunk at the lowest remaining active byte.
+Consecutive chunks of one size share a burst, which never leaves its
+16-byte beat. When every element of an
+access is aligned, each chunk is one element, as in earlier releases.
+
+Elements need not be aligned to their size. An element at EEW 16, 32 or 64
+whose address is not a multiple of its size is accessed like any other, in
+every addressing mode, and no load or store raises an address-misaligned
+trap (cause 4 or 6). Releases up to 1.3 raised that trap, and the change is
+visible to software only in that the trap is gone. A read chunk of a
+misaligned access can carry the end of one element and the start of the
+next. An element that crosses a 64-byte line is accessed as one piece in
+each line, lower line first, and an element that crosses a page is checked
+on both pages before any of its bytes is accessed.
 
 Traps of loads and stores are checked element by element in element order:
 
@@ -901,9 +916,6 @@ Traps of loads and stores are checked element by element in element order:
    * - Check
      - Cause (load, store)
      - tval
-   * - element address not a multiple of its size
-     - 4, 6
-     - element virtual address
    * - with translation: VA bits 63 to 38 not all equal
      - 13, 15
      - element virtual address
@@ -918,6 +930,14 @@ Traps of loads and stores are checked element by element in element order:
    * - walker access fault
      - 5, 7
      - element virtual address
+
+The tval column names the element's address when the element lies in one
+page. For an element or segment that crosses into the next page, tval is
+the lowest virtual address of it that lies in the faulting page: its own
+address for a fault on its first page, and the first byte of the second
+page for a fault there (the rule of the RISC-V privileged architecture for
+misaligned accesses). A fault on the second page is reported for the
+element that crosses, so vstart is that element's index in both cases.
 
 The trap reports vstart = the faulting element index. Every active element
 below it has been performed (stores reach memory, loads are written), and
@@ -977,7 +997,7 @@ the same 64-byte line and their placement matches one of these patterns:
      - they also lie in one row (a pitch of ``p`` x EEW)
    * - strided, nf = 1, stride EEW
      - always
-   * - strided, nf = 1, stride -EEW
+   * - strided, nf = 1, stride -EEW, base a multiple of EEW
      - they also lie in one row and in one aligned 16-byte beat
    * - indexed, nf = 1
      - each index equals the first merged element's index plus EEW times
@@ -993,27 +1013,32 @@ Inactive segments between two active ones do not stop a merge.
 A segment that crosses a line is split at the line, and each piece merges
 with the segments of its own line by the same rules. Because a row ends a
 request, a unit-stride segment access whose base is not 16-byte aligned
-reads the beat that holds a row boundary with transfers of the data EEW,
-and writes it in two beats with complementary strobes.
+reads the beat that holds a row boundary in chunks no wider than the data
+EEW, and writes it in two beats with complementary strobes.
 
 A segment that is not merged with another is still one request, or two
 when it crosses a line. A request is read like a unit-stride line. Its
-fully active 16-byte beats are read with size 16 and its other bytes with
-transfers of the data EEW, and each write beat strobes exactly its active
-bytes. A verifier can therefore rely on the following:
+fully active 16-byte beats are read with size 16 and its other bytes in
+chunks as above, and each write beat strobes exactly its active bytes. A
+verifier can therefore rely on the following:
 
-* a read transfer carries exactly one field, or sixteen bytes that are all
-  active bytes of one access,
-* a write beat strobes only whole fields of one access,
+* a read transfer carries sixteen bytes that are all active bytes of one
+  access, or only active bytes of one access, at most the data EEW of them,
+  at an address that is a multiple of its size,
+* when every active segment of the access lies at a multiple of the data
+  EEW (and so every field is aligned), a narrow read transfer carries
+  exactly one field,
+* a write beat strobes only active bytes of one access, and only whole
+  fields when every field of the access is aligned,
 * within one request, transfers are issued at ascending addresses.
 
 A segment is checked whole before any of its fields is accessed. The checks
-of the table above apply to the segment address (alignment), then to the
-page of field 0, then, when the segment crosses into the next page, to
-that page. A fault at segment ``i`` in any addressing mode leaves every
-field of segment ``i`` unaccessed and unwritten, every earlier active
-segment performed, and the trap reports vstart = ``i`` and tval = the
-address of the lowest field that fails its check. A unit-stride
+of the table above apply to the page of the segment's first byte, then,
+when the segment crosses into the next page, to that page. A fault at
+segment ``i`` in any addressing mode leaves every field of segment ``i``
+unaccessed and unwritten, every earlier active segment performed, and the
+trap reports vstart = ``i`` and tval = the segment address for a fault on
+its first page, or the first byte of the next page for a fault there. A unit-stride
 fault-only-first segment load traps only at segment 0. A fault at a later
 segment ``i`` trims vl to ``i`` instead, and no field of it or of any later
 segment is written. Restarting from vstart accesses exactly the remaining
