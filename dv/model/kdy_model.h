@@ -87,6 +87,8 @@ struct MemAccess {
   uint8_t value = 0;     // value written, or value the load returns
   uint64_t element = 0;  // element index, or segment index for segments
   unsigned field = 0;    // field within the segment
+  unsigned field_bytes = 1;
+  unsigned offset = 0;   // byte within the field
   uint64_t va = 0;
   // Line request of the byte under the coalescing rules, numbered in issue
   // order. A segment that crosses a line either has its fields join the
@@ -186,8 +188,8 @@ class Model {
                      uint64_t known, bool masked, const uint8_t* v0_data,
                      const uint8_t* v0_known, bool* enabled);
   Outcome finish_empty();
-  bool translate(const Dispatch& d, uint64_t va, unsigned size, bool store,
-                 uint64_t* pa, uint8_t* cause) const;
+  bool translate(const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
+                 uint8_t* cause) const;
   void collect_writes(Outcome& out, unsigned vd, unsigned elem_bits,
                       uint64_t first, uint64_t end,
                       const bool* enabled) const;

@@ -32,6 +32,7 @@ unsigned whole_regs(unsigned nf) {
 unsigned log2_of(unsigned value) { return unsigned(__builtin_ctz(value)); }
 
 constexpr uint64_t kLineBytes = 64;
+constexpr uint64_t kPageBytes = 4096;
 
 // How active segments of one access merge into line requests
 enum class Merge { Line, Pitch, Descending, Indexed, Never };
@@ -132,16 +133,10 @@ struct AccessShape {
   bool masked = false;
 };
 
-bool Model::translate(const Dispatch& d, uint64_t va, unsigned size, bool store,
-                      uint64_t* pa, uint8_t* cause) const {
+bool Model::translate(const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
+                      uint8_t* cause) const {
   uint8_t page_cause = store ? 15 : 13;
   uint8_t access_cause = store ? 7 : 5;
-
-  // Check alignment before anything else
-  if (va % size) {
-    *cause = store ? 6 : 4;
-    return false;
-  }
 
   // Pass untranslated addresses below the physical limit
   if (!d.xlate) {
@@ -294,7 +289,6 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
   uint64_t fault_at = a.evl;
   int64_t stride = int64_t(d.rs2);
   uint64_t segment_bytes = uint64_t(a.fields) * a.data_bytes;
-  std::vector<uint64_t> pas(a.fields);
 
   for (uint64_t i = first; i < a.evl; ++i) {
     if (a.masked && !get_bit(vrf_, 0, i)) continue;
@@ -307,13 +301,20 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
       default: base = d.rs1 + i * segment_bytes; break;
     }
 
-    // Check every field before any of the segment is performed
-    bool faulted = false;
-    for (unsigned f = 0; f < a.fields && !faulted; ++f) {
-      uint64_t va = base + uint64_t(f) * a.data_bytes;
-      uint8_t cause = 0;
-      if (translate(d, va, a.data_bytes, store, &pas[f], &cause)) continue;
-      faulted = true;
+    // Check the segment's first page, then the next page when it crosses.
+    // The subtraction wraps correctly for a segment at the top of the
+    // address space.
+    uint64_t first_page_bytes = ((base | (kPageBytes - 1)) + 1) - base;
+    bool crosses = first_page_bytes < segment_bytes;
+    uint64_t pa_first = 0, pa_second = 0;
+    uint8_t cause = 0;
+    uint64_t fault_va = base;
+    bool checked = translate(d, base, store, &pa_first, &cause);
+    if (checked && crosses) {
+      fault_va = base + first_page_bytes;
+      checked = translate(d, fault_va, store, &pa_second, &cause);
+    }
+    if (!checked) {
       fault_at = i;
       if (a.mode == Mode::FaultFirst && i != 0) {
         vl_ = i;
@@ -321,22 +322,26 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
       }
       out.rsp.kind = RSP_TRAP;
       out.rsp.cause = cause;
-      out.rsp.tval = va;
+      out.rsp.tval = fault_va;
       out.rsp.vstart = uint8_t(i);
+      break;
     }
-    if (faulted) break;
 
-    // Perform the fields in order
+    // Perform the fields in order, each at ascending addresses
     for (unsigned f = 0; f < a.fields; ++f) {
       unsigned field_reg = a.reg + f * a.field_regs;
       for (unsigned k = 0; k < a.data_bytes; ++k) {
+        uint64_t offset = uint64_t(f) * a.data_bytes + k;
         unsigned byte = unsigned(field_reg * kVlenBytes + i * a.data_bytes + k);
         MemAccess access;
-        access.pa = pas[f] + k;
+        access.pa = offset < first_page_bytes ? pa_first + offset
+                                              : pa_second + (offset - first_page_bytes);
         access.write = store;
         access.element = i;
         access.field = f;
-        access.va = base + uint64_t(f) * a.data_bytes + k;
+        access.field_bytes = a.data_bytes;
+        access.offset = k;
+        access.va = base + offset;
         if (store) {
           access.value = vrf_[byte];
           mem_.write(access.pa, access.value);
@@ -367,7 +372,7 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
     if (pitch >= int64_t(a.fields) && pitch <= 8) {
       merge = Merge::Pitch;
       row_limit = pitch > 1;
-    } else if (a.fields == 1 && step == -size) {
+    } else if (a.fields == 1 && step == -size && d.rs1 % a.data_bytes == 0) {
       merge = Merge::Descending;
       row_limit = true;
     }

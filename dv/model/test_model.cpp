@@ -1117,12 +1117,10 @@ void test_faults() {
   };
 
   const FaultCase cases[] = {
-      {"misaligned load", false, 0x10000002, 4},
-      {"misaligned store", true, 0x10000006, 6},
       {"non-canonical load", false, 0x0000008000000000ull, 13},
       {"non-canonical store", true, 0xffffff0000000000ull, 15},
       {"bit 38 set alone", false, 0x0000004000000000ull, 13},
-      {"misaligned before non-canonical", false, 0x0000008000000001ull, 4},
+      {"misaligned non-canonical load", false, 0x0000008000000001ull, 13},
       {"unmapped load", false, 0x30000000, 13},
       {"unmapped store", true, 0x30000000, 15},
       {"walker page fault load", false, 0x20006000, 13},
@@ -1146,6 +1144,30 @@ void test_faults() {
     check_eq(out.rsp.tval, c.va, std::string(c.name) + " tval");
     check_eq(out.rsp.vstart, 0, std::string(c.name) + " vstart");
     check(out.accesses.empty() && changing_writes(out) == 0, std::string(c.name) + " no effect");
+  }
+
+  // Access misaligned words with no trap
+  {
+    MemoryBench b;
+    setup(b);
+    b.set_vtype(32, 0, 4);
+    b.fill_reg(8, 0xee);
+    Outcome out = b.run(vle(32, 8), 0x10000002);
+    check(out.rsp.kind == RSP_DONE && b.model.vstart() == 0, "misaligned load done");
+    check_eq(out.accesses.size(), 16, "misaligned load reads 16 bytes");
+    check_bytes(out, 0, 0x80000002, false, b.mem.read(0x80000002), "misaligned load first byte");
+    check_bytes(out, 15, 0x80000011, false, b.mem.read(0x80000011), "misaligned load last byte");
+    uint64_t word = 0;
+    for (unsigned k = 0; k < 4; ++k) word |= uint64_t(b.mem.read(0x80000006 + k)) << (8 * k);
+    check_eq(b.elem(8, 32, 1), word, "misaligned load element 1");
+
+    b.set_elems(8, 32, {0x11223344, 0x55667788, 0x99aabbcc, 0xddeeff00});
+    out = b.run(vse(32, 8), 0x10000006);
+    check(out.rsp.kind == RSP_DONE && b.model.vstart() == 0, "misaligned store done");
+    check_eq(out.accesses.size(), 16, "misaligned store writes 16 bytes");
+    check_eq(b.mem.read(0x80000006), 0x44, "misaligned store first byte");
+    check_eq(b.mem.read(0x8000000a), 0x88, "misaligned store element 1");
+    check_eq(b.mem.read(0x80000015), 0xdd, "misaligned store last byte");
   }
 
   // Allow what SUM, MXR, D and privilege permit
@@ -1262,8 +1284,14 @@ void test_faults() {
         "ff fault at vstart 2 trims vl to 2");
   check(out.accesses.empty() && changing_writes(out) == 0, "trim at vstart leaves an empty body");
   b.set_vtype(32, 0, 8);
+  b.fill_reg(10, 0xee);
   out = b.run(vleff(32, 10), 0x10001ffa);
-  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 4, "ff misaligned element 0 traps");
+  check(out.rsp.kind == RSP_DONE && b.model.vl() == 1, "ff misaligned element 1 straddles and trims vl to 1");
+  check_eq(out.accesses.size(), 4, "ff reads misaligned element 0");
+  uint64_t word = 0;
+  for (unsigned k = 0; k < 4; ++k) word |= uint64_t(b.mem.read(0x90005ffa + k)) << (8 * k);
+  check_eq(b.elem(10, 32, 0), word, "ff misaligned element 0 value");
+  check_eq(b.elem(10, 32, 1), 0xeeeeeeee, "ff straddling element 1 not written");
 }
 
 void test_whole_and_mask() {
@@ -1436,15 +1464,14 @@ void test_strided() {
   check(out.writes.size() == 1 && out.writes[0].be == 0xff00, "restart writes elements 2 and 3");
   check_eq(b.model.vstart(), 0, "vstart cleared");
 
-  // Trap on a misaligned stride at element 1
+  // Read a stride of 6 at e32, misaligned from element 1 on
   b.set_vtype(32, 0, 4);
   out = b.run(vlse(32, 8, kStrideReg), 0x4000, 6);
-  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 4 && out.rsp.tval == 0x4006 &&
-            out.rsp.vstart == 1,
-        "stride 6 at e32 misaligns element 1");
-  check_eq(out.accesses.size(), 4, "element 0 is performed before the trap");
-  b.model.kill();
-  b.set_vstart(0);
+  check(out.rsp.kind == RSP_DONE && b.model.vstart() == 0, "stride 6 at e32 does not trap");
+  check_eq(out.accesses.size(), 16, "stride 6 reads every element");
+  check_element(out, 4, 0x4006, 1, "element 1 at base + 6");
+  check_eq(b.elem(8, 32, 1), 0x09080706, "misaligned element 1");
+  check_eq(b.elem(8, 32, 3), 0x15141312, "misaligned element 3");
 }
 
 void test_indexed() {
@@ -1498,16 +1525,15 @@ void test_indexed() {
   check_element(out, 8, 0x4304, 2, "element 2 comes last");
   check_eq(b.mem.read(0x4307), 0xcc, "memory keeps the highest element");
 
-  // Trap on a misaligned index at element 1
+  // Read an index of 2 at e32, overlapping element 0
   b.set_vtype(32, 0, 2);
   b.set_elems(4, 8, {0, 2});
   out = b.run(vlxei(false, 8, 8, 4), 0x4000);
-  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 4 && out.rsp.tval == 0x4002 &&
-            out.rsp.vstart == 1,
-        "index 2 misaligns element 1");
-  check_eq(out.accesses.size(), 4, "element 0 is performed before the trap");
-  b.model.kill();
-  b.set_vstart(0);
+  check(out.rsp.kind == RSP_DONE && b.model.vstart() == 0, "index 2 at e32 does not trap");
+  check_eq(out.accesses.size(), 8, "both elements are read");
+  check_element(out, 4, 0x4002, 1, "element 1 at base + 2");
+  check_eq(b.elem(8, 32, 0), 0x03020100, "element 0");
+  check_eq(b.elem(8, 32, 1), 0x05040302, "misaligned element 1");
 
   // Apply the overlap rules of RVV 1.0 section 5.2 between data and index
   for (unsigned reg = 0; reg < 32; ++reg) b.fill_reg(reg, 0);
@@ -1659,6 +1685,299 @@ void test_segment_faults() {
   ff.model.kill();
 }
 
+void test_misaligned() {
+  section("misaligned elements");
+
+  // Fault on the second page of a straddling word, then resume
+  MemoryBench b;
+  b.set_vtype(32, 0, 8);
+  b.fill_reg(8, 0xee);
+  Outcome out = b.run(vle(32, 8), 0x10001ff2);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.vstart == 3,
+        "vle32 faults at straddling element 3");
+  check_eq(out.rsp.tval, 0x10002000, "second-page fault reports the page's first byte");
+  check_eq(out.accesses.size(), 12, "elements 0 to 2 are read");
+  check_eq(b.elem(8, 32, 3), 0xeeeeeeee, "straddling element not written");
+  b.model.kill();
+  b.pt.map(0x10002000, 0x90007000, PAGE_4K, true, true, false, false, true, true);
+  b.mem.write(0x90007000, 0x77);
+  b.mem.write(0x90007001, 0x78);
+  out = b.run(vle(32, 8), 0x10001ff2);
+  check(out.rsp.kind == RSP_DONE && b.model.vstart() == 0, "resumed vle32 done");
+  check_eq(out.accesses.size(), 20, "resume reads elements 3 to 7");
+  check_bytes(out, 1, 0x90005fff, false, b.mem.read(0x90005fff), "last byte of the first page");
+  check_bytes(out, 2, 0x90007000, false, 0x77, "first byte of the second page");
+  uint64_t low = b.mem.read(0x90005ffe) | uint64_t(b.mem.read(0x90005fff)) << 8;
+  check_eq(b.elem(8, 32, 3), 0x78770000 | low, "straddling element joins both pages");
+
+  // Fault on the first page of a straddling word, after one that straddles two good pages
+  MemoryBench first;
+  first.pt.map(0x10003000, 0x90009000, PAGE_4K, true, true, false, false, true, true);
+  first.set_vtype(32, 0, 2);
+  out = first.run(vlse(32, 8, kStrideReg), 0x10000ffe, 0x2000);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.vstart == 1,
+        "vlse32 faults at element 1");
+  check_eq(out.rsp.tval, 0x10002ffe, "first-page fault reports the element address");
+  check_eq(out.accesses.size(), 4, "element 0 is read across the page boundary");
+  check_bytes(out, 1, 0x80000fff, false, 0x5f, "element 0 byte 1 on page 0");
+  check_bytes(out, 2, 0x90005000, false, 0xa0, "element 0 byte 2 on page 1");
+  check_eq(first.elem(8, 32, 0), 0xa1a05f5e, "element 0 value");
+  first.model.kill();
+
+  // Stop a store at a read-only second page with nothing of the element stored
+  MemoryBench store;
+  store.pt.map(0x10002000, 0x90007000, PAGE_4K, true, false, false, false, true, true);
+  store.set_vtype(32, 0, 4);
+  store.fill_reg(8, 0x5a);
+  uint8_t kept = store.mem.read(0x90005ffe);
+  out = store.run(vse(32, 8), 0x10001ff6);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 15 && out.rsp.vstart == 2 &&
+            out.rsp.tval == 0x10002000,
+        "vse32 faults on the second page of element 2");
+  check_eq(out.accesses.size(), 8, "elements 0 and 1 are stored");
+  check_eq(store.mem.read(0x90005ffd), 0x5a, "element 1 reaches memory");
+  check_eq(store.mem.read(0x90005ffe), kept, "first-page bytes of element 2 not stored");
+  store.model.kill();
+
+  // Trim fault-only-first at straddling element 37, trap at element 0
+  MemoryBench ff;
+  ff.set_vtype(16, 2, 64);
+  for (unsigned r = 8; r < 12; ++r) ff.fill_reg(r, 0xee);
+  out = ff.run(vleff(16, 8), 0x10001fb5);
+  check(out.rsp.kind == RSP_DONE && ff.model.vl() == 37, "vle16ff trims vl at straddling element 37");
+  check_eq(out.accesses.size(), 74, "elements 0 to 36 are read");
+  uint64_t half = ff.mem.read(0x90005ffd) | uint64_t(ff.mem.read(0x90005ffe)) << 8;
+  check_eq(ff.elem(8, 16, 36), half, "element 36 value");
+  check_eq(ff.elem(8, 16, 37), 0xeeee, "element 37 not written");
+  ff.set_vtype(16, 2, 8);
+  out = ff.run(vleff(16, 8), 0x10001fff);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.vstart == 0 &&
+            out.rsp.tval == 0x10002000,
+        "vle16ff traps at straddling element 0");
+  check(out.accesses.empty() && ff.model.vl() == 8, "element 0 trap reads nothing and keeps vl");
+  ff.model.kill();
+
+  // Fault an eight-field segment at an odd address across a page, then resume
+  MemoryBench seg;
+  seg.set_vtype(32, 0, 4);
+  for (unsigned r = 8; r < 16; ++r) seg.fill_reg(r, 0xee);
+  out = seg.run(vlseg(8, 32, 8), 0x10001fc3);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 13 && out.rsp.vstart == 1 &&
+            out.rsp.tval == 0x10002000,
+        "vlseg8e32 faults at segment 1 on its second page");
+  check_eq(out.accesses.size(), 32, "segment 0 is read");
+  uint64_t field7 = 0;
+  for (unsigned k = 0; k < 4; ++k) field7 |= uint64_t(seg.mem.read(0x90005fdf + k)) << (8 * k);
+  check_eq(seg.elem(15, 32, 0), field7, "field 7 of segment 0");
+  check_eq(seg.elem(8, 32, 1), 0xeeeeeeee, "field 0 of segment 1 not written");
+  seg.model.kill();
+  seg.pt.map(0x10002000, 0x90007000, PAGE_4K, true, true, false, false, true, true);
+  for (unsigned k = 0; k < 4; ++k) seg.mem.write(0x90007000 + k, uint8_t(0x70 + k));
+  out = seg.run(vlseg(8, 32, 8), 0x10001fc3);
+  check(out.rsp.kind == RSP_DONE && seg.model.vstart() == 0, "resumed vlseg8e32 done");
+  check_eq(out.accesses.size(), 96, "resume reads segments 1 to 3");
+  check_bytes(out, 28, 0x90005fff, false, seg.mem.read(0x90005fff), "field 7 starts on the first page");
+  check_bytes(out, 29, 0x90007000, false, 0x70, "field 7 ends on the second page");
+  check_eq(seg.elem(15, 32, 1), 0x72717000 | seg.mem.read(0x90005fff), "field 7 of segment 1");
+  check_bytes(out, 32, 0x90007003, false, 0x73, "segment 2 follows on the second page");
+
+  // Check a straddle of 2^40 without translation
+  Bench plain;
+  plain.set_vtype(64, 0, 2);
+  out = plain.run(vle(64, 8), 0xfffffffffbull);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 5 && out.rsp.vstart == 0 &&
+            out.rsp.tval == 0x10000000000ull && out.accesses.empty(),
+        "untranslated element across 2^40 faults on its upper part");
+  plain.model.kill();
+  out = plain.run(vse(64, 8), 0xfffffffffbull);
+  check(out.rsp.kind == RSP_TRAP && out.rsp.cause == 7 && out.rsp.tval == 0x10000000000ull,
+        "untranslated store across 2^40");
+  plain.model.kill();
+
+  // Cross a 4 KB boundary inside a 2 MB page
+  MemoryBench large;
+  large.pt.map(0x40200000, 0x100400000ull, PAGE_2M, true, true, false, false, true, true);
+  large.set_vtype(32, 0, 2);
+  out = large.run(vle(32, 8), 0x40200ffe);
+  check(out.rsp.kind == RSP_DONE && out.accesses.size() == 8, "2 MB page straddle done");
+  check_bytes(out, 2, 0x100401000ull, false, large.mem.read(0x100401000ull), "contiguous in the large page");
+
+  // Read every byte of misaligned whole-register and indexed elements
+  PlainBench p;
+  out = p.run(vlre(1, 64, 8), 0x4003);
+  check(out.rsp.kind == RSP_DONE && out.accesses.size() == 32, "vl1re64 at an odd base");
+  check_eq(p.elem(8, 64, 3), 0x2221201f1e1d1c1bull, "vl1re64 element 3");
+  p.set_vtype(64, 0, 2);
+  p.set_elems(4, 8, {0x3d, 0x07});
+  out = p.run(vlxei(true, 8, 8, 4), 0x4000);
+  check(out.rsp.kind == RSP_DONE && out.accesses.size() == 16, "vloxei8 at e64 with odd indices");
+  check_element(out, 2, 0x403f, 0, "element 0 in line 0x4000");
+  check_element(out, 3, 0x4040, 0, "element 0 in line 0x4040");
+  check_eq(p.elem(8, 64, 1), 0x0e0d0c0b0a090807ull, "vloxei8 element 1");
+}
+
+// Random misaligned accesses over translated pages with holes, against an
+// independent walk of the page and tval rules
+void test_misaligned_sweep() {
+  section("misaligned sweep over pages");
+  constexpr uint64_t kFirstPage = 0x20, kPages = 16;
+  std::mt19937_64 rng(5);
+  Bench b;
+  b.ctx.xlate = true;
+  b.ctx.priv = 1;
+  bool hole[kPages] = {};
+  auto ppn_of = [](uint64_t vpn) { return 0x80040 - vpn; };
+  auto mapped = [&](uint64_t vpn) {
+    return vpn >= kFirstPage && vpn < kFirstPage + kPages && !hole[vpn - kFirstPage];
+  };
+  unsigned done = 0, traps = 0, trims = 0, straddles = 0, second_page = 0, illegal = 0;
+  unsigned bad_outcome = 0, bad_tval = 0, bad_bytes = 0, bad_values = 0;
+
+  for (unsigned n = 0; n < 10000; ++n) {
+    // Remap the pages and refill the registers now and then
+    if (n % 64 == 0) {
+      b.pt.clear();
+      for (uint64_t page = 0; page < kPages; ++page) {
+        hole[page] = rng() % 5 == 0;
+        if (!hole[page])
+          b.pt.map((kFirstPage + page) << 12, ppn_of(kFirstPage + page) << 12, PAGE_4K, true, true, false, false,
+                   true, true);
+      }
+      for (unsigned r = 0; r < 32; ++r) {
+        uint8_t data[32];
+        for (uint8_t& byte : data) byte = uint8_t(rng());
+        b.model.set_vreg(r, data);
+      }
+    }
+    unsigned sew = 16u << (rng() % 3);
+    int lmul = int(rng() % 4) - 1;
+    b.run(vsetvli(1, 2, vtype_code(sew, lmul)), rng() % 80);
+    b.set_vstart(rng() % 4 == 0 ? rng() % 16 : 0);
+
+    // Draw the access
+    unsigned mop = rng() % 4;
+    bool store = rng() % 2;
+    bool fault_first = mop == 0 && !store && rng() % 2 == 0;
+    unsigned nf = rng() % 3 == 0 ? unsigned(rng() % 8) : 0;
+    unsigned vm = rng() % 3 != 0;
+    unsigned width = width_code(16u << (rng() % 3));
+    unsigned reg = 8 * (1 + rng() % 3), vs2 = 4 * (rng() % 2);
+    unsigned mode = mop == 2 ? kStrideReg : mop == 0 ? (fault_first ? 0x10 : 0x00) : vs2;
+    uint32_t insn = vmem(store, nf, 0, mop, vm, mode, 10, width, reg);
+    uint64_t page_start = (kFirstPage + rng() % kPages) << 12;
+    uint64_t base = rng() % 2 ? page_start + rng() % 4096 : page_start + 4096 - 1 - rng() % 160;
+    int64_t stride = int64_t(rng() % 1024) - 512;
+    bool indexed = mop == 1 || mop == 3;
+    unsigned index_bytes = width == 0 ? 1 : 1u << (width - 4);
+    if (indexed) {
+      for (unsigned r = vs2; r < vs2 + 4; ++r) {
+        uint8_t data[32] = {};
+        for (unsigned i = 0; i < 32 / index_bytes; ++i) {
+          uint64_t offset = rng() % 0x1800;
+          for (unsigned k = 0; k < index_bytes; ++k) data[i * index_bytes + k] = uint8_t(offset >> (8 * k));
+        }
+        b.model.set_vreg(r, data);
+      }
+    }
+
+    uint64_t vstart = b.model.vstart(), vl = b.model.vl();
+    unsigned data_bytes = indexed ? sew / 8 : index_bytes;
+    unsigned fields = nf + 1;
+    uint64_t segment_bytes = uint64_t(fields) * data_bytes;
+    uint8_t before[32 * 32];
+    for (unsigned r = 0; r < 32; ++r) std::memcpy(before + 32 * r, b.model.vreg(r), 32);
+    Outcome out = b.run(insn, base, uint64_t(stride));
+    if (out.rsp.kind == RSP_TRAP && out.rsp.cause == 2) {
+      ++illegal;
+      b.model.kill();
+      continue;
+    }
+
+    // Walk the active segments page by page
+    int emul = indexed ? lmul : lmul + int(__builtin_ctz(data_bytes * 8)) - int(__builtin_ctz(sew));
+    unsigned field_regs = emul > 0 ? 1u << emul : 1;
+    struct Byte {
+      uint64_t pa;
+      unsigned field;
+      unsigned reg_byte;
+    };
+    std::vector<Byte> want;
+    bool fault = false;
+    uint64_t fault_index = 0, fault_va = 0;
+    for (uint64_t i = vstart; i < vl && !fault; ++i) {
+      if (!vm && !((before[i / 8] >> (i % 8)) & 1)) continue;
+      uint64_t segment;
+      if (mop == 2) {
+        segment = base + uint64_t(int64_t(i) * stride);
+      } else if (indexed) {
+        uint64_t offset = 0;
+        for (unsigned k = 0; k < index_bytes; ++k)
+          offset |= uint64_t(before[vs2 * 32 + i * index_bytes + k]) << (8 * k);
+        segment = base + offset;
+      } else {
+        segment = base + i * segment_bytes;
+      }
+      uint64_t last = segment + segment_bytes - 1;
+      if (last >> 12 != segment >> 12) ++straddles;
+      if (!mapped(segment >> 12)) {
+        fault_va = segment;
+      } else if (!mapped(last >> 12)) {
+        fault_va = last & ~0xfffull;
+        ++second_page;
+      } else {
+        for (uint64_t offset = 0; offset < segment_bytes; ++offset) {
+          uint64_t va = segment + offset;
+          unsigned field = unsigned(offset / data_bytes);
+          unsigned reg_byte = unsigned((reg + field * field_regs) * 32 + i * data_bytes + offset % data_bytes);
+          want.push_back({ppn_of(va >> 12) << 12 | (va & 0xfff), field, reg_byte});
+        }
+        continue;
+      }
+      fault = true;
+      fault_index = i;
+    }
+
+    // Compare the outcome, tval and bytes
+    bool trimmed = fault && fault_first && fault_index > 0;
+    bool trapped = fault && !trimmed;
+    traps += trapped;
+    trims += trimmed;
+    done += !fault;
+    if (trapped) {
+      bool same = out.rsp.kind == RSP_TRAP && out.rsp.cause == (store ? 15 : 13) &&
+                  out.rsp.vstart == fault_index && b.model.vstart() == fault_index;
+      bad_outcome += !same;
+      bad_tval += same && out.rsp.tval != fault_va;
+      b.model.kill();
+    } else {
+      bool same = out.rsp.kind == RSP_DONE && b.model.vstart() == 0 &&
+                  b.model.vl() == (trimmed ? fault_index : vl);
+      bad_outcome += !same;
+    }
+    if (vstart >= vl) want.clear();
+    if (out.accesses.size() != want.size()) {
+      ++bad_bytes;
+      continue;
+    }
+    for (size_t k = 0; k < want.size(); ++k) {
+      const MemAccess& access = out.accesses[k];
+      if (access.pa != want[k].pa || access.write != store || access.field != want[k].field) ++bad_bytes;
+      uint8_t source = store ? before[want[k].reg_byte] : b.mem.read(access.pa);
+      uint8_t result = store ? access.value : b.model.vreg(0)[want[k].reg_byte];
+      if (access.value != source || result != source) ++bad_values;
+    }
+  }
+
+  std::printf("  %u done, %u traps, %u trims, %u illegal, %u segments straddle a page, %u fault on its second page\n",
+              done, traps, trims, illegal, straddles, second_page);
+  check(done > 1000 && traps > 300 && trims > 15 && straddles > 200 && second_page > 20,
+        "sweep reaches every outcome");
+  check_eq(bad_outcome, 0, "traps, trims and completions match the page walk");
+  check_eq(bad_tval, 0, "tval is the lowest faulting byte of the segment in its page");
+  check_eq(bad_bytes, 0, "every active byte is accessed once at its translated address");
+  check_eq(bad_values, 0, "loads return memory and stores send their register bytes");
+}
+
 // Random strided, indexed and segment accesses against their address formulas
 void test_access_sweep() {
   section("strided, indexed and segment sweep");
@@ -1727,7 +2046,7 @@ void test_access_sweep() {
           ++bad_illegal;
         continue;
       }
-      bool listed = out.rsp.cause == 4 || out.rsp.cause == 5 || out.rsp.cause == 6 || out.rsp.cause == 7;
+      bool listed = out.rsp.cause == 5 || out.rsp.cause == 7;
       if (!listed || out.rsp.vstart < vstart || out.rsp.vstart >= vl || b.model.vstart() != out.rsp.vstart)
         ++bad_causes;
     } else if (b.model.vstart() != 0) {
@@ -1805,6 +2124,7 @@ void test_random_sweep() {
   unsigned counts[8] = {};
   unsigned unordered_egs = 0, stale_egs = 0, bad_vstart = 0, bad_causes = 0;
   unsigned bad_be = 0, bad_access_count = 0, bad_order = 0, bad_illegal = 0;
+  unsigned misaligned_done = 0;
 
   for (unsigned n = 0; n < 40000; ++n) {
     // Refresh registers and configuration now and then
@@ -1859,13 +2179,18 @@ void test_random_sweep() {
           ++bad_illegal;
         continue;
       }
-      bool known_cause = out.rsp.cause == 4 || out.rsp.cause == 5 || out.rsp.cause == 6 ||
-                         out.rsp.cause == 7;
+      bool known_cause = out.rsp.cause == 5 || out.rsp.cause == 7;
       if (!known_cause || out.rsp.vstart < vstart || b.model.vstart() != out.rsp.vstart)
         ++bad_causes;
     } else if (b.model.vstart() != 0) {
       ++bad_vstart;
     }
+
+    // Count misaligned accesses that completed
+    unsigned width_bits = (insn >> 12) & 7;
+    unsigned element_size = width_bits == 0 ? 1 : 1u << (width_bits - 4);
+    if (kind >= 2 && out.rsp.kind == RSP_DONE && !out.accesses.empty() && address % element_size)
+      ++misaligned_done;
 
     // Check EG order and that each write shows the register afterwards
     for (size_t w = 0; w < out.writes.size(); ++w) {
@@ -1897,10 +2222,11 @@ void test_random_sweep() {
     }
   }
 
-  std::printf("  %u integer, %u extend, %u load, %u store done, %u illegal, %u faults\n",
-              counts[0], counts[1], counts[2], counts[3], counts[4], counts[5]);
-  check(counts[0] > 1000 && counts[2] > 1000 && counts[3] > 1000 && counts[5] > 100,
+  std::printf("  %u integer, %u extend, %u load, %u store done (%u misaligned), %u illegal, %u faults\n",
+              counts[0], counts[1], counts[2], counts[3], misaligned_done, counts[4], counts[5]);
+  check(counts[0] > 1000 && counts[2] > 1000 && counts[3] > 1000 && misaligned_done > 100,
         "sweep reaches every class");
+  check_eq(counts[5], 0, "untranslated accesses below 2^40 never trap");
   check_eq(bad_illegal, 0, "illegal outcomes change nothing");
   check_eq(bad_causes, 0, "memory traps use a listed cause and a vstart in the body");
   check_eq(bad_vstart, 0, "completed instructions leave vstart 0");
@@ -3649,6 +3975,29 @@ void test_coalescing() {
   b.set_vtype(8, 0, 32);
   out = b.run(vle(8, 8), 0x4030);
   check_requests(out, {0, 15, 16, 31}, {0, 0, 1, 1}, {0, 0, 1, 1}, "vle8 by line");
+
+  // Split a misaligned word at the line it crosses
+  b.set_vtype(32, 0, 4);
+  out = b.run(vle(32, 8), 0x403e);
+  check_requests(out, {0, 1, 2, 15}, {0, 0, 1, 1}, {0, 0, 1, 1}, "vle32 from 0x403e splits element 0");
+
+  // Keep stride -4 from a misaligned base out of the reversed merge
+  b.set_vtype(32, 0, 8);
+  out = b.run(vlse(32, 8, kStrideReg), 0x4106, uint64_t(-4));
+  check_requests(out, {0, 4, 8, 10, 12}, {0, 1, 2, 3, 4}, {0, 1, 2, 3, 4},
+                 "vlse32 stride -4 from 0x4106 takes a request per element and line");
+
+  // Merge a pitch from a misaligned base, with field 1 of segment 0 crossing a line
+  b.set_vtype(16, 0, 8);
+  out = b.run(vlse(16, 8, kStrideReg, 1, 1), 0x403d, 8);
+  check_requests(out, {0, 2, 3, 4, 31}, {0, 0, 1, 1, 1}, {0, 0, 1, 2, 2},
+                 "vlsseg2e16 stride 8 from 0x403d");
+
+  // Give an indexed element a request in each line it touches
+  b.set_vtype(64, 0, 2);
+  b.set_elems(4, 8, {0x3d, 0x07});
+  out = b.run(vlxei(true, 8, 8, 4), 0x4000);
+  check_requests(out, {0, 2, 3, 7, 8}, {0, 0, 1, 1, 2}, {0, 0, 1, 1, 2}, "vloxei8 at e64 across a line");
 }
 
 int main() {
@@ -3670,7 +4019,9 @@ int main() {
   test_segment();
   test_segment_faults();
   test_coalescing();
+  test_misaligned();
   test_access_sweep();
+  test_misaligned_sweep();
   test_fp();
   test_fp16();
   test_random_sweep();

@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "tb_cover.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -37,6 +38,11 @@ void Expectations::add(const kdy::MemAccess& access, uint64_t serial, bool privi
   expect.pa = access.pa;
   expect.request = access.request;
   (access.write ? writes_ : reads_)[access.pa].push_back(expect);
+
+  // Note whether the access has a misaligned field
+  Shape& shape = shapes_[serial];
+  shape.field_bytes = access.field_bytes;
+  if (access.offset == 0 && access.va % access.field_bytes != 0) shape.aligned = false;
   ++busy_lines_[access.pa / LINE_BYTES];
   ++pending_;
 }
@@ -97,30 +103,64 @@ void Expectations::check_order(const std::vector<ByteExpect>& burst, const char*
   }
 }
 
-// Fail when one transfer of a strided, indexed or segment access carries anything but whole fields of
-// that access: one field, a read of sixteen active bytes, or a write beat strobing whole fields
-void Expectations::check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, bool write,
-                                  const char* channel, uint64_t address) {
+// Fail when a read transfer carries anything but active bytes of one access, sixteen of them or at most the
+// data EEW, at a multiple of its size. A narrow transfer of an aligned access carries exactly one field.
+void Expectations::check_read(const std::vector<ByteExpect>& transfer, uint64_t begin, unsigned bytes,
+                              unsigned size_bytes, uint64_t address) {
   if (transfer.empty()) return;
-  auto order = element_order_.find(transfer.front().serial);
-  if (order == element_order_.end()) return;
-  unsigned field_bytes = order->second.field_bytes;
+  const ByteExpect& front = transfer.front();
+  auto shape = shapes_.find(front.serial);
+  unsigned field_bytes = shape == shapes_.end() ? 1 : shape->second.field_bytes;
+  bool aligned = shape == shapes_.end() || shape->second.aligned;
+  bool one_access = std::all_of(transfer.begin(), transfer.end(),
+                                [&](const ByteExpect& expect) { return expect.serial == front.serial; });
+  bool one_field = std::all_of(transfer.begin(), transfer.end(), [&](const ByteExpect& expect) {
+    return expect.serial == front.serial && expect.element == front.element && expect.field == front.field;
+  });
 
-  // Count the bytes of each field the transfer touches
+  if (!one_access || transfer.size() != bytes) {
+    fail("AR at 0x%llx: transfer at 0x%llx carries %u bytes that are not all active bytes of one access",
+         static_cast<unsigned long long>(address), static_cast<unsigned long long>(begin), bytes);
+  } else if (begin % size_bytes != 0) {
+    fail("AR at 0x%llx: transfer of size %u at 0x%llx is not at a multiple of its size",
+         static_cast<unsigned long long>(address), size_bytes, static_cast<unsigned long long>(begin));
+  } else if (bytes == 16) {
+    return;
+  } else if (bytes > field_bytes) {
+    fail("AR at 0x%llx: narrow transfer at 0x%llx carries %u bytes, more than the data EEW of %u bytes",
+         static_cast<unsigned long long>(address), static_cast<unsigned long long>(begin), bytes, field_bytes);
+  } else if (aligned && (!one_field || bytes != field_bytes)) {
+    fail("AR at 0x%llx: narrow transfer at 0x%llx of an aligned access carries %u bytes that are not one field "
+         "(data EEW %u bytes)",
+         static_cast<unsigned long long>(address), static_cast<unsigned long long>(begin), bytes, field_bytes);
+  }
+}
+
+// Fail when a write beat of a strided, indexed or segment access strobes bytes of another access, or, when
+// every field of the access is aligned, a part of a field
+void Expectations::check_write(const std::vector<ByteExpect>& taken, uint64_t container) {
+  if (taken.empty()) return;
+  uint64_t serial = taken.front().serial;
+  if (element_order_.find(serial) == element_order_.end()) return;
+  auto shape = shapes_.find(serial);
+  unsigned field_bytes = shape == shapes_.end() ? 1 : shape->second.field_bytes;
+  bool aligned = shape == shapes_.end() || shape->second.aligned;
+
+  // Count the bytes of each field the beat strobes
   std::unordered_map<uint64_t, unsigned> field_count;
   bool one_access = true;
-  for (const ByteExpect& expect : transfer) {
-    one_access = one_access && expect.serial == transfer.front().serial;
+  for (const ByteExpect& expect : taken) {
+    one_access = one_access && expect.serial == serial;
     ++field_count[expect.element * 8 + expect.field];
   }
-  bool whole = one_access && transfer.size() == bytes;
+  bool whole = true;
   for (const auto& [key, count] : field_count) whole = whole && count == field_bytes;
 
-  bool single = whole && field_count.size() == 1;
-  bool full_read = whole && bytes == 16;
-  if (!(single || full_read || (whole && write)))
-    fail("%s at 0x%llx moves %u bytes that are not whole fields of one access (field EEW %u bytes)", channel,
-         static_cast<unsigned long long>(address), bytes, field_bytes);
+  if (!one_access)
+    fail("W beat at 0x%llx strobes bytes of more than one access", static_cast<unsigned long long>(container));
+  else if (aligned && !whole)
+    fail("W beat at 0x%llx strobes part of a field of an aligned access (data EEW %u bytes)",
+         static_cast<unsigned long long>(container), field_bytes);
 }
 
 void Expectations::release_line(uint64_t pa) {
@@ -141,6 +181,7 @@ void Expectations::clear() {
   writes_.clear();
   busy_lines_.clear();
   element_order_.clear();
+  shapes_.clear();
   pending_ = 0;
 }
 
@@ -352,7 +393,7 @@ void AxiSlave::write_beat() {
   }
 
   expect_.check_order(taken, "W beat", container);
-  expect_.check_transfer(taken, static_cast<unsigned>(taken.size()), true, "W beat", container);
+  expect_.check_write(taken, container);
   if (shape_) shape_->write_beat(taken, container);
 
   burst->data_at = cycle + 1 + data_gap(burst->data_gap);
@@ -435,7 +476,9 @@ void AxiSlave::sample() {
         }
         ++reading_[pa];
       }
-      expect_.check_transfer(transfer, static_cast<unsigned>(end - begin), false, "AR", ar.address);
+      expect_.check_read(transfer, begin, static_cast<unsigned>(end - begin), 1u << burst.size, ar.address);
+      if (Cover* cover = Cover::current(); cover && !transfer.empty())
+        cover->read_transfer(transfer, static_cast<unsigned>(end - begin), expect_.field_bytes(transfer.front().serial));
       if (shape_) shape_->read_transfer(transfer, begin, static_cast<unsigned>(end - begin));
       wanted.insert(wanted.end(), transfer.begin(), transfer.end());
     }

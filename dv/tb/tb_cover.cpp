@@ -3,9 +3,13 @@
 
 #include <cstdio>
 #include <cstring>
+#include <map>
+#include <set>
 #include <string>
 #include <unordered_map>
+#include <utility>
 
+#include "tb_env.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -156,6 +160,16 @@ const char* const cover_names[COVER_COUNT] = {
     "path_aes_rounding",
     "path_aes_multiplier",
     "path_aes_divider",
+    "misal_chunk_1",
+    "misal_chunk_2",
+    "misal_chunk_4",
+    "misal_chunk_8",
+    "misal_line_straddle",
+    "misal_page_straddle",
+    "misal_fault_first_page_load",
+    "misal_fault_first_page_store",
+    "misal_fault_second_page_load",
+    "misal_fault_second_page_store",
 };
 
 constexpr unsigned OPIVV = 0, OPFVV = 1, OPMVV = 2, OPIVI = 3, OPIVX = 4, OPFVF = 5, OPMVX = 6;
@@ -278,7 +292,19 @@ CoverPoint path_change(IntegerPath from, IntegerPath to) {
   return static_cast<CoverPoint>(COVER_PATH_DIRECT_ROUNDING + 4 * first + (second > first ? second - 1 : second));
 }
 
+constexpr uint64_t PAGE_BYTES = 4096;
+
+// Chunk size of a misaligned read, as a cover point
+CoverPoint chunk_point(unsigned size_bytes) {
+  return size_bytes == 1 ? COVER_MISAL_CHUNK_1
+         : size_bytes == 2 ? COVER_MISAL_CHUNK_2
+         : size_bytes == 4 ? COVER_MISAL_CHUNK_4
+                           : COVER_MISAL_CHUNK_8;
+}
+
 }  // namespace
+
+Cover* Cover::current_ = nullptr;
 
 Cover::Cover() {
 #if VM_COVERAGE
@@ -286,6 +312,22 @@ Cover::Cover() {
     VL_COVER_INSERT(Verilated::threadContextp()->coveragep(), "tb", &counts_[point], "page", "v_user/tb_cover",
                     "comment", cover_names[point]);
 #endif
+  current_ = this;
+}
+
+Cover::~Cover() {
+  if (current_ == this) current_ = nullptr;
+}
+
+// A narrow read counts when it carries parts of two fields, or only part of one
+void Cover::read_transfer(const std::vector<ByteExpect>& transfer, unsigned size_bytes, unsigned field_bytes) {
+  if (transfer.empty() || size_bytes > 8 || (size_bytes & (size_bytes - 1)) != 0) return;
+  std::set<std::pair<uint64_t, unsigned>> fields;
+  for (const ByteExpect& expect : transfer) fields.insert({expect.element, expect.field});
+  bool serials_differ = false;
+  for (const ByteExpect& expect : transfer) serials_differ = serials_differ || expect.serial != transfer.front().serial;
+  if (serials_differ) return;
+  if (fields.size() > 1 || size_bytes < field_bytes) ++counts_[chunk_point(size_bytes)];
 }
 
 const char* Cover::name(CoverPoint point) {
@@ -426,6 +468,38 @@ Cover::Profile Cover::classify(const kdy::Dispatch& dispatch, const kdy::Model& 
       for (const kdy::MemAccess& access : outcome.accesses) {
         auto entry = element_of.emplace(access.pa, access.element);
         if (!entry.second && entry.first->second != access.element) set(COVER_INDEX_STORE_DUPLICATE);
+      }
+    }
+
+    // Fields whose bytes cross a line or a page
+    if (accessed) {
+      std::map<std::pair<uint64_t, unsigned>, std::pair<const kdy::MemAccess*, const kdy::MemAccess*>> spans;
+      for (const kdy::MemAccess& access : outcome.accesses) {
+        auto entry = spans.emplace(std::make_pair(access.element, access.field), std::make_pair(&access, &access));
+        auto& span = entry.first->second;
+        if (access.va < span.first->va) span.first = &access;
+        if (access.va > span.second->va) span.second = &access;
+      }
+      for (const auto& [key, span] : spans) {
+        if (span.first->pa / 64 != span.second->pa / 64) set(COVER_MISAL_LINE_STRADDLE);
+        if (span.first->va / PAGE_BYTES != span.second->va / PAGE_BYTES) set(COVER_MISAL_PAGE_STRADDLE);
+      }
+    }
+
+    // A fault on the first or the second page of a straddling element or segment
+    bool translation_fault = fault && (rsp.cause == 5 || rsp.cause == 7 || page_fault);
+    if (translation_fault && !whole && lumop != 0x0B) {
+      uint64_t address = dispatch.rs1;
+      if (mop == 0) address += rsp.vstart * nf * field_bytes;
+      if (mop == 2) address += rsp.vstart * dispatch.rs2;
+      if (indexed) address += element(vs2, rsp.vstart, width_bytes(width));
+      uint64_t last = address + nf * field_bytes - 1;
+      uint64_t boundary = (address / PAGE_BYTES + 1) * PAGE_BYTES;
+      if (address / PAGE_BYTES != last / PAGE_BYTES) {
+        if (rsp.tval == address)
+          set(store ? COVER_MISAL_FAULT_FIRST_PAGE_STORE : COVER_MISAL_FAULT_FIRST_PAGE_LOAD);
+        if (rsp.tval == boundary)
+          set(store ? COVER_MISAL_FAULT_SECOND_PAGE_STORE : COVER_MISAL_FAULT_SECOND_PAGE_LOAD);
       }
     }
 

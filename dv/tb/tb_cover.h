@@ -5,10 +5,13 @@
 #include <bitset>
 #include <cstdint>
 #include <deque>
+#include <vector>
 
 #include "kdy_model.h"
 
 namespace tb {
+
+struct ByteExpect;
 
 enum CoverPoint {
   // Strided, indexed and segment accesses
@@ -164,6 +167,18 @@ enum CoverPoint {
   COVER_PATH_AES_ROUNDING,
   COVER_PATH_AES_MULTIPLIER,
   COVER_PATH_AES_DIVIDER,
+
+  // Misaligned elements: read chunks of each size, crossings and straddle faults
+  COVER_MISAL_CHUNK_1,
+  COVER_MISAL_CHUNK_2,
+  COVER_MISAL_CHUNK_4,
+  COVER_MISAL_CHUNK_8,
+  COVER_MISAL_LINE_STRADDLE,
+  COVER_MISAL_PAGE_STRADDLE,
+  COVER_MISAL_FAULT_FIRST_PAGE_LOAD,
+  COVER_MISAL_FAULT_FIRST_PAGE_STORE,
+  COVER_MISAL_FAULT_SECOND_PAGE_LOAD,
+  COVER_MISAL_FAULT_SECOND_PAGE_STORE,
   COVER_COUNT
 };
 
@@ -176,7 +191,17 @@ enum class IntegerPath { NONE = -1, DIRECT, ROUNDING, MULTIPLIER, DIVIDER, AES }
 class Cover {
  public:
   Cover();
+  ~Cover();
+  Cover(const Cover&) = delete;
+  Cover& operator=(const Cover&) = delete;
   static const char* name(CoverPoint point);
+
+  // The bench's cover points, for the bus checker, or null
+  static Cover* current() { return current_; }
+
+  // One read transfer of an accepted AR, with the bytes that the model
+  // expects in it and the data EEW of their access
+  void read_transfer(const std::vector<ByteExpect>& transfer, unsigned size_bytes, unsigned field_bytes);
 
   // Call before the model executes an instruction, then after it
   void before(const kdy::Model& model);
@@ -207,6 +232,7 @@ class Cover {
   bool active(uint32_t insn, uint64_t element) const;
   uint64_t element(unsigned reg, uint64_t index, unsigned bytes) const;
 
+  static Cover* current_;
   State state_;
   IntegerPath last_path_ = IntegerPath::NONE;
   std::deque<Profile> outstanding_;

@@ -76,8 +76,13 @@ class Expectations {
     element_order_[serial] = {0, field_bytes, by_address};
   }
   void check_order(const std::vector<ByteExpect>& burst, const char* channel, uint64_t address);
-  void check_transfer(const std::vector<ByteExpect>& transfer, unsigned bytes, bool write, const char* channel,
-                      uint64_t address);
+  void check_read(const std::vector<ByteExpect>& transfer, uint64_t begin, unsigned bytes, unsigned size_bytes,
+                  uint64_t address);
+  void check_write(const std::vector<ByteExpect>& taken, uint64_t container);
+  unsigned field_bytes(uint64_t serial) const {
+    auto shape = shapes_.find(serial);
+    return shape == shapes_.end() ? 1 : shape->second.field_bytes;
+  }
   void release_line(uint64_t pa);
   bool line_busy(uint64_t pa) const;
   bool empty() const { return pending_ == 0 && busy_lines_.empty(); }
@@ -94,6 +99,13 @@ class Expectations {
     bool by_address = true;
   };
   std::unordered_map<uint64_t, Order> element_order_;
+
+  // Data EEW of each access, and whether every active segment sits at a multiple of it
+  struct Shape {
+    unsigned field_bytes = 1;
+    bool aligned = true;
+  };
+  std::unordered_map<uint64_t, Shape> shapes_;
   size_t pending_ = 0;
 };
 

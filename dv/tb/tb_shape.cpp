@@ -10,7 +10,29 @@ namespace {
 
 constexpr uint64_t BEAT_BYTES = 16;
 
-// Read each request like a unit-stride line: a fully active beat with size 16, other bytes by field
+// Count the naturally aligned chunks, none wider than a field, that cover a partly active beat,
+// the widest that fits at each lowest remaining byte
+unsigned chunks_of(uint16_t strobe, unsigned field_bytes) {
+  unsigned count = 0;
+  unsigned position = 0;
+  while (position < BEAT_BYTES) {
+    if (!(strobe >> position & 1u)) {
+      ++position;
+      continue;
+    }
+    unsigned size = field_bytes;
+    while (size > 1) {
+      uint32_t want = ((1u << size) - 1u) << position;
+      if (position % size == 0 && position + size <= BEAT_BYTES && (strobe & want) == want) break;
+      size /= 2;
+    }
+    ++count;
+    position += size;
+  }
+  return count;
+}
+
+// Read each request like a unit-stride line: a fully active beat with size 16, other bytes in chunks
 ShapeFigures figures_of(const std::vector<kdy::MemAccess>& accesses, bool alone, unsigned field_bytes) {
   std::map<std::pair<uint32_t, uint64_t>, uint16_t> beats;
   for (const kdy::MemAccess& access : accesses) {
@@ -27,7 +49,7 @@ ShapeFigures figures_of(const std::vector<kdy::MemAccess>& accesses, bool alone,
     else if (bytes == BEAT_BYTES)
       figures.full_reads.push_back(beat);
     else
-      figures.element_reads += bytes / field_bytes;
+      figures.element_reads += chunks_of(strobe, field_bytes);
   }
   std::sort(figures.full_reads.begin(), figures.full_reads.end());
   std::sort(figures.write_beats.begin(), figures.write_beats.end());
@@ -91,7 +113,7 @@ void ShapeCheck::read_transfer(const std::vector<ByteExpect>& transfer, uint64_t
       ++access.other_reads;
     else if (bytes == BEAT_BYTES)
       access.seen.full_reads.push_back(begin);
-    else if (bytes == access.field_bytes)
+    else if (bytes <= access.field_bytes && begin % bytes == 0)
       ++access.seen.element_reads;
     else
       ++access.other_reads;
