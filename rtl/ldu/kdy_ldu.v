@@ -223,28 +223,39 @@ module kdy_ldu (
     end
   endfunction
 
-  // Mark a request whose bytes lie in one element-sized chunk. A coalesced request spans
-  // several and can need several bursts, so it must not be drained after its first.
+  // Mark a request whose bytes form one aligned chunk no wider than EEW, which the
+  // split reads as a single burst. Touching one element-sized block is not enough,
+  // because a misaligned piece of three bytes in one quad takes two bursts.
   reg [31:0] req_pairs;
   reg [15:0] req_quads;
   reg [7:0] req_octets;
+  reg [31:0] req_pairs_full;
+  reg [15:0] req_quads_full;
+  reg [7:0] req_octets_full;
   reg req_one;
   always @* begin
     for (i = 0; i < 32; i = i + 1) begin
-      req_pairs[i] = |adr_req_be_i[i*2+:2];
+      req_pairs[i]      = |adr_req_be_i[i*2+:2];
+      req_pairs_full[i] = &adr_req_be_i[i*2+:2];
     end
     for (i = 0; i < 16; i = i + 1) begin
-      req_quads[i] = |adr_req_be_i[i*4+:4];
+      req_quads[i]      = |adr_req_be_i[i*4+:4];
+      req_quads_full[i] = &adr_req_be_i[i*4+:4];
     end
     for (i = 0; i < 8; i = i + 1) begin
-      req_octets[i] = |adr_req_be_i[i*8+:8];
+      req_octets[i]      = |adr_req_be_i[i*8+:8];
+      req_octets_full[i] = &adr_req_be_i[i*8+:8];
     end
-    case (iq_eew_q[iq_req_q])
-      2'd0: req_one = one_chunk(adr_req_be_i);
-      2'd1: req_one = one_chunk({32'd0, req_pairs});
-      2'd2: req_one = one_chunk({48'd0, req_quads});
-      default: req_one = one_chunk({56'd0, req_octets});
-    endcase
+    req_one = one_chunk(adr_req_be_i);
+    if (iq_eew_q[iq_req_q] != 2'd0) begin
+      req_one = req_one | (one_chunk({32'd0, req_pairs}) & (|req_pairs_full));
+    end
+    if (iq_eew_q[iq_req_q][1]) begin
+      req_one = req_one | (one_chunk({48'd0, req_quads}) & (|req_quads_full));
+    end
+    if (iq_eew_q[iq_req_q] == 2'd3) begin
+      req_one = req_one | (one_chunk({56'd0, req_octets}) & (|req_octets_full));
+    end
   end
 
   // Note whether a reversed request places any byte in the lower of its two EGs.

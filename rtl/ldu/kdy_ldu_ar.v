@@ -25,73 +25,135 @@ module kdy_ldu_ar (
 
   localparam [2:0] SIZE_BEAT = 3'd4;
 
-  // Lowest set bit of a 16-bit vector
-  function automatic [3:0] lowest16;
-    input [15:0] bits;
-    reg [4:0] k;
-    begin
-      lowest16 = 4'd0;
-      for (k = 15; k < 16; k = k - 1) begin
-        if (bits[k[3:0]]) begin
-          lowest16 = k[3:0];
-        end
-      end
-    end
-  endfunction
-
   integer i;
+  integer q;
 
-  // Take full beats in runs of up to four, else up to four elements of one beat
+  // Find the first beat with a byte left
   reg [3:0] beat_any;
   reg [3:0] beat_full;
   reg [1:0] first_beat;
   reg [15:0] beat_bytes;
-  reg [3:0] first_byte;
-  reg [31:0] run_bytes;
-  reg [4:0] second_at;
-  reg [4:0] third_at;
-  reg [4:0] fourth_at;
-  reg [2:0] beat_index;
-  reg [4:0] elem_bytes;
-  reg [2:0] run_len;
-  reg [4:0] run_span;
-  reg [16:0] narrow_mask;
-  reg run_open;
-  reg full_last;
-  reg beats_above;
-  reg [3:0] rest_zero;
-
   always @* begin
-    beat_index = 3'd0;
-    off_o      = 6'd0;
-    size_o     = SIZE_BEAT;
-    len_o      = 2'd0;
     for (i = 0; i < 4; i = i + 1) begin
       beat_any[i]  = |rem_i[i*16+:16];
       beat_full[i] = &rem_i[i*16+:16];
     end
     first_beat = beat_any[0] ? 2'd0 : beat_any[1] ? 2'd1 : beat_any[2] ? 2'd2 : 2'd3;
     beat_bytes = rem_i[first_beat*16+:16];
-    first_byte = lowest16(beat_bytes);
-    run_bytes = {16'd0, beat_bytes} >> first_byte;
-    elem_bytes = 5'd1 << eew_i;
-    second_at = elem_bytes;
-    third_at = elem_bytes << 1;
-    fourth_at = third_at + elem_bytes;
+  end
+
+  // Mark the aligned blocks of 2, 4 and 8 bytes that are all present and
+  // no wider than EEW
+  reg [15:0] fit2;
+  reg [15:0] fit4;
+  reg [15:0] fit8;
+  always @* begin
+    fit2 = 16'd0;
+    fit4 = 16'd0;
+    fit8 = 16'd0;
+    for (q = 0; q < 16; q = q + 2) begin
+      fit2[q] = (eew_i != 2'd0) & (&beat_bytes[q+:2]);
+    end
+    for (q = 0; q < 16; q = q + 4) begin
+      fit4[q] = eew_i[1] & (&beat_bytes[q+:4]);
+    end
+    for (q = 0; q < 16; q = q + 8) begin
+      fit8[q] = (eew_i == 2'd3) & (&beat_bytes[q+:8]);
+    end
+  end
+
+  // Size of the chunk that each byte would start
+  wire [15:0] take8 = fit8;
+  wire [15:0] take4 = fit4 & ~fit8;
+  wire [15:0] take2 = fit2 & ~fit4;
+  wire [15:0] take1 = beat_bytes & ~fit2;
+
+  // Count chunks of one size that follow each other. A chunk only continues a
+  // run when it is itself the widest at its position, so the run stops where a
+  // wider chunk would fit as well as where a byte is missing.
+  wire [15:0] run2_1 = take1 & (take1 >> 1);
+  wire [15:0] run3_1 = run2_1 & (take1 >> 2);
+  wire [15:0] run4_1 = run3_1 & (take1 >> 3);
+  wire [15:0] run2_2 = take2 & (take2 >> 2);
+  wire [15:0] run3_2 = run2_2 & (take2 >> 4);
+  wire [15:0] run4_2 = run3_2 & (take2 >> 6);
+  wire [15:0] run2_4 = take4 & (take4 >> 4);
+  wire [15:0] run3_4 = run2_4 & (take4 >> 8);
+  wire [15:0] run4_4 = run3_4 & (take4 >> 12);
+  wire [15:0] run2_8 = take8 & (take8 >> 8);
+
+  // Take the lowest byte left in the beat
+  reg [15:0] first_hot;
+  reg [3:0] first_byte;
+  always @* begin
+    for (q = 0; q < 16; q = q + 1) begin
+      first_hot[q] = beat_bytes[q] & ~|(beat_bytes << (16 - q));
+    end
+    first_byte = 4'd0;
+    for (q = 0; q < 16; q = q + 1) begin
+      first_byte = first_byte | ({4{first_hot[q]}} & q[3:0]);
+    end
+  end
+
+  // Mark the byte just past the narrow burst. Each start position and run
+  // length gives a fixed end, so this is an OR of shifted terms with no adder.
+  reg [16:0] end_hot;
+  always @* begin
+    end_hot = ({1'b0, first_hot & take1 & ~run2_1} << 1) |
+              ({1'b0, first_hot & run2_1 & ~run3_1} << 2) |
+              ({1'b0, first_hot & run3_1 & ~run4_1} << 3) |
+              ({1'b0, first_hot & run4_1} << 4) |
+              ({1'b0, first_hot & take2 & ~run2_2} << 2) |
+              ({1'b0, first_hot & run2_2 & ~run3_2} << 4) |
+              ({1'b0, first_hot & run3_2 & ~run4_2} << 6) |
+              ({1'b0, first_hot & run4_2} << 8) |
+              ({1'b0, first_hot & take4 & ~run2_4} << 4) |
+              ({1'b0, first_hot & run2_4 & ~run3_4} << 8) |
+              ({1'b0, first_hot & run3_4 & ~run4_4} << 12) |
+              ({1'b0, first_hot & run4_4} << 16) |
+              ({1'b0, first_hot & take8 & ~run2_8} << 8) |
+              ({1'b0, first_hot & run2_8} << 16);
+  end
+
+  // Cover the bytes from the first one up to that end
+  reg [15:0] narrow_mask;
+  reg [16:0] none_from;
+  reg past_end;
+  always @* begin
+    past_end = 1'b0;
+    for (q = 0; q < 16; q = q + 1) begin
+      past_end       = past_end | end_hot[q];
+      narrow_mask[q] = beat_bytes[q] & ~past_end;
+    end
+    for (q = 0; q < 17; q = q + 1) begin
+      none_from[q] = ~|({1'b0, beat_bytes} >> q);
+    end
+  end
+
+  // Select the size and length of the narrow burst
+  wire sel_wide = |(first_hot & (take8 | take4));
+  wire sel_odd = |(first_hot & (take8 | take2));
+  wire len_two = |(first_hot & (run2_1 | run2_2 | run2_4 | run2_8));
+  wire len_three = |(first_hot & (run3_1 | run3_2 | run3_4));
+  wire len_four = |(first_hot & (run4_1 | run4_2 | run4_4));
+
+  // Take full beats in runs of up to four, else one run of narrow chunks
+  reg [2:0] run_len;
+  reg [2:0] beat_index;
+  always @* begin
     mask_o = 64'd0;
-    if (beat_full[first_beat]) begin
-      run_len = 3'd1;
-      if (first_beat < 2'd3 && beat_full[first_beat+2'd1]) begin
-        run_len = 3'd2;
-        if (first_beat < 2'd2 && beat_full[first_beat+2'd2]) begin
-          run_len = 3'd3;
-          if (first_beat == 2'd0 && beat_full[3]) begin
-            run_len = 3'd4;
-          end
+    beat_index = 3'd0;
+    run_len = 3'd1;
+    if (first_beat < 2'd3 && beat_full[first_beat+2'd1]) begin
+      run_len = 3'd2;
+      if (first_beat < 2'd2 && beat_full[first_beat+2'd2]) begin
+        run_len = 3'd3;
+        if (first_beat == 2'd0 && beat_full[3]) begin
+          run_len = 3'd4;
         end
       end
-      run_span    = 5'd0;
-      narrow_mask = 17'd0;
+    end
+    if (beat_full[first_beat]) begin
       for (i = 0; i < 4; i = i + 1) begin
         beat_index = i[2:0];
         if (beat_index >= {1'b0, first_beat} && beat_index < {1'b0, first_beat} + run_len) begin
@@ -100,28 +162,20 @@ module kdy_ldu_ar (
       end
       off_o  = {first_beat, 4'd0};
       size_o = SIZE_BEAT;
+      len_o  = run_len[1:0] - 2'd1;
     end else begin
-      run_len = 3'd1;
-      if (run_bytes[second_at]) begin
-        run_len = 3'd2;
-        if (run_bytes[third_at]) begin
-          run_len = 3'd3;
-          if (run_bytes[fourth_at]) begin
-            run_len = 3'd4;
-          end
-        end
-      end
-      run_span    = {2'd0, run_len} << eew_i;
-      narrow_mask = ((17'd1 << run_span) - 17'd1) << first_byte;
-      mask_o[first_beat*16+:16] = narrow_mask[15:0];
+      mask_o[first_beat*16+:16] = narrow_mask;
       off_o  = {first_beat, first_byte};
-      size_o = {1'b0, eew_i};
+      size_o = {1'b0, sel_wide, sel_odd};
+      len_o  = {len_three, (len_two & ~len_three) | len_four};
     end
-    len_o = run_len[1:0] - 2'd1;
   end
 
   // Find whether the burst takes every remaining byte. The test looks at the beats and
   // bytes past the run directly, so that it runs beside the mask instead of behind it.
+  reg run_open;
+  reg full_last;
+  reg beats_above;
   always @* begin
     run_open    = 1'b1;
     full_last   = 1'b1;
@@ -135,19 +189,16 @@ module kdy_ldu_ar (
         end
       end
     end
-    for (i = 0; i < 4; i = i + 1) begin
-      rest_zero[i] = ~|(run_bytes >> ({3'd0, i[2:0] + 3'd1} << eew_i));
-    end
     if (beat_full[first_beat]) begin
       last_o = full_last;
     end else begin
-      last_o = ~beats_above & rest_zero[len_o];
+      last_o = ~beats_above & (|(end_hot & none_from));
     end
   end
 
-  // Beat 3 is the default first beat, and a run never reaches bit 16
+  // Beat 3 is the default first beat
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, beat_any[3], narrow_mask[16]};
+  wire unused_ok = &{1'b0, beat_any[3]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
