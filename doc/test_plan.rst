@@ -398,8 +398,9 @@ are also checked against an ISA simulator.
      - e16, e32 and e64 FP instructions chained back to back through the
        same registers; ``vfredusum``, ``vfredosum``, ``vfredmax`` and
        ``vfwredusum`` at e16 behind a running ``vfmacc.vv`` at e32 m8; a
-       misaligned load behind ``vfmacc`` e16 m8 and ``vfdiv`` e16 with
-       binary16 work behind it; an FP instruction at e8 and one with frm 7
+       misaligned load that completes behind ``vfmacc`` e16 m8 and
+       ``vfdiv`` e16, then a load across 2^40 that traps, with binary16
+       work behind it; an FP instruction at e8 and one with frm 7
        behind binary16 work
      - every result matches the model; each trap is taken after the older
        binary16 work finishes and the killed instructions leave no write
@@ -969,6 +970,24 @@ neighbours and traps in flight. Every other generated program, and every
 program of the golden comparison, keeps each source register at one EEW,
 because the ISA simulator executes these encodings.
 
+Misaligned elements
+-------------------
+
+Since release 1.4 a misaligned element is accessed, so ``misaligned`` and
+the misaligned load of ``half_mixed`` now check the access, and
+``half_mixed`` takes its trap on a load that crosses 2^40. The ``misal_``
+tests cover the pieces that an element leaves at a line end (1 to 7 bytes
+at e32 and e64 in every addressing mode), aligned loads whose bursts must
+stay those of earlier releases, straddles of a line and a page with a page
+fault or an access fault on either page, fault-only-first trims at element
+37, eight-field segments resumed from vstart, overlapping misaligned
+stores, queries against the lines of a split store, and kills and resets
+with chunk reads in flight. A test holds the outcome of each trapping step
+to the cause, tval and vstart of the specification (tval is the element's
+or segment's own address for a fault on its first page, and the first byte
+of the second page for a fault there) by a replay of its own, so that these
+cases do not rest on the model alone.
+
 Registered check answers
 ------------------------
 
@@ -1199,3 +1218,22 @@ point of their own, because their own test checks them.
    * - ``vclz_zero``, ``vctz_zero``, ``vcpop_zero``
      - ``zvbb_values``
      - that count over an active element that is zero
+   * - ``misal_chunk_1``, ``misal_chunk_2``, ``misal_chunk_4``,
+       ``misal_chunk_8``
+     - ``misal_pieces``
+     - a read transfer of that size which carries parts of two fields, or
+       only part of one field, of one access (seen at the AR handshake)
+   * - ``misal_line_straddle``
+     - ``misal_pieces``
+     - an access that completes with a field whose bytes lie in two lines
+   * - ``misal_page_straddle``
+     - ``misal_straddle``
+     - an access that completes with a field whose bytes lie in two
+       virtual pages
+   * - ``misal_fault_first_page_load``, ``misal_fault_first_page_store``
+     - ``misal_straddle``
+     - a load or store that traps at an element or segment that crosses a
+       page, with tval equal to its address
+   * - ``misal_fault_second_page_load``, ``misal_fault_second_page_store``
+     - ``misal_straddle``
+     - the same with tval equal to the first byte of the second page

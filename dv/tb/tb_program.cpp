@@ -823,6 +823,38 @@ void test_misaligned(Builder& b) {
   b.context.priv = 1;
   b.unit_load(16, 2, 0x10000000001ull, false);
   b.unit_store(16, 2, 0x10000000000ull, false);
+
+  // Replay the steps on a model of their own. Every access below 2^40 must
+  // complete, and the two above it take access faults at element 0.
+  kdy::Memory memory;
+  kdy::PageTable table;
+  kdy::Model model(memory, table);
+  model.reset();
+  for (const Step& step : b.program.prologue) model.dispatch(step.dispatch);
+  std::string problem;
+  unsigned accesses = 0;
+  for (size_t index = 0; index < b.program.steps.size(); ++index) {
+    const kdy::Dispatch& dispatch = b.program.steps[index].dispatch;
+    kdy::Response rsp = model.dispatch(dispatch).rsp;
+    bool trapped = rsp.kind == kdy::RSP_TRAP;
+    if (trapped) model.kill();
+    if (!is_vector_memory(dispatch.insn)) continue;
+    ++accesses;
+    bool store = (dispatch.insn & 0x7F) == 0x27;
+    bool above = dispatch.rs1 >= 1ull << 40;
+    bool right = above ? trapped && rsp.cause == (store ? 7 : 5) && rsp.tval == dispatch.rs1 && rsp.vstart == 0
+                       : !trapped;
+    if (right || !problem.empty()) continue;
+    char text[160];
+    std::snprintf(text, sizeof text, "step %zu at 0x%llx gives kind %u cause %u, expected %s", index,
+                  static_cast<unsigned long long>(dispatch.rs1), rsp.kind, rsp.cause,
+                  above ? "an access fault" : "the access");
+    problem = text;
+  }
+  b.program.measure = [problem, accesses](const Timeline&) -> std::string {
+    std::printf("[tb] misaligned: %u accesses replayed, %s\n", accesses, problem.empty() ? "as stated" : "with a difference");
+    return problem;
+  };
 }
 
 void test_ordering(Builder& b) {
@@ -1579,6 +1611,8 @@ const std::map<std::string, TestBuilder>& tests() {
     add_block_tests(entries);
     add_zvkned_tests(entries);
     add_zvkned_flow_tests(entries);
+    add_misal_tests(entries);
+    add_misal_flow_tests(entries);
     return entries;
   }();
   return table;

@@ -265,6 +265,10 @@ void add_block_tests(std::map<std::string, TestBuilder>& table);
 void add_zvkned_tests(std::map<std::string, TestBuilder>& table);
 void add_zvkned_flow_tests(std::map<std::string, TestBuilder>& table);
 
+// Misaligned elements
+void add_misal_tests(std::map<std::string, TestBuilder>& table);
+void add_misal_flow_tests(std::map<std::string, TestBuilder>& table);
+
 // Pick an aligned register group of the given size at random, clear of v0
 // if asked
 unsigned pick_group(Builder& builder, unsigned size, bool avoid_v0);

@@ -225,12 +225,16 @@ void test_half_mixed(Builder& b) {
     fp(b, VFWREDUSUM, OPFVV, 5, 16, 7);
   }
 
-  // A misaligned load traps while binary16 work runs, and the core kills what follows
+  // A misaligned load completes while binary16 work runs and feeds a vfadd.
+  // A second one crosses 2^40 at element 16 and takes an access fault on its
+  // upper part, so the core kills what follows.
   b.set(16, M8, 128);
   fp(b, VFMACC, OPFVV, 16, 8, 24);
   b.set(16, M2, 32);
   fp(b, VFDIV, OPFVV, 4, 6, 2);
   b.unit_load(16, 12, PLAIN_BASE + 0x10001, false);
+  fp(b, VFADD, OPFVV, 14, 12, 18);
+  b.unit_load(16, 20, (1ull << 40) - 0x21, false);
   fp(b, VFADD, OPFVV, 14, 16, 18);
   convert(b, WCVT_F_F, 24, 16);
   b.set(16, M8, 128);
