@@ -1802,7 +1802,7 @@ Memory path
 The address check (``kdy_adr``) takes one memory instruction at a time. It
 waits for v0 through check ports 7 and 8 when the access is masked, reads
 ``vrf_v0``, and reports source progress for V0. It then checks one page per
-cycle (micro-TLB lookup, walker on a miss, alignment, canonical address,
+cycle (micro-TLB lookup, walker on a miss, canonical address,
 permissions) and emits the line requests of each page one per cycle:
 
 .. list-table::
@@ -1847,9 +1847,9 @@ Address check details:
   sent. A trap or trim after some lines were sent is followed by one
   request with every byte enable low and ``last`` set; an empty request
   carries line and ``dst_off`` 0.
-* An element is checked for alignment, then the canonical address (or the
-  2^40 limit), then the walker's page fault and access fault, then the
-  permissions.
+* An element is checked for the canonical address (or the 2^40 limit),
+  then the walker's page fault and access fault, then the permissions.
+  Elements need not be aligned, and no walk checks alignment.
 * The micro-TLB replaces entries in FIFO order and never caches a walker
   fault. A cached entry with A clear, or D clear for a store, faults
   without an update. M privilege with translation is checked as S.
@@ -1871,8 +1871,7 @@ unit-stride walk steps it to the second page, and the element walk loads it
 with each segment's page and steps it when the segment crosses a page. The
 micro-TLB and the walker take their VPN straight from this register, so no
 mode select sits in front of the lookup compare. The canonical-address and
-2^40 checks and the permission check are made once, on the lookup, and each
-walk adds its own alignment check.
+2^40 checks and the permission check are made once, on the lookup.
 
 Both walks hand their requests to the one request register, so the load
 unit, the store unit and the query compare see ``adr_req_*`` from flops. A
@@ -1895,8 +1894,8 @@ five registered stages:
   accumulator keeps its carry into the high half pending in the same way,
   so no stage holds a 64-bit adder.
 * The check looks up the page of the segment address in the micro-TLB,
-  with the walker on a miss, and checks alignment and permissions in the
-  order of the unit-stride path. When the segment crosses a page, it then
+  with the walker on a miss, and checks permissions in the order of the
+  unit-stride path. When the segment crosses a page, it then
   checks the next page, so a crossing segment takes two cycles.
 * The emit stage holds one request per segment and line, so a segment
   (nf x EEW contiguous bytes) is one request, or two when it crosses a
@@ -1946,6 +1945,32 @@ The last request of the walk carries ``last``. A walk without an active
 segment, or one that ends with a fault, closes with an empty request, after
 the held request.
 
+Misaligned elements. Neither walk checks alignment. Element mode needs
+nothing more, because it already checks a segment that crosses a page on
+both pages and splits a segment at a line, and a single misaligned element
+is a segment of one field. Its page-B fault reports the first byte of the
+second page. A stride of -EEW takes the reversed request only when the
+base is a multiple of EEW, because the chunk exchange of a reversed beat
+assumes elements on the EEW grid. Any other base walks it as an ordinary
+strided access.
+
+The unit-stride walk can meet one element that starts in the first page
+and ends in the second (the straddler). At acceptance the walk finds it
+from the room left in the first page (``iss_room`` modulo the element
+size gives the straddler's bytes in the first page, ``iss_room`` shifted
+by the EEW its index), and registers whether it exists. The generator still
+counts it in page A, so page A is checked for every active element with a
+byte there. Page B is also checked when the straddler is active, and its
+current element is then the straddler. The first-page lines go out after
+page A passes, but the last of them leaves without the straddler's bytes.
+Those bytes follow as a request of their own for the same line, only after
+page B passes and before the first line of page B, so requests stay in
+ascending destination order and no byte of the straddler is accessed
+before both pages have passed. A fault on page B blocks that piece. The
+tval of a page-B fault at the straddler is the first byte of page B, and
+the fault element is the straddler in either case, so a fault-only-first
+load trims vl there.
+
 Load and store units record their hazards when they accept a request, so a
 request never waits for a younger one:
 
@@ -1968,8 +1993,8 @@ Load unit. ``kdy_ldu`` holds the four-entry instruction queue and the
 16-entry load request queue (LRQ). An LRQ entry lives from acceptance until
 its data has been released by the AXI master. The unit turns each request
 into AR bursts of at most four transfers within its line: full 16-byte beats
-for runs of fully active beats, and element-sized INCR bursts for partly
-active beats, so no inactive byte is read. Each burst takes one
+for runs of fully active beats, and narrow INCR bursts for partly active
+beats, so no inactive byte is read. Each burst takes one
 reorder-buffer slot and returns through ``axi_rd_*`` in issue order. The
 unit rotates the returned bytes into place, assembles each destination EG
 and writes it once, through check port 5, with byte enables on the returned
@@ -1989,13 +2014,29 @@ The burst queue keeps one entry per reorder-buffer slot, which is why a
 slot is not reused before the load unit has taken its last transfer.
 Narrow bursts never leave their 16-byte beat. The unit issues one burst per
 cycle. Between LRQ entries it leaves one idle cycle, except after an entry
-of a strided, indexed or segment access whose bytes lie in one
-element-sized chunk. Such an entry is one burst, and the next entry follows
-it without a gap. The chunk test is made when the request is accepted, so
-that the burst split stays out of the path that loads the next entry. It is
-a tree of set and repeated flags over the enabled bytes, whose pair, quad and
-octet levels serve the wider elements, so the element width only picks the
-result. The unit buffers up to two returned transfers,
+of a strided, indexed or segment access whose bytes form exactly one
+naturally aligned chunk no wider than EEW. Such an entry is one burst, and
+the next entry follows it without a gap. Touching one element-sized block
+is not enough: a misaligned piece of three bytes in one quad needs two
+bursts, and an entry drained after its first would never finish. The chunk
+test is made when the request is accepted, so that the burst split stays
+out of the path that loads the next entry. It is a tree of set and repeated
+flags over the enabled bytes and over their pair, quad and octet ORs, and a
+level counts only when its one touched block is full. The element width
+enables the levels up to EEW.
+
+Narrow split. A partly active beat is read as naturally aligned chunks of
+1, 2, 4 or 8 bytes, none wider than EEW, that cover exactly its active
+bytes. At the lowest remaining byte the split takes the widest chunk that
+fits there, and extends the burst with following chunks of the same size,
+each the widest at its own position, up to four transfers within the beat.
+The widths are found per position from the full aligned pairs, quads and
+octets of the beat, and the end of the burst is an OR of fixed shifts of
+the first byte's one-hot code, so no adder sits on the path. For an
+aligned request every chunk is one element, which gives the bursts of the
+releases before misaligned elements were accessed. Returned transfers are
+placed by their address, so a chunk that carries the end of one element
+and the start of the next needs no special case. The unit buffers up to two returned transfers,
 so RREADY never waits for a register-file grant, and queues up to two EG
 writes, so the write grant does not reach the assembly registers. The EG and
 instruction ID of the head write are kept in registers of their own, loaded

@@ -385,7 +385,7 @@ module kdy_adr (
       .fault_o(perm_fault)
   );
 
-  // Classify the lookup; each walk adds its own alignment check
+  // Classify the lookup
   assign look_bad        = non_canonical | above_pa | (xlate_q & tlb_hit & perm_fault);
   assign look_hit        = ~xlate_q | tlb_hit;
   assign look_ppn        = xlate_q ? tlb_ppn : page_hi_q[KDY_PPN_W-1:0];

@@ -143,9 +143,12 @@ module kdy_adr_elem (
   wire [KDY_PITCH_W-1:0] iss_pitch = iss_pitched ? iss_q[2:0] - 3'd1 : iss_nf;
   wire [6:0] iss_pitch_bytes = {3'd0, 1'b0, iss_pitch} + 7'd1 << iss_dshift;
 
-  // Reverse each beat for a stride of minus one element
+  // Reverse each beat for a stride of minus one element. A base off the element grid would
+  // put elements across the flipped chunks, so such an access stays an ordinary strided one.
   wire [6:0] iss_minus_one = 7'h7f << iss_dshift;
-  wire iss_rev = iss_strided & (iss_nf == 3'd0) & (&iss_stride[63:7]) & (iss_stride[6:0] == iss_minus_one);
+  wire iss_base_aligned = ~|(dsp_iss_bus_i[KDY_ISS_SCALAR+:3] & ~(3'b111 << iss_dshift));
+  wire iss_rev = iss_strided & (iss_nf == 3'd0) & (&iss_stride[63:7]) & (iss_stride[6:0] == iss_minus_one) &
+                 iss_base_aligned;
 
   // Instruction state
   reg index_q;
@@ -316,15 +319,13 @@ module kdy_adr_elem (
   assign idx_upd_prog_o  = upd_prog_q;
 
   // Check the segment, both pages when it crosses one
-  wire misaligned = |(c_va_q[2:0] & ~(3'b111 << dshift_q));
-  wire look_fault = (misaligned & ~c_page_b_q) | look_bad_i;
-  wire look_pass = ~look_fault & look_hit_i;
+  wire look_pass = ~look_bad_i & look_hit_i;
   wire c_look = (c_state_q == CS_LOOK);
   wire c_next = (c_state_q == CS_NEXT);
   wire c_whole = ~c_cross_q | c_page_b_q;
   wire walk_fault = ptw_rsp_pf_i | ptw_rsp_af_i;
   wire walk_back = (c_state_q == CS_WRSP) & ptw_rsp_valid_i;
-  wire c_fault = (c_look & look_fault) | (walk_back & walk_fault);
+  wire c_fault = (c_look & look_bad_i) | (walk_back & walk_fault);
   wire c_ok = c_look & look_pass & c_whole;
 
   // Join the checked segment to the held request when both lie in one line and place their line
@@ -366,8 +367,6 @@ module kdy_adr_elem (
     if (walk_back) begin
       fault_cause_o = ptw_rsp_pf_i ? (store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE)
                                    : (store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS);
-    end else if (misaligned & ~c_page_b_q) begin
-      fault_cause_o = store_i ? KDY_CAUSE_ST_MISALIGN : KDY_CAUSE_LD_MISALIGN;
     end else if (xlate_i) begin
       fault_cause_o = store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE;
     end else begin
@@ -493,7 +492,7 @@ module kdy_adr_elem (
       case (c_state_q)
         CS_IDLE: ;
         CS_LOOK: begin
-          if (look_fault) begin
+          if (look_bad_i) begin
             c_state_q <= CS_IDLE;
           end else if (look_pass) begin
             if (~c_whole) begin

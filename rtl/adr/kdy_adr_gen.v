@@ -8,6 +8,8 @@ module kdy_adr_gen (
     eew_i,
     offset_i,
     page_elem_i,
+    split_line_i,
+    split_be_i,
     has_a_o,
     has_b_o,
     first_a_o,
@@ -28,6 +30,8 @@ module kdy_adr_gen (
   input wire [1:0] eew_i;
   input wire [5:0] offset_i;
   input wire [KDY_VL_W-1:0] page_elem_i;
+  input wire [KDY_VLEN/KDY_LINE_BYTES:0] split_line_i;
+  input wire [KDY_LINE_BYTES-1:0] split_be_i;
   output wire has_a_o;
   output wire has_b_o;
   output wire [KDY_VSTART_W-1:0] first_a_o;
@@ -130,9 +134,11 @@ module kdy_adr_gen (
   assign line_bytes = {{KDY_LINE_BYTES{1'b0}}, byte_active} << offset_i;
   assign bytes_o    = line_bytes;
 
+  // Count a line without the bytes that leave in a request of their own
   generate
     for (line = 0; line < LINES; line = line + 1) begin : g_line
-      assign line_has_o[line] = |line_bytes[KDY_LINE_BYTES*line+:KDY_LINE_BYTES];
+      assign line_has_o[line] = |(line_bytes[KDY_LINE_BYTES*line+:KDY_LINE_BYTES] &
+                                  ~({KDY_LINE_BYTES{split_line_i[line]}} & split_be_i));
     end
   endgenerate
 

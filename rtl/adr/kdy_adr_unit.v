@@ -109,12 +109,21 @@ module kdy_adr_unit (
   wire [12:0] iss_room = 13'h1000 - {1'b0, iss_base_lo};
   wire [12:0] iss_page_elem = (iss_room + ((13'd1 << iss_shift) - 13'd1)) >> iss_shift;
 
+  // Find the element that starts in the first page and ends in the next, when the page
+  // ends within the five lines
+  wire [2:0] iss_tail = iss_room[2:0] & ~(3'b111 << iss_shift);
+  wire [8:0] iss_split_elem = iss_room[8:0] >> iss_shift;
+  wire iss_split = (iss_tail != 3'd0) & (iss_base_lo[11:6] >= 6'd59);
+
   // Instruction state
   reg [1:0] shift_q;
   reg [KDY_VSTART_W-1:0] vstart_q;
   reg [KDY_VL_W-1:0] evl_q;
   reg [11:0] base_lo_q;
   reg [8:0] page_elem_q;
+  reg split_q;
+  reg [2:0] tail_q;
+  reg [8:0] split_elem_q;
 
   // Setup results
   wire gen_has_a;
@@ -127,6 +136,7 @@ module kdy_adr_unit (
   reg [7:0] first_a_q;
   reg [7:0] first_b_q;
   reg [SPAN-1:0] bytes_q;
+  reg split_active_q;
 
   // Page check
   reg [2:0] pc_state_q;
@@ -140,12 +150,11 @@ module kdy_adr_unit (
 
   // Line emission
   reg [LINES-1:0] remain_q;
+  reg split_left_q;
   reg emit_done_q;
 
   wire [7:0] cur_elem;
   wire [11:0] cur_offset;
-  wire misaligned;
-  wire look_fault;
   wire look_pass;
   wire walk_fault;
   wire page_b_first;
@@ -153,15 +162,24 @@ module kdy_adr_unit (
 
   reg [2:0] line_idx;
   reg [KDY_LINE_BYTES-1:0] line_be;
+  wire [2:0] split_idx;
+  wire [LINES-1:0] split_line;
+  wire [KDY_LINE_BYTES-1:0] split_be;
+  wire split_active;
+  wire line_split;
+  wire send_split;
+  wire [2:0] out_idx;
   wire [LINES-1:0] line_bit;
   wire [6:0] line_va;
   wire line_in_b;
+  wire need_b;
   wire line_ok;
   wire page_ok;
   wire pass_now;
   wire [KDY_PPN_W-1:0] line_ppn;
   wire line_blocked;
   wire remain_empty;
+  wire nothing_left;
   wire line_final;
   wire emit_data;
   wire emit_end;
@@ -171,11 +189,14 @@ module kdy_adr_unit (
   // Capture the instruction
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_q     <= 2'd0;
-      vstart_q    <= {KDY_VSTART_W{1'b0}};
-      evl_q       <= {KDY_VL_W{1'b0}};
-      base_lo_q   <= 12'd0;
-      page_elem_q <= 9'd0;
+      shift_q      <= 2'd0;
+      vstart_q     <= {KDY_VSTART_W{1'b0}};
+      evl_q        <= {KDY_VL_W{1'b0}};
+      base_lo_q    <= 12'd0;
+      page_elem_q  <= 9'd0;
+      split_q      <= 1'b0;
+      tail_q       <= 3'd0;
+      split_elem_q <= 9'd0;
     end else if (accept_i) begin
       shift_q <= iss_shift;
       vstart_q <= dsp_iss_bus_i[KDY_ISS_VSTART+:KDY_VSTART_W];
@@ -183,24 +204,38 @@ module kdy_adr_unit (
                                             : dsp_iss_bus_i[KDY_ISS_VL+:KDY_VL_W];
       base_lo_q <= iss_base_lo;
       page_elem_q <= (|iss_page_elem[12:9]) ? 9'h100 : iss_page_elem[8:0];
+      split_q <= iss_split;
+      tail_q <= iss_tail;
+      split_elem_q <= iss_split_elem;
     end
   end
 
+  // Hold back the straddler's bytes in the last line of the first page
+  assign split_idx  = ~base_lo_q[8:6];
+  assign split_line = {{(LINES - 1) {1'b0}}, split_q} << split_idx;
+  assign split_be   = ~({KDY_LINE_BYTES{1'b1}} >> tail_q);
+
   kdy_adr_gen u_gen (
-      .vstart_i   (vstart_q),
-      .evl_i      (evl_q),
-      .masked_i   (masked_i),
-      .v0_i       (v0_i),
-      .eew_i      (shift_q),
-      .offset_i   (base_lo_q[5:0]),
-      .page_elem_i(page_elem_q),
-      .has_a_o    (gen_has_a),
-      .has_b_o    (gen_has_b),
-      .first_a_o  (gen_first_a),
-      .first_b_o  (gen_first_b),
-      .bytes_o    (gen_bytes),
-      .line_has_o (gen_line_has)
+      .vstart_i    (vstart_q),
+      .evl_i       (evl_q),
+      .masked_i    (masked_i),
+      .v0_i        (v0_i),
+      .eew_i       (shift_q),
+      .offset_i    (base_lo_q[5:0]),
+      .page_elem_i (page_elem_q),
+      .split_line_i(split_line),
+      .split_be_i  (split_be),
+      .has_a_o     (gen_has_a),
+      .has_b_o     (gen_has_b),
+      .first_a_o   (gen_first_a),
+      .first_b_o   (gen_first_b),
+      .bytes_o     (gen_bytes),
+      .line_has_o  (gen_line_has)
   );
+
+  // Test the straddler beside the generator, so that no select follows its search
+  assign split_active = split_q & (split_elem_q >= {1'b0, vstart_q}) & (split_elem_q < evl_q) &
+                        (~masked_i | v0_i[split_elem_q[7:0]]);
 
   // Register the element and byte masks
   always @(posedge clk_i) begin
@@ -211,12 +246,10 @@ module kdy_adr_unit (
     end
   end
 
-  // Check the current page
-  assign cur_elem   = page_b_q ? first_b_q : first_a_q;
+  // Check the current page; an active straddler is the first element of the second page
+  assign cur_elem   = ~page_b_q ? first_a_q : split_active_q ? split_elem_q[7:0] : first_b_q;
   assign cur_offset = base_lo_q + ({4'd0, cur_elem} << shift_q);
-  assign misaligned = |(base_lo_q[2:0] & ~(3'b111 << shift_q));
-  assign look_fault = misaligned | look_bad_i;
-  assign look_pass  = ~look_fault & look_hit_i;
+  assign look_pass  = ~look_bad_i & look_hit_i;
   assign walk_fault = ptw_rsp_pf_i | ptw_rsp_af_i;
   assign tlb_fill_o = (pc_state_q == PC_WRSP) & ptw_rsp_valid_i & ~walk_fault;
 
@@ -226,8 +259,6 @@ module kdy_adr_unit (
       fault_cause_o = store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE;
     end else if (pc_state_q == PC_WRSP) begin
       fault_cause_o = store_i ? KDY_CAUSE_ST_ACCESS : KDY_CAUSE_LD_ACCESS;
-    end else if (misaligned) begin
-      fault_cause_o = store_i ? KDY_CAUSE_ST_MISALIGN : KDY_CAUSE_LD_MISALIGN;
     end else if (xlate_i) begin
       fault_cause_o = store_i ? KDY_CAUSE_ST_PAGE : KDY_CAUSE_LD_PAGE;
     end else begin
@@ -246,13 +277,14 @@ module kdy_adr_unit (
   // Step through the pages
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pc_state_q <= PC_IDLE;
-      page_b_q   <= 1'b0;
-      has_b_q    <= 1'b0;
-      ok_a_q     <= 1'b0;
-      ok_b_q     <= 1'b0;
-      fault_q    <= 1'b0;
-      fault_b_q  <= 1'b0;
+      pc_state_q     <= PC_IDLE;
+      page_b_q       <= 1'b0;
+      has_b_q        <= 1'b0;
+      ok_a_q         <= 1'b0;
+      ok_b_q         <= 1'b0;
+      fault_q        <= 1'b0;
+      fault_b_q      <= 1'b0;
+      split_active_q <= 1'b0;
     end else begin
       if (accept_i) begin
         page_b_q <= 1'b0;
@@ -264,7 +296,8 @@ module kdy_adr_unit (
       case (pc_state_q)
         PC_IDLE: begin
           if (start_i) begin
-            has_b_q <= gen_has_b;
+            has_b_q <= gen_has_b | split_active;
+            split_active_q <= split_active;
             if (gen_has_a) begin
               pc_state_q <= PC_LOOK;
             end else if (gen_has_b) begin
@@ -276,7 +309,7 @@ module kdy_adr_unit (
           end
         end
         PC_LOOK: begin
-          if (look_fault) begin
+          if (look_bad_i) begin
             fault_q    <= 1'b1;
             fault_b_q  <= page_b_q;
             pc_state_q <= PC_DONE;
@@ -333,9 +366,10 @@ module kdy_adr_unit (
   end
 
   assign fault_o = fault_q;
-  assign fault_set_o  = ((pc_state_q == PC_LOOK) & look_fault) |
+  assign fault_set_o  = ((pc_state_q == PC_LOOK) & look_bad_i) |
                         ((pc_state_q == PC_WRSP) & ptw_rsp_valid_i & walk_fault);
-  assign fault_tval_o = {page_i, cur_offset};
+  // Report the first byte of the second page for a straddler that faults there
+  assign fault_tval_o = {page_i, (page_b_q & split_active_q) ? 12'd0 : cur_offset};
   assign fault_elem_o = cur_elem;
 
   // Pick the lowest line still to send
@@ -358,47 +392,58 @@ module kdy_adr_unit (
     endcase
   end
 
-  assign line_bit = {{(LINES - 1) {1'b0}}, 1'b1} << line_idx;
+  // Send the straddler's first-page piece after the second page passes, ahead of that page's lines
+  assign line_split = split_q & (line_idx == split_idx);
   assign line_va = {1'b0, base_lo_q[11:6]} + {4'd0, line_idx};
   assign line_in_b = line_va[6];
-  // Send a line in the cycle its page passes. The pass needs no page select, because
-  // lines go out in page order and only the page under check can still be open.
-  assign page_ok = line_in_b ? ok_b_q : ok_a_q;
-  assign pass_now = (pc_state_q == PC_LOOK) & look_pass;
-  assign line_ok = page_ok | pass_now;
-  assign line_ppn = ~page_ok ? look_ppn_i : line_in_b ? ppn_b_q : ppn_a_q;
-  assign line_blocked = fault_q & (~fault_b_q | line_in_b);
   assign remain_empty = ~|remain_q;
-  assign line_final = ~|(remain_q & ~line_bit);
+  assign send_split = split_left_q & (remain_empty | line_in_b);
+  assign out_idx = send_split ? split_idx : line_idx;
+  assign line_bit = {{(LINES - 1) {1'b0}}, ~send_split} << line_idx;
+  assign nothing_left = remain_empty & ~split_left_q;
+
+  // Send a line in the cycle its own page passes. The page must match, because a first page
+  // that holds only the straddler sends nothing before the second page passes.
+  assign need_b = send_split | line_in_b;
+  assign page_ok = need_b ? ok_b_q : ok_a_q;
+  assign pass_now = (pc_state_q == PC_LOOK) & look_pass;
+  assign line_ok = page_ok | (pass_now & (page_b_q == need_b));
+  assign line_ppn = (send_split | ~line_in_b & ok_a_q) ? ppn_a_q : ~page_ok ? look_ppn_i : ppn_b_q;
+  assign line_blocked = fault_q & (~fault_b_q | need_b);
+  assign line_final = ~|(remain_q & ~line_bit) & ~(split_left_q & ~send_split);
 
   // Emit lines and the closing request
   // A fault after some lines were sent still ends with an empty request, because
   // every instruction must see last exactly once.
-  assign emit_data = run_i & ~emit_done_q & ~remain_empty & line_ok & ~line_blocked;
+  assign emit_data = run_i & ~emit_done_q & ~nothing_left & line_ok & ~line_blocked;
   assign emit_end   = run_i & ~emit_done_q
-                    & (fault_q ? (remain_empty | line_blocked) : (remain_empty & (pc_state_q == PC_DONE)));
+                    & (fault_q ? (nothing_left | line_blocked) : (nothing_left & (pc_state_q == PC_DONE)));
   assign emit = req_free_i & (emit_data | emit_end);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      remain_q    <= {LINES{1'b0}};
-      emit_done_q <= 1'b0;
+      remain_q     <= {LINES{1'b0}};
+      split_left_q <= 1'b0;
+      emit_done_q  <= 1'b0;
     end else begin
       if (start_i) begin
-        remain_q    <= gen_line_has;
-        emit_done_q <= 1'b0;
+        remain_q     <= gen_line_has;
+        split_left_q <= split_active;
+        emit_done_q  <= 1'b0;
       end else if (emit) begin
-        remain_q    <= remain_q & ~line_bit;
-        emit_done_q <= emit_end | line_final;
+        remain_q     <= remain_q & ~line_bit;
+        split_left_q <= split_left_q & ~send_split;
+        emit_done_q  <= emit_end | line_final;
       end
     end
   end
 
   assign req_load_o = emit;
-  assign req_line_o = emit_end ? {KDY_LINE_W{1'b0}} : {line_ppn, line_va[5:0]};
-  assign req_be_o = emit_end ? {KDY_LINE_BYTES{1'b0}} : line_be;
+  assign req_line_o = emit_end ? {KDY_LINE_W{1'b0}} : {line_ppn, send_split ? 6'h3f : line_va[5:0]};
+  assign req_be_o = emit_end ? {KDY_LINE_BYTES{1'b0}} :
+                    send_split ? split_be : line_be & ~({KDY_LINE_BYTES{line_split}} & split_be);
   assign req_dst_off_o = emit_end ? {KDY_DOFF_W{1'b0}}
-                                  : {{(KDY_DOFF_W - 9) {1'b0}}, line_idx, 6'd0} -
+                                  : {{(KDY_DOFF_W - 9) {1'b0}}, out_idx, 6'd0} -
                                     {{(KDY_DOFF_W - 6) {1'b0}}, base_lo_q[5:0]};
   assign req_last_o = emit_end | line_final;
 

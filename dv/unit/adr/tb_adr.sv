@@ -197,6 +197,24 @@ module tb_adr;
   logic [26:0] walk_vpn;
   logic [15:0] walk_asid;
 
+  // Forced fault on one page, with every page 4 KB so that no superpage hides it
+  logic        force_on;
+  logic [26:0] force_vpn;
+  logic        force_pf;
+
+  // Fields of a directed access
+  logic [2:0]   dir_mode;
+  logic         dir_store;
+  int           dir_eew;
+  int           dir_vl;
+  int           dir_vstart;
+  logic         dir_vm;
+  logic [255:0] dir_v0;
+  logic [63:0]  dir_base;
+  logic [63:0]  dir_stride;
+  int           dir_fields;
+  logic         dir_element;
+
   // Statistics
   int n_reqs;
   int n_traps;
@@ -218,6 +236,13 @@ module tb_adr;
   int n_rev;
   int n_line_cross;
   int n_row_split;
+  int n_misaligned;
+  int n_straddle;
+  int n_straddle_piece;
+  int n_straddle_fault_a;
+  int n_straddle_fault_b;
+  int n_straddle_trim;
+  int n_straddle_masked;
   logic exp_cross;
   string cur_desc;
   int    latency;
@@ -271,13 +296,21 @@ module tb_adr;
     perm[0] = (bits[29:23] >= 7'(fault_pct));
     pf      = (bits[36:30] < 7'(fault_pct / 2));
     af      = ~pf & (bits[43:37] < 7'(fault_pct / 2));
+    if (force_on) begin
+      size = KDY_PAGE_4K;
+      leaf = mix({gen[47:0], 16'd0} ^ {37'd3, vpn});
+      ppn  = leaf[40:13];
+      if (vpn == force_vpn) begin
+        pf = force_pf;
+        af = !force_pf;
+      end
+    end
   endtask
 
-  // Check one element in specification order
-  task automatic check_elem(input logic [63:0] va, input int eew_bytes, input logic xlate,
-                            input logic [15:0] asid, input logic [1:0] priv, input logic sum,
-                            input logic mxr, input logic store, output logic fault,
-                            output logic [4:0] cause, output logic [39:0] pa);
+  // Check the page of one byte address in specification order
+  task automatic check_page(input logic [63:0] va, input logic xlate, input logic [15:0] asid,
+                            input logic [1:0] priv, input logic sum, input logic mxr, input logic store,
+                            output logic fault, output logic [4:0] cause, output logic [39:0] pa);
     logic [1:0]  size;
     logic [27:0] ppn;
     logic [5:0]  perm;
@@ -288,10 +321,7 @@ module tb_adr;
     fault = 1'b0;
     cause = 5'd0;
     pa    = va[39:0];
-    if ((va & 64'(eew_bytes - 1)) != 0) begin
-      fault = 1'b1;
-      cause = store ? 5'd6 : 5'd4;
-    end else if (xlate) begin
+    if (xlate) begin
       if (va[63:38] != '0 && va[63:38] != '1) begin
         fault = 1'b1;
         cause = store ? 5'd15 : 5'd13;
@@ -322,6 +352,30 @@ module tb_adr;
     end
   endtask
 
+  // Check one element on its first page, then on the next page when it crosses
+  task automatic check_elem(input logic [63:0] va, input int eew_bytes, input logic xlate,
+                            input logic [15:0] asid, input logic [1:0] priv, input logic sum,
+                            input logic mxr, input logic store, output logic fault,
+                            output logic [4:0] cause, output logic [63:0] tval);
+    logic [63:0] next_page;
+    logic [39:0] pa;
+    check_page(va, xlate, asid, priv, sum, mxr, store, fault, cause, pa);
+    tval = va;
+    next_page = {va[63:12] + 52'd1, 12'd0};
+    if (!fault && (va >> 12) != ((va + 64'(eew_bytes - 1)) >> 12)) begin
+      check_page(next_page, xlate, asid, priv, sum, mxr, store, fault, cause, pa);
+      tval = next_page;
+    end
+  endtask
+
+  // Translate a byte address already checked
+  task automatic translate(input logic [63:0] va, input logic xlate, input logic [15:0] asid,
+                           output logic [39:0] pa);
+    logic       fault;
+    logic [4:0] cause;
+    check_page(va, xlate, asid, KDY_PRIV_S, 1'b1, 1'b1, 1'b0, fault, cause, pa);
+  endtask
+
   // Build the expected requests and outcome of one instruction
   task automatic model(input logic [2:0] mode, input logic store, input int eew_bytes,
                        input int vstart, input int evl, input logic masked,
@@ -330,12 +384,16 @@ module tb_adr;
                        input logic mxr);
     logic [63:0] va;
     logic [63:0] line_va;
+    logic [63:0] tval;
     logic [39:0] pa;
     logic [4:0]  cause;
     logic        fault;
     logic        open;
+    logic        straddle;
+    logic        masked_straddler;
     req_t        req;
     exp_q.delete();
+    masked_straddler = 1'b0;
     exp_fault = 1'b0;
     exp_trim  = 1'b0;
     exp_cause = 5'd0;
@@ -348,23 +406,37 @@ module tb_adr;
     line_va   = '0;
     req       = '0;
     for (int i = vstart; i < evl; i++) begin
-      if (masked && !v0[i]) continue;
       va = base + 64'(i * eew_bytes);
-      check_elem(va, eew_bytes, xlate, asid, priv, sum, mxr, store, fault, cause, pa);
+      straddle = (va >> 12) != ((va + 64'(eew_bytes - 1)) >> 12);
+      if (masked && !v0[i]) begin
+        if (straddle) masked_straddler = 1'b1;
+        continue;
+      end
+      if (va[2:0] & 3'(eew_bytes - 1)) n_misaligned++;
+      check_elem(va, eew_bytes, xlate, asid, priv, sum, mxr, store, fault, cause, tval);
       if (fault) begin
         exp_fault = 1'b1;
         exp_cause = cause;
-        exp_tval  = va;
+        exp_tval  = tval;
         exp_elem  = 8'(i);
         exp_trim  = (mode == KDY_MEM_FF) && (i != 0);
+        if (straddle && tval == va) n_straddle_fault_a++;
+        if (straddle && tval != va) n_straddle_fault_b++;
+        if (straddle && exp_trim) n_straddle_trim++;
+        if (masked_straddler) n_straddle_masked++;
         break;
       end
+
+      // Give a straddler's bytes in the first page a request of their own after that page's line
+      if (straddle) n_straddle++;
       for (int b = 0; b < eew_bytes; b++) begin
-        if (!open || (va + 64'(b)) >> 6 != line_va) begin
+        if (!open || (va + 64'(b)) >> 6 != line_va || (straddle && b == 0)) begin
           if (open) exp_q.push_back(req);
           if (open && ((va + 64'(b)) >> 12) != (line_va >> 6)) exp_cross = 1'b1;
+          if (straddle && b == 0) n_straddle_piece++;
           open        = 1'b1;
           line_va     = (va + 64'(b)) >> 6;
+          translate(va + 64'(b), xlate, asid, pa);
           req         = '0;
           req.line    = pa[39:6];
           req.dst_off = 11'((line_va << 6) - base);
@@ -414,7 +486,8 @@ module tb_adr;
                                input logic [1:0] priv, input logic sum, input logic mxr);
     logic [63:0] seg_va;
     logic [63:0] va;
-    logic [39:0] pa [0:7];
+    logic [63:0] tval;
+    logic [39:0] pa;
     logic [4:0]  cause;
     logic        fault;
     req_t        req;
@@ -431,7 +504,8 @@ module tb_adr;
     exp_tval  = 64'd0;
     exp_elem  = 8'd0;
     pitch     = pitch_of(mode, eew_bytes, fields, stride);
-    rev       = (mode == KDY_MEM_STRIDE) && fields == 1 && stride == -64'(eew_bytes);
+    rev       = (mode == KDY_MEM_STRIDE) && fields == 1 && stride == -64'(eew_bytes)
+                && (base & 64'(eew_bytes - 1)) == 0;
     per_row   = 16 / eew_bytes;
     seg_bytes = fields * eew_bytes;
     flip      = rev ? 6'(16 - eew_bytes) : 6'd0;
@@ -448,11 +522,12 @@ module tb_adr;
       // Check every field before any piece of the segment
       for (int f = 0; f < fields; f++) begin
         va = seg_va + 64'(f * eew_bytes);
-        check_elem(va, eew_bytes, xlate, asid, priv, sum, mxr, store, fault, cause, pa[f]);
+        if (va[2:0] & 3'(eew_bytes - 1)) n_misaligned++;
+        check_elem(va, eew_bytes, xlate, asid, priv, sum, mxr, store, fault, cause, tval);
         if (fault) begin
           exp_fault = 1'b1;
           exp_cause = cause;
-          exp_tval  = va;
+          exp_tval  = tval;
           exp_elem  = 8'(i);
           exp_trim  = (mode == KDY_MEM_FF) && (i != 0);
           if (f != 0) n_field_fault++;
@@ -475,8 +550,9 @@ module tb_adr;
             exp_q.push_back(req);
             n_line_cross++;
           end
+          translate(va, xlate, asid, pa);
           req         = '0;
-          req.line    = pa[b / eew_bytes][39:6];
+          req.line    = pa[39:6];
           req.vline   = va[63:6];
           req.dst_off = 11'(pos + b - int'(va[5:0] ^ flip));
           req.pitch   = 3'(pitch - 1);
@@ -699,8 +775,8 @@ module tb_adr;
     logic [63:0] page;
     int          offset;
     page = {37'd0, 27'($urandom_range(23))} * 64'h0000_0000_0004_1a37 + 64'h0000_0000_0123_4000;
-    case ($urandom_range(3))
-      0: offset = 4096 - $urandom_range(span + 64);
+    case ($urandom_range(4))
+      0, 4: offset = 4096 - $urandom_range(span + 64);
       1: offset = $urandom_range(4095);
       2: offset = 64 * $urandom_range(63);
       default: offset = 4096 - span + 16 * $urandom_range(4);
@@ -708,7 +784,9 @@ module tb_adr;
     if (offset < 0) offset = 0;
     base = ({page[51:0], 12'd0}) + 64'(offset);
     base = base & ~64'(eew_bytes - 1);
-    if ($urandom_range(19) == 0) base = base + 64'($urandom_range(7));
+
+    // Move a third of the bases off the element grid, so that an element may straddle a page
+    if ($urandom_range(2) == 0) base = base + 64'($urandom_range(7));
     if (xlate) begin
       case ($urandom_range(15))
         0: base = {25'h1ff_ffff, 27'h7ff_ffff, base[11:0]};
@@ -728,12 +806,15 @@ module tb_adr;
     return base;
   endfunction
 
+  localparam logic [63:0] PAGE_B = 64'h0000_0012_3456_8000;
+
   // Directed accesses, with an unmasked, aligned, untranslated vle32.v at m8 as the first
   localparam int DIR_UNIT = 1;
   localparam int DIR_SEG4 = 2;
   localparam int DIR_SEG3 = 3;
   localparam int DIR_PITCH = 4;
   localparam int DIR_REV = 5;
+  localparam int DIR_FIELDS = 6;
 
   // Issue one instruction and wait for its outcome, or reset part-way through
   task automatic run_insn(input int number, input logic reset_inside, input int directed);
@@ -845,7 +926,7 @@ module tb_adr;
         7:       stride = 64'(eew_bytes * (1 + $urandom_range(9)));
         default: stride = 64'(64 * $urandom_range(70));
       endcase
-      if ($urandom_range(39) == 0) stride = stride + 64'd1;
+      if ($urandom_range(7) == 0) stride = stride + 64'($urandom_range(1, 7));
     end
 
     // Fill the index group: ascending, scattered, repeated, page-crossing or wide
@@ -872,7 +953,7 @@ module tb_adr;
           3:       value = 64'(4096 - 64 + 8 * $urandom_range(16));
           default: value = {$urandom, $urandom};
         endcase
-        if (pattern != 4 && $urandom_range(29) != 0) value = value & ~64'(eew_bytes - 1);
+        if (pattern != 4 && $urandom_range(4) != 0) value = value & ~64'(eew_bytes - 1);
         for (int b = 0; b < idx_bytes_per; b++) idx_bytes[i * idx_bytes_per + b] = value[8*b+:8];
       end
       for (int k = 0; k < 16; k++) begin
@@ -964,6 +1045,24 @@ module tb_adr;
       eew_bytes = 1 << eew;
       vl  = (directed == DIR_PITCH) ? 64 : 256 / (fields * eew_bytes);
       evl = vl;
+
+      // Take every field from the directed settings
+      if (directed == DIR_FIELDS) begin
+        mode      = dir_mode;
+        store     = dir_store;
+        eew       = dir_eew;
+        eew_bytes = 1 << eew;
+        vl        = dir_vl;
+        evl       = dir_vl;
+        vstart    = dir_vstart;
+        vm        = dir_vm;
+        cur_v0    = dir_v0;
+        base      = dir_base;
+        stride    = dir_stride;
+        fields    = dir_fields;
+        element   = dir_element;
+        xlate     = 1'b1;
+      end
     end
 
     cur_masked  = !vm && (mode != KDY_MEM_WHOLE);
@@ -1041,6 +1140,54 @@ module tb_adr;
     latency   = guard;
   endtask
 
+  // Run the directed access with a fault forced on its first page (1), its second page (2) or
+  // neither (0), and check that the case reaches the outcome it was written for
+  task automatic run_case(input string what, input int fault_page, input logic pf, input logic want_fault,
+                          input logic want_trim, input int want_elem, input logic [63:0] want_tval);
+    int saved_pct;
+    int reqs_before;
+    saved_pct = fault_pct;
+    fault_pct = 0;
+    for (int i = 0; i < 4; i++) table_gen[i]++;
+    sfence = 1'b1;
+    @(negedge clk);
+    sfence    = 1'b0;
+    force_on  = 1'b1;
+    force_vpn = (fault_page == 0) ? '1 : dir_base[38:12] + 27'(fault_page - 1);
+    force_pf  = pf;
+    reqs_before = n_reqs;
+    run_insn(-1, 1'b0, DIR_FIELDS);
+    $display("%s: %0d requests, trap %0d, trim %0d, element %0d, tval %h", what, n_reqs - reqs_before,
+             exp_fault && !exp_trim, exp_trim, exp_elem, exp_tval);
+    if (exp_fault != want_fault || exp_trim != want_trim
+        || (want_fault && (exp_elem != 8'(want_elem) || exp_tval != want_tval)))
+      $fatal(1, "%s: outcome is not the case under test", what);
+
+    // Leave no forced translation in the tables or the micro-TLB
+    force_on = 1'b0;
+    for (int i = 0; i < 4; i++) table_gen[i]++;
+    sfence = 1'b1;
+    @(negedge clk);
+    sfence    = 1'b0;
+    fault_pct = saved_pct;
+  endtask
+
+  // Set up a directed access, unmasked and from element 0
+  task automatic set_access(input logic [2:0] mode, input logic store, input int eew, input int vl,
+                            input logic [63:0] base);
+    dir_mode    = mode;
+    dir_store   = store;
+    dir_eew     = eew;
+    dir_vl      = vl;
+    dir_vstart  = 0;
+    dir_vm      = 1'b1;
+    dir_v0      = '1;
+    dir_base    = base;
+    dir_stride  = 64'(1 << eew);
+    dir_fields  = 1;
+    dir_element = (mode == KDY_MEM_STRIDE);
+  endtask
+
   // Allow the walk, address, check and emit stages on top of one cycle per segment
   task automatic check_rate(input string what, input int cycles);
     $display("%s: outcome %0d cycles after issue", what, latency);
@@ -1081,6 +1228,11 @@ module tb_adr;
     {n_elem, n_split, n_merged, n_field_fault} = '0;
     {n_idx_reads, n_idx_insns} = '0;
     {n_pitched, n_rev, n_line_cross, n_row_split} = '0;
+    {n_misaligned, n_straddle, n_straddle_piece} = '0;
+    {n_straddle_fault_a, n_straddle_fault_b, n_straddle_trim, n_straddle_masked} = '0;
+    force_on      = 1'b0;
+    force_vpn     = '0;
+    force_pf      = 1'b0;
     cur_indexed   = 1'b0;
     s2_base       = 0;
     s2_cnt        = 0;
@@ -1107,6 +1259,45 @@ module tb_adr;
     check_rate("vlse32.v with a stride of 16, 64 elements", 64);
     run_insn(-1, 1'b0, DIR_REV);
     check_rate("vlse64.v with a stride of -8, 32 elements", 32);
+
+    // Straddle a page with one element, faulting on either page, masked off and trimmed
+    set_access(KDY_MEM_UNIT, 1'b0, 2, 16, PAGE_B - 26);
+    run_case("vle32.v, element 6 straddles", 0, 1'b1, 1'b0, 1'b0, 0, 0);
+    run_case("vle32.v, element 6 faults on its second page", 2, 1'b1, 1'b1, 1'b0, 6, PAGE_B);
+    dir_vstart = 6;
+    run_case("vle32.v from element 6, fault on its first page", 1, 1'b0, 1'b1, 1'b0, 6, PAGE_B - 2);
+    dir_vstart = 0;
+    dir_vm     = 1'b0;
+    dir_v0[6]  = 1'b0;
+    run_case("vle32.v, straddler masked off, fault on the second page", 2, 1'b1, 1'b1, 1'b0, 7, PAGE_B + 2);
+    set_access(KDY_MEM_FF, 1'b0, 2, 16, PAGE_B - 26);
+    run_case("vle32ff.v, straddler at element 6 faults on its second page", 2, 1'b1, 1'b1, 1'b1, 6, PAGE_B);
+    set_access(KDY_MEM_FF, 1'b0, 2, 16, PAGE_B - 2);
+    run_case("vle32ff.v, element 0 faults on its second page", 2, 1'b1, 1'b1, 1'b0, 0, PAGE_B);
+    set_access(KDY_MEM_UNIT, 1'b1, 3, 32, PAGE_B - 165);
+    run_case("vse64.v, element 20 straddles with 5 bytes in the first page", 0, 1'b1, 1'b0, 1'b0, 0, 0);
+    run_case("vse64.v, element 20 faults on its second page", 2, 1'b0, 1'b1, 1'b0, 20, PAGE_B);
+    set_access(KDY_MEM_UNIT, 1'b0, 1, 1, PAGE_B - 1);
+    run_case("vle16.v, a lone straddler", 0, 1'b1, 1'b0, 1'b0, 0, 0);
+    run_case("vle16.v, a lone straddler faults on its second page", 2, 1'b1, 1'b1, 1'b0, 0, PAGE_B);
+    run_case("vle16.v, a lone straddler faults on its first page", 1, 1'b1, 1'b1, 1'b0, 0, PAGE_B - 1);
+    set_access(KDY_MEM_WHOLE, 1'b0, 3, 4, PAGE_B - 13);
+    run_case("vl1re64.v, element 1 straddles", 0, 1'b1, 1'b0, 1'b0, 0, 0);
+    set_access(KDY_MEM_STRIDE, 1'b0, 2, 4, PAGE_B - 2);
+    dir_stride = 64'd8;
+    run_case("vlse32.v, element 0 faults on its second page", 2, 1'b1, 1'b1, 1'b0, 0, PAGE_B);
+    set_access(KDY_MEM_UNIT, 1'b0, 1, 8, PAGE_B - 7);
+    dir_element = 1'b1;
+    dir_fields  = 3;
+    run_case("vlseg3e16.v, segment 1 straddles", 0, 1'b1, 1'b0, 1'b0, 0, 0);
+    run_case("vlseg3e16.v, segment 1 faults on its second page", 2, 1'b1, 1'b1, 1'b0, 1, PAGE_B);
+    set_access(KDY_MEM_STRIDE, 1'b0, 2, 8, PAGE_B + 1);
+    dir_stride = -64'd4;
+    run_case("vlse32.v with a stride of -4 off the element grid", 0, 1'b1, 1'b0, 1'b0, 0, 0);
+    if (exp_rev) $fatal(1, "a base off the element grid must not reverse");
+    set_access(KDY_MEM_STRIDE, 1'b1, 1, 32, PAGE_B - 4093);
+    dir_stride = 64'd6;
+    run_case("vsse16.v with a stride of 6 off the element grid", 0, 1'b1, 1'b0, 1'b0, 0, 0);
 
     for (int n = 0; n < num_insns; n++) begin
       // Vary fault rate and backpressure by phase, and flush because the tables change
@@ -1149,8 +1340,14 @@ module tb_adr;
              n_reqs, n_empty, n_traps, n_trims, n_walks, n_masked);
     $display("page crossings %0d, faults after lines %0d, superpage walks %0d, flushes %0d",
              n_cross, n_late_fault, n_super, n_flush);
+    $display("misaligned elements %0d, straddlers %0d, straddler pieces %0d",
+             n_misaligned, n_straddle, n_straddle_piece);
+    $display("straddler faults on the first page %0d, on the second page %0d, trims %0d, behind a masked straddler %0d",
+             n_straddle_fault_a, n_straddle_fault_b, n_straddle_trim, n_straddle_masked);
     if (n_traps == 0 || n_trims == 0 || n_walks == 0 || n_empty == 0 || n_cross == 0
-        || n_late_fault == 0 || n_super == 0 || n_flush == 0)
+        || n_late_fault == 0 || n_super == 0 || n_flush == 0 || n_misaligned == 0 || n_straddle == 0
+        || n_straddle_piece == 0 || n_straddle_fault_a == 0 || n_straddle_fault_b == 0
+        || n_straddle_trim == 0 || n_straddle_masked == 0)
       $fatal(1, "random mix missed a case");
     if (element_runs) begin
       $display("element requests %0d, merged pieces %0d, segments split by a page %0d, faults at a later field %0d",
