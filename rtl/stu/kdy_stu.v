@@ -238,8 +238,9 @@ module kdy_stu (
   wire req_fire = adr_req_valid_i & adr_req_store_i & stu_req_ready_o;
   wire req_alloc = req_fire & (|adr_req_be_i);
 
-  // Find the first and last image byte of the request. A reversed request
-  // lies in one beat and holds whole elements, so its image bytes run from
+  // Find the first and last image byte of the request. The reversed flag
+  // comes only with a base that is a multiple of EEW, so a reversed request
+  // lies in one beat and holds whole elements, and its image bytes run from
   // the mirror of its highest byte to the mirror of its lowest.
   wire [5:0] req_lowest = lowest64(adr_req_be_i);
   wire [5:0] req_highest = highest64(adr_req_be_i);
