@@ -988,6 +988,19 @@ or segment's own address for a fault on its first page, and the first byte
 of the second page for a fault there) by a replay of its own, so that these
 cases do not rest on the model alone.
 
+The golden programs add a misaligned class: ``sweep_misaligned`` in the CI
+set and ``sweep_misaligned_all`` and ``mix_misaligned_3201`` to
+``mix_misaligned_3208`` in the full set, over every addressing mode at EEW
+16 to 64, every index EEW, nf 2 to 8, every SEW and LMUL setting, vl from 0
+to VLMAX, masked and unmasked, with misaligned bases, odd, negative and zero
+strides and odd index offsets. The ISA simulator performs these accesses
+only with ``zicclsm`` in its ISA string, which the golden run passes. It
+cannot check a page straddle, its faults or its restart on bare metal, so
+those rest on the directed tests and the model. ``random_misal_1`` and
+``random_misal_2`` are generated streams of the same kind, untranslated and
+translated with faulting page pairs, and ``misal_rate`` measures the rates
+of design-review rows 25 and 26.
+
 Registered check answers
 ------------------------
 

@@ -1047,6 +1047,193 @@ def aes_sweep(g, every_vl):
                     g.step()
 
 
+
+# Misaligned elements: every addressing mode at EEW 16 to 64, with bases,
+# strides and index offsets that are not multiples of the element size
+MISALIGNED_FORMS = ("unit_load", "unit_store", "fault_first", "strided_load", "strided_store", "indexed_load",
+                    "indexed_store", "segment_load", "segment_store", "segment_first", "whole_load", "whole_store")
+MISALIGNED_STRIDES = ("odd", "negative", "zero", "x0", "element", "reverse")
+MISALIGNED_INDICES = ("table", "random", "pitch")
+RANDOM_BYTES = DATA_BASE
+
+
+def wide_eews(g):
+    return [eew for eew in memory_eews(g) if eew >= 16]
+
+
+# Pick an address off the element size, sometimes with the first element across a line
+def misaligned_address(g, width, size):
+    base = g.address(width * 8, size + 128)
+    if width == 1:
+        return base
+    if g.random.random() < 0.3:
+        base = (base | 63) + 1 - width
+    return base + g.random.randrange(1, width)
+
+
+def misaligned_stride(g, kind, width, fields):
+    rng = g.random
+    segment = width * fields
+    if kind == "odd":
+        return segment * rng.randrange(1, 9) + rng.randrange(1, width)
+    if kind == "negative":
+        return -(segment * rng.randrange(1, 9) + rng.randrange(1, width))
+    if kind in ("zero", "x0"):
+        return 0
+    return segment if kind == "element" else -segment
+
+
+def misaligned_strided(g, fields, eew):
+    width = eew // 8
+    kind = g.pick_turn("misaligned_stride", MISALIGNED_STRIDES)
+    stride = misaligned_stride(g, kind, width, fields)
+    reach = abs(stride) * max(g.vlmax(), 1) + width * fields
+    base = misaligned_address(g, width, reach)
+    if stride < 0:
+        base += reach - width * fields
+    return base, stride, kind
+
+
+# Fill an index group under its own EEW with offsets that are mostly odd, then restore vtype
+def misaligned_indices(g, index_eew, fields, avoid=()):
+    rng = g.random
+    emul = memory_emul(g, index_eew)
+    register = g.group(emul, avoid=avoid)
+    lmul = max(emul, Fraction(index_eew, 64))
+    sew, saved_lmul, vl = g.sew, g.lmul, g.vl
+    g.emit(f"vsetvli t1, x0, e{index_eew}, {LMULS[lmul]}, ta, mu")
+    source = g.pick_turn("misaligned_index", MISALIGNED_INDICES)
+    if source == "table":
+        g.emit(f"li a2, {INDEX_BASE + SEWS.index(index_eew) * INDEX_BYTES}")
+        g.emit(f"vle{index_eew}.v v{register}, (a2)")
+        g.emit(f"vadd.vi v{register}, v{register}, {rng.randrange(1, 8)}")
+    elif source == "random":
+        g.emit(f"li a2, {RANDOM_BYTES + rng.randrange(0, INIT_BYTES - 8 * VLEN // 8, 8)}")
+        g.emit(f"vle{index_eew}.v v{register}, (a2)")
+        g.emit(f"li a3, {INDEX_SPAN - 1}")
+        g.emit(f"vand.vx v{register}, v{register}, a3")
+    else:
+        g.emit("vid.v v" + str(register))
+        g.emit(f"li a3, {fields * sew // 8 * rng.choice((1, 1, 2))}")
+        g.emit(f"vmul.vx v{register}, v{register}, a3")
+        g.emit(f"vadd.vi v{register}, v{register}, {rng.randrange(1, 8)}")
+    g.emit(f"li t0, {vl}")
+    g.emit(f"vsetvli t1, t0, {g.vtype_text(sew, saved_lmul)}")
+    return register, emul
+
+
+def misaligned_indexed(g, load, fields):
+    index_eew = g.pick_turn("misaligned_index_eew", memory_eews(g))
+    order = g.pick_turn(f"misaligned_order_{load}_{fields}", ("u", "o"))
+    masked = g.masked()
+    index, index_emul = misaligned_indices(g, index_eew, fields)
+    avoid = g.span(index, index_emul)
+    width = g.sew // 8
+    base = misaligned_address(g, width, INDEX_SPAN + 64 * fields)
+    suffix = g.mask_suffix(masked)
+    if fields == 1:
+        data_avoid = avoid if load or index_eew != g.sew else ()
+        register = g.group(g.lmul, avoid=data_avoid, mask_register=not masked)
+    else:
+        register = field_group(g, g.lmul, fields, avoid=avoid, allow_v0=not masked)
+        if register is None:
+            return
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    kind = "l" if load else "s"
+    segment = f"seg{fields}" if fields > 1 else ""
+    g.emit(f"v{kind}{order}x{segment}ei{index_eew}.v v{register}, (a0), v{index}{suffix}")
+
+
+def misaligned_segment(g, form):
+    eews = [eew for eew in wide_eews(g) if memory_emul(g, eew) <= 4]
+    mode = g.pick_turn("misaligned_segment", ("unit", "strided", "indexed")) if form != "segment_first" else "first"
+    if mode == "indexed":
+        if g.lmul > 4:
+            return
+        fields = g.pick_turn("misaligned_fields_index", [n for n in range(2, 9) if n * max(g.lmul, 1) <= 8])
+        misaligned_indexed(g, form == "segment_load", fields)
+        return
+    if not eews:
+        return
+    eew = g.pick_turn("misaligned_eew", eews)
+    emul = memory_emul(g, eew)
+    fields = g.pick_turn(f"misaligned_fields_{emul}", [n for n in range(2, 9) if n * max(emul, 1) <= 8])
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    register = field_group(g, emul, fields, allow_v0=not masked)
+    if register is None:
+        return
+    width = eew // 8
+    kind = "l" if form != "segment_store" else "s"
+    if mode == "strided":
+        base, stride, stride_kind = misaligned_strided(g, fields, eew)
+        g.maybe_vstart()
+        g.emit(f"li a0, {base}")
+        if stride_kind == "x0":
+            g.emit(f"v{kind}sseg{fields}e{eew}.v v{register}, (a0), x0{suffix}")
+        else:
+            g.emit(f"li a1, {stride}")
+            g.emit(f"v{kind}sseg{fields}e{eew}.v v{register}, (a0), a1{suffix}")
+        return
+    base = misaligned_address(g, width, fields * width * max(g.vlmax(), 1))
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    if mode == "first":
+        g.emit(f"vlseg{fields}e{eew}ff.v v{register}, (a0){suffix}")
+        g.emit("csrr a2, vl")
+    else:
+        g.emit(f"v{kind}seg{fields}e{eew}.v v{register}, (a0){suffix}")
+
+
+def misaligned_class(g):
+    form = g.pick_turn("misaligned_form", MISALIGNED_FORMS)
+    load = "load" in form or "first" in form
+    if form.startswith("whole"):
+        registers = g.pick_turn("misaligned_whole", (1, 2, 4, 8))
+        eew = g.pick_turn("misaligned_whole_eew", (16, 32, 64))
+        base = misaligned_address(g, eew // 8, registers * VLEN // 8)
+        register = g.random.randrange(0, 32, registers)
+        g.emit(f"li a0, {base}")
+        if load:
+            g.emit(f"vl{registers}re{eew}.v v{register}, (a0)")
+        else:
+            g.emit(f"vs{registers}r.v v{register}, (a0)")
+        return
+    if form.startswith("segment"):
+        misaligned_segment(g, form)
+        return
+    if form.startswith("indexed"):
+        misaligned_indexed(g, load, 1)
+        return
+    eews = wide_eews(g)
+    if not eews:
+        return
+    eew = g.pick_turn("misaligned_eew", eews)
+    emul = memory_emul(g, eew)
+    masked = g.masked()
+    suffix = g.mask_suffix(masked)
+    register = g.group(emul, mask_register=not masked)
+    if form.startswith("strided"):
+        base, stride, kind = misaligned_strided(g, 1, eew)
+        g.maybe_vstart()
+        g.emit(f"li a0, {base}")
+        operand = "x0"
+        if kind != "x0":
+            g.emit(f"li a1, {stride}")
+            operand = "a1"
+        g.emit(f"v{'l' if load else 's'}se{eew}.v v{register}, (a0), {operand}{suffix}")
+        return
+    base = misaligned_address(g, eew // 8, g.vlmax() * eew // 8)
+    g.maybe_vstart()
+    g.emit(f"li a0, {base}")
+    if form == "fault_first":
+        g.emit(f"vle{eew}ff.v v{register}, (a0){suffix}")
+        g.emit("csrr a2, vl")
+    else:
+        g.emit(f"v{'l' if load else 's'}e{eew}.v v{register}, (a0){suffix}")
+
+
 CLASSES = {
     "config": config_class,
     "integer": integer_class,
@@ -1070,6 +1257,7 @@ CLASSES = {
     "fp_move": fp_move_class,
     "bitmanip": bitmanip_class,
     "aes": aes_class,
+    "misaligned": misaligned_class,
 }
 
 # Classes the design executes, which every sweep and mix takes; a class
@@ -1103,6 +1291,7 @@ BUILT = [
 LATER_BUILT = {
     "bitmanip": len(BITMANIP_FORMS),
     "aes": len(AES_FORMS),
+    "misaligned": len(MISALIGNED_FORMS),
 }
 
 # Classes that walk settings of their own in a sweep

@@ -16,7 +16,7 @@ import generate  # noqa: E402
 
 VLEN_BYTES = generate.VLEN // 8
 CROSS = "riscv64-unknown-elf-"
-ISA = "rv64gcv_zvl256b_zve64d_zvfh_zvfbfmin_zvbb_zvkned"
+ISA = "rv64gcv_zvl256b_zve64d_zvfh_zvfbfmin_zvbb_zvkned_zicclsm"
 MARCH = "rv64gcv_zvfh_zvfbfmin_zvbb_zvkned"
 MEMORY = "0x80000000:0x100000"
 VECTOR_CSRS = {0x008, 0x009, 0x00A, 0x00F, 0xC20, 0xC21, 0xC22}
@@ -28,6 +28,7 @@ MAX_REPORTS = 10
 LATER_MIXES = {
     "bitmanip": ("mix_later", 3001),
     "aes": ("mix_aes", 3101),
+    "misaligned": ("mix_misaligned", 3201),
 }
 
 
