@@ -376,7 +376,7 @@ equiv:
 # Chosen top-level tests and the reset from X on the synthesized netlist of
 # make synth (outside CI)
 GATE_TESTS ?= abc_loop fault_restart reset_traffic random_errors random_xlate_1 \
-              zvkned_fips random_zvkned_1
+              zvkned_fips random_zvkned_1 misal_pieces misal_straddle
 
 gate-test:
 	@$(GATE_TEST_CMD)
