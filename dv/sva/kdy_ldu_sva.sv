@@ -67,7 +67,11 @@ module kdy_ldu_sva (
     input logic [  3:0] push_id,
     input logic         pred_valid,
     input logic [  5:0] pred_eg,
-    input logic [  3:0] pred_id
+    input logic [  3:0] pred_id,
+    input logic         req_one,
+    input logic [  1:0] req_eew,
+    input logic         burst_emit,
+    input logic         burst_single
 );
 
   logic [15:0] written_q   [16];
@@ -134,6 +138,19 @@ module kdy_ldu_sva (
     end
   end
 
+  // Bytes that form exactly one naturally aligned chunk no wider than EEW
+  function automatic logic one_chunk(logic [63:0] bytes, logic [1:0] eew);
+    int count;
+    int low;
+    count = $countones(bytes);
+    low   = 0;
+    for (int b = 63; b >= 0; b--) begin
+      if (bytes[b]) low = b;
+    end
+    return (count == 1 || count == 2 || count == 4 || count == 8) && count <= (1 << eew) &&
+           low % count == 0 && bytes == ((64'd1 << count) - 64'd1) << low;
+  endfunction
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -163,6 +180,12 @@ module kdy_ldu_sva (
   // A valid prediction names the EG of the instruction's next push, so its answer is used
   pred_right :
   assert property (wb_push && pred_valid && push_id == pred_id |-> push_eg == pred_eg);
+
+  // The one-burst flag marks exactly the requests that are one chunk, and such a request is one burst
+  one_flag_exact :
+  assert property (req_alloc |-> req_one == one_chunk(adr_req_be_i, req_eew));
+  one_flag_one_burst :
+  assert property (burst_emit && burst_single |-> burst_last);
 
   // Queues
   lrq_no_overflow :
@@ -288,5 +311,9 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .push_id           (iq_id_q[head]),
     .pred_valid        (pred_valid_q),
     .pred_eg           (pred_eg_q),
-    .pred_id           (pred_id_q)
+    .pred_id           (pred_id_q),
+    .req_one           (req_one),
+    .req_eew           (iq_eew_q[iq_req_q]),
+    .burst_emit        (u_burst.gen_emit),
+    .burst_single      (u_burst.gen_single_q)
 );
