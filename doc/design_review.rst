@@ -410,3 +410,86 @@ written.
        are typed into the test, which cites the standard by title and
        section.
      - ``zvkned_fips``
+
+Misaligned-element review
+-------------------------
+
+The change that accesses misaligned elements in hardware was reviewed
+against the rest of the plan, the memory path as built and the
+requirements before its RTL was written. Misaligned unit-stride, strided,
+indexed and segment accesses, line and page crossings, faults and the
+stated rates were worked through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - ``vlse32.v`` from 0x1001 with stride 6: element 10 spans 0x103D to
+       0x1040, so its piece in line 0x1000 holds bytes 61 to 63. The load
+       unit saw these bytes inside one 4-byte chunk and sent the piece as
+       one burst with no idle cycle after it, but the piece needs two
+       bursts (1 byte, then 2). Bytes 62 and 63 were never read, the
+       request never ended and the unit hung.
+     - high
+     - The one-burst flag is set only when the bytes of a request form
+       exactly one naturally aligned chunk no wider than the data EEW.
+     - ``misal_pieces`` (pieces of 3, 5, 6 and 7 bytes at line ends at
+       EEW 32 and 64, strided, indexed, zero-stride and segment, on three
+       seeds and ready patterns)
+   * - 24
+     - ``vlseg2e32.v`` with vl = 3 from 0x2000 (aligned): taking the
+       largest aligned chunk read bytes 16 to 23 as one 8-byte transfer
+       that carried two fields, where two 4-byte transfers had carried one
+       each. This broke the bus rule that the testbench checks and made
+       aligned masked loads use more reorder-buffer slots.
+     - medium
+     - No chunk is wider than the data EEW, so an aligned request splits
+       exactly as before. The interface states the read rule for
+       misaligned requests: a narrow transfer carries only active bytes,
+       at most EEW of them, at a multiple of its size.
+     - ``misal_aligned_bursts`` (aligned masked and segment loads keep
+       one element-sized transfer per field), the bus checker's read rule
+       in every test, the burst split testbench (``make
+       unit-test-ldu_ar``)
+   * - 25
+     - ``vle32.v`` at m8 from 0x4F01 against the same load from 0x4F00:
+       the last element crosses into page 0x5000, which the aligned load
+       never touches. With a micro-TLB miss there, the walk alone exceeds
+       the 12-cycle bound.
+     - medium
+     - The bound is stated for a misaligned access that touches no page
+       that the aligned one does not. The new-page case is measured and
+       given in the README beside it.
+     - ``misal_rate`` (the bound on one page for ``vle32.v`` and
+       ``vse32.v``, and both into a page that misses in the micro-TLB,
+       reported)
+   * - 26
+     - ``vse32.v`` at m8 from a line start plus 1: every full line starts
+       at a destination offset that is not a multiple of 16, so its
+       store-table entry reads five source EGs for four W beats, and the
+       store runs about 20 % below a 16-byte-aligned one over its whole
+       length. Any store whose base is not 16-byte aligned already did
+       the same.
+     - low
+     - The rate claim compares a misaligned store with an element-aligned
+       one at the same line offset, and the 12-cycle bound on the last B
+       still holds. The gather stage is unchanged.
+     - ``misal_rate``
+   * - 27
+     - ``vle32.v`` from 0x1001: the invariants of the requirements still
+       said that a misaligned element traps, and the plan let the
+       requirements decide where the two differed.
+     - low
+     - Hardware-handled misaligned elements are listed as later work in
+       the requirements, and the plan states that this item replaces the
+       trap from this release. The tests that expected the trap keep
+       their cases and now check the access, and the README says that the
+       behaviour changed.
+     - ``misaligned``, ``half_mixed``, the golden comparison's
+       ``sweep_misaligned`` (``make golden``)
