@@ -1052,9 +1052,9 @@ the RTL under ``rtl/`` has less than 90% of its lines or of its branches
 hit, or when a cover point is missed. ``dv/tb/README.rst`` says how lines
 and branches are counted and where the exclusions are kept.
 
-The last run, on the list and seeds of ``dv/tb/tests.txt`` and the seven
-unit testbenches, hit 99.7% of the lines (6,221 of 6,238) and took 99.6% of
-the branches (3,362 of 3,375), and it hit all 141 cover points
+The last run, on the list and seeds of ``dv/tb/tests.txt`` and the eight
+unit testbenches, hit 99.7% of the lines (6,234 of 6,251) and took 99.6% of
+the branches (3,356 of 3,369), and it hit all 151 cover points
 (``make coverage``). Every unit folder is at 94% or more of its lines and
 96% or more of its branches. The AES path has the lowest line figure
 (101 of 107): the six lines missed are the two ShiftRows index functions,
