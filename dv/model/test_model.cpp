@@ -1685,6 +1685,17 @@ void test_segment_faults() {
   ff.model.kill();
 }
 
+// Address of segment i by the formulas of RVV 1.0 section 7, with the index
+// register group's bytes as they were before the access
+uint64_t segment_address(unsigned mop, bool indexed, uint64_t base, int64_t stride, const uint8_t* index_group,
+                         unsigned index_bytes, uint64_t segment_bytes, uint64_t i) {
+  if (mop == 2) return base + uint64_t(int64_t(i) * stride);
+  if (!indexed) return base + i * segment_bytes;
+  uint64_t offset = 0;
+  for (unsigned k = 0; k < index_bytes; ++k) offset |= uint64_t(index_group[i * index_bytes + k]) << (8 * k);
+  return base + offset;
+}
+
 void test_misaligned() {
   section("misaligned elements");
 
@@ -1906,17 +1917,7 @@ void test_misaligned_sweep() {
     uint64_t fault_index = 0, fault_va = 0;
     for (uint64_t i = vstart; i < vl && !fault; ++i) {
       if (!vm && !((before[i / 8] >> (i % 8)) & 1)) continue;
-      uint64_t segment;
-      if (mop == 2) {
-        segment = base + uint64_t(int64_t(i) * stride);
-      } else if (indexed) {
-        uint64_t offset = 0;
-        for (unsigned k = 0; k < index_bytes; ++k)
-          offset |= uint64_t(before[vs2 * 32 + i * index_bytes + k]) << (8 * k);
-        segment = base + offset;
-      } else {
-        segment = base + i * segment_bytes;
-      }
+      uint64_t segment = segment_address(mop, indexed, base, stride, before + vs2 * 32, index_bytes, segment_bytes, i);
       uint64_t last = segment + segment_bytes - 1;
       if (last >> 12 != segment >> 12) ++straddles;
       if (!mapped(segment >> 12)) {
@@ -2058,17 +2059,8 @@ void test_access_sweep() {
     std::vector<uint64_t> want;
     for (uint64_t i = vstart; i < end && i < vl; ++i) {
       if (!vm && !((before[i / 8] >> (i % 8)) & 1)) continue;
-      uint64_t segment;
-      if (mop == 2) {
-        segment = base + uint64_t(int64_t(i) * stride);
-      } else if (indexed) {
-        uint64_t offset = 0;
-        for (unsigned k = 0; k < index_bytes; ++k)
-          offset |= uint64_t(before[vs2 * 32 + i * index_bytes + k]) << (8 * k);
-        segment = base + offset;
-      } else {
-        segment = base + i * fields * data_bytes;
-      }
+      uint64_t segment =
+          segment_address(mop, indexed, base, stride, before + vs2 * 32, index_bytes, uint64_t(fields) * data_bytes, i);
       for (unsigned f = 0; f < fields; ++f)
         for (unsigned k = 0; k < data_bytes; ++k) want.push_back(segment + f * data_bytes + k);
     }

@@ -49,14 +49,6 @@ bool vtype_legal(unsigned sew, unsigned lmul_code) {
   return lmul_code != 4 && (lmul_log >= 0 || sew <= (64u >> -lmul_log));
 }
 
-Context translated() {
-  Context context;
-  context.priv = 1;
-  context.xlate = true;
-  context.asid = 1;
-  return context;
-}
-
 // Map a page and make the next one fault, with a fix for the first trap when asked
 uint64_t fault_boundary(Builder& b, unsigned pair, bool fixable) {
   uint64_t va = FAULT_PAIR_VA + pair * 0x2000ull;
@@ -191,7 +183,7 @@ namespace {
 // Load eight-field segments across a faulting page at each EEW, then resume from vstart
 void test_segment_restart(Builder& b) {
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   unsigned pair = 0;
   for (unsigned eew : {8u, 16u, 32u, 64u}) {
     uint64_t vlmax = 256 / eew;
@@ -228,7 +220,7 @@ void test_segment_restart(Builder& b) {
 // Trim fault-only-first loads at element 37 and trap them at element 0
 void test_ff_element(Builder& b) {
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   uint64_t boundary = fault_boundary(b, 0, false);
   const unsigned lmul_codes[] = {1, 2, 3, 3};
   for (unsigned index = 0; index < 4; ++index) {
@@ -288,7 +280,7 @@ void strided_program(Builder& b, StrideKind kind) {
   // Cross 4 KB pages downwards when the stride is negative
   if (kind != StrideKind::Negative) return;
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   b.set(32, 3, 64);
   b.strided(false, 32, 8, PAGE4K_VA + 0x3010, STRIDE_REG, -64, false);
   b.strided(true, 32, 8, PAGE4K_VA + 0x5020, STRIDE_REG, -96, true);
@@ -381,7 +373,7 @@ void test_index_order(Builder& b) {
 // Fault at a later field of a segment
 void test_segment_field_fault(Builder& b) {
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   uint64_t boundary = fault_boundary(b, 0, false);
   uint64_t out = PAGE4K_VA + 0x1000;
 
@@ -603,21 +595,21 @@ void test_random_access(Builder& b) {
 
 void test_random_access_xlate(Builder& b) {
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   random_program(b, 800, true, ArithMix::NONE, true);
 }
 
 void test_random_access_errors(Builder& b) {
   b.program.error_rate = 0.1;
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   random_program(b, 600, true, ArithMix::NONE, true);
 }
 
 void test_reset_access(Builder& b) {
   b.program.resets = 4;
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   random_program(b, 600, true, ArithMix::NONE, true);
 }
 

@@ -39,14 +39,6 @@ unsigned lmul_code_of(int lmul_log) {
   return static_cast<unsigned>(lmul_log & 7);
 }
 
-Context translated() {
-  Context context;
-  context.priv = 1;
-  context.xlate = true;
-  context.asid = 1;
-  return context;
-}
-
 // A vtype with SEW equal to the data EEW and room for nf field groups
 struct Shape {
   unsigned eew = 8;
@@ -237,7 +229,7 @@ void test_segment_vstart(Builder& b) {
 void test_segment_page(Builder& b) {
   b.program.bus_shape = true;
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   unsigned pair = 0;
   for (unsigned eew : {8u, 16u, 32u, 64u}) {
     for (bool store : {false, true}) {
@@ -341,7 +333,7 @@ void test_index_pitch(Builder& b) {
 void test_coalesce_fault(Builder& b) {
   b.program.bus_shape = true;
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   unsigned pair = 0;
   int restarts = 0;
   for (unsigned round = 0; round < 4; ++round) {
@@ -529,7 +521,7 @@ void test_random_coalesce(Builder& b) {
 void test_random_coalesce_xlate(Builder& b) {
   b.program.bus_shape = true;
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   random_program(b, 600, true, ArithMix::NONE, true, true);
 }
 
@@ -537,7 +529,7 @@ void test_random_coalesce_errors(Builder& b) {
   b.program.bus_shape = true;
   b.program.error_rate = 0.1;
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   random_program(b, 500, true, ArithMix::NONE, true, true);
 }
 

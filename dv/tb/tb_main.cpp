@@ -77,24 +77,6 @@ struct Query {
   bool must_miss = false;
 };
 
-void apply(kdy::PageTable& table, const Mapping& mapping) {
-  switch (mapping.kind) {
-    case Mapping::MAP:
-      table.map(mapping.va, mapping.pa, mapping.size, mapping.r, mapping.w, mapping.x, mapping.u, mapping.a,
-                mapping.d);
-      break;
-    case Mapping::PAGE_FAULT:
-      table.map_fault(mapping.va, mapping.size, false);
-      break;
-    case Mapping::ACCESS_FAULT:
-      table.map_fault(mapping.va, mapping.size, true);
-      break;
-    case Mapping::UNMAP:
-      table.unmap(mapping.va);
-      break;
-  }
-}
-
 uint64_t page_bytes(kdy::PageSize size) {
   return size == kdy::PAGE_4K ? 0x1000ull : size == kdy::PAGE_2M ? 0x200000ull : 0x40000000ull;
 }
@@ -114,7 +96,7 @@ class Bench {
     model_memory_.set_fill_seed(options.seed);
     golden_fill(slave_memory_);
     golden_fill(model_memory_);
-    for (const Mapping& mapping : program_.table) apply(table_, mapping);
+    for (const Mapping& mapping : program_.table) apply_mapping(table_, mapping);
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
     axi_.set_backpressure(backpressure());
@@ -389,7 +371,7 @@ bool Bench::dispatch_allowed() {
 
   // Change the page table only once older translations are complete
   if (step->drain && !applied_table_) {
-    for (const Mapping& mapping : step->table) apply(table_, mapping);
+    for (const Mapping& mapping : step->table) apply_mapping(table_, mapping);
     applied_table_ = true;
   }
   return true;
@@ -575,7 +557,7 @@ void Bench::accept_response() {
   if (want.cause == 13 || want.cause == 15) {
     for (auto fix = program_.fixes.begin(); fix != program_.fixes.end(); ++fix) {
       if (want.tval < fix->va || want.tval >= fix->va + page_bytes(fix->size)) continue;
-      apply(table_, *fix);
+      apply_mapping(table_, *fix);
       program_.fixes.erase(fix);
       restart_pc_ = pending.index;
       ++restarts_;

@@ -125,11 +125,37 @@ constexpr uint64_t LOOP_A_BASE = PLAIN_BASE + 0x50000ull;
 constexpr uint64_t LOOP_B_BASE = PLAIN_BASE + 0x51000ull;
 constexpr uint64_t LOOP_C_BASE = PLAIN_BASE + 0x52000ull;
 
+}  // namespace
+
 unsigned sew_code_of(unsigned sew) {
   return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
 }
 
-}  // namespace
+Context translated_context() {
+  Context context;
+  context.priv = 1;
+  context.xlate = true;
+  context.asid = 1;
+  return context;
+}
+
+void apply_mapping(kdy::PageTable& table, const Mapping& mapping) {
+  switch (mapping.kind) {
+    case Mapping::MAP:
+      table.map(mapping.va, mapping.pa, mapping.size, mapping.r, mapping.w, mapping.x, mapping.u, mapping.a,
+                mapping.d);
+      break;
+    case Mapping::PAGE_FAULT:
+      table.map_fault(mapping.va, mapping.size, false);
+      break;
+    case Mapping::ACCESS_FAULT:
+      table.map_fault(mapping.va, mapping.size, true);
+      break;
+    case Mapping::UNMAP:
+      table.unmap(mapping.va);
+      break;
+  }
+}
 
 // Builder
 
@@ -503,14 +529,6 @@ void random_program(Builder& builder, unsigned length, bool translate, ArithMix 
 // Directed tests
 
 namespace {
-
-Context translated_context() {
-  Context context;
-  context.priv = 1;
-  context.xlate = true;
-  context.asid = 1;
-  return context;
-}
 
 void test_vset(Builder& b) {
   const uint64_t avls[] = {0, 1, 3, 17, 31, 32, 64, 128, 255, 256, 257, 100000};

@@ -269,6 +269,15 @@ void add_zvkned_flow_tests(std::map<std::string, TestBuilder>& table);
 void add_misal_tests(std::map<std::string, TestBuilder>& table);
 void add_misal_flow_tests(std::map<std::string, TestBuilder>& table);
 
+// vtype SEW code (0 to 3) of an element width in bits
+unsigned sew_code_of(unsigned sew);
+
+// S-mode context with translation and ASID 1
+Context translated_context();
+
+// Enter one mapping of a program into a page table
+void apply_mapping(kdy::PageTable& table, const Mapping& mapping);
+
 // Pick an aligned register group of the given size at random, clear of v0
 // if asked
 unsigned pick_group(Builder& builder, unsigned size, bool avoid_v0);

@@ -24,10 +24,6 @@ unsigned regs_of(int emul_log) {
   return emul_log > 0 ? 1u << emul_log : 1;
 }
 
-unsigned sew_code_of(unsigned sew) {
-  return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
-}
-
 uint64_t vlmax_of(unsigned sew, unsigned lmul_code) {
   int lmul_log = lmul_log_of(lmul_code);
   return lmul_log >= 0 ? (256u << lmul_log) / sew : (256u >> -lmul_log) / sew;

@@ -15,20 +15,8 @@ constexpr unsigned INDEX_GROUP = 24;
 constexpr unsigned PAGE_TRIALS = 1;
 constexpr unsigned PLAIN_TRIALS = 4;
 
-unsigned sew_code_of(unsigned sew) {
-  return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
-}
-
 uint64_t vlmax_of(unsigned sew, unsigned lmul_code) {
   return (256u << lmul_code) / sew;
-}
-
-Context translated() {
-  Context context;
-  context.priv = 1;
-  context.xlate = true;
-  context.asid = 1;
-  return context;
 }
 
 // An encoding that RVV 1.0 and Zvbb reserve, so that it traps and the core kills what follows
@@ -137,7 +125,7 @@ void cross_boundary(Builder& b, uint64_t boundary, uint64_t other) {
 
 void test_page_cross_query(Builder& b) {
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   b.program.query_rate = 0.5;
   b.program.min_busy_queries = 40;
   const uint64_t boundaries[] = {PAGE4K_VA + 0x2000, PAGE4K_VA + 0x6000, PAGE2M_VA + 0x200000,
@@ -157,7 +145,7 @@ void test_page_cross_query(Builder& b) {
     b.context = plain;
     b.set(32, 0, 8);
     b.unit_store(32, 8, address, false);
-    b.context = translated();
+    b.context = translated_context();
     b.gap_next(0);
     b.unit_load(32, 16, address, false);
     b.context = plain;
@@ -167,7 +155,7 @@ void test_page_cross_query(Builder& b) {
 
   // A user page with SUM set and then clear, and a read-only page loaded and then stored
   uint64_t extra = PAGE4K_VA + PAGE4K_COUNT * 0x1000ull;
-  b.context = translated();
+  b.context = translated_context();
   b.context.sum = true;
   b.set(64, 0, 4);
   b.unit_load(64, 8, extra + 0x3000 + 0x80, false);

@@ -37,23 +37,11 @@ constexpr unsigned QUERY_STORES = 48;
 constexpr unsigned KILL_ROUNDS = 8;
 constexpr unsigned RESET_ROUNDS = 40;
 
-unsigned sew_code(unsigned sew) {
-  return sew == 8 ? 0 : sew == 16 ? 1 : sew == 32 ? 2 : 3;
-}
-
 // Smallest integer LMUL whose VLMAX holds vl elements of the given SEW
 unsigned lmul_for(unsigned sew, uint64_t vl) {
   unsigned code = 0;
   while (code < M8 && (256u << code) / sew < vl) ++code;
   return code;
-}
-
-Context translated() {
-  Context context;
-  context.priv = 1;
-  context.xlate = true;
-  context.asid = 1;
-  return context;
 }
 
 // Set the mask bits of elements 0 to 63 (and again from 64) from one pattern
@@ -98,24 +86,6 @@ struct Expectation {
   uint64_t scalar = 0;
   bool restarts = false;
 };
-
-void put(kdy::PageTable& table, const Mapping& mapping) {
-  switch (mapping.kind) {
-    case Mapping::MAP:
-      table.map(mapping.va, mapping.pa, mapping.size, mapping.r, mapping.w, mapping.x, mapping.u, mapping.a,
-                mapping.d);
-      break;
-    case Mapping::PAGE_FAULT:
-      table.map_fault(mapping.va, mapping.size, false);
-      break;
-    case Mapping::ACCESS_FAULT:
-      table.map_fault(mapping.va, mapping.size, true);
-      break;
-    case Mapping::UNMAP:
-      table.unmap(mapping.va);
-      break;
-  }
-}
 
 std::string describe(const kdy::Response& rsp) {
   char text[120];
@@ -174,7 +144,7 @@ class Checklist {
   std::string replay(const Program& program) const {
     kdy::Memory memory;
     kdy::PageTable table;
-    for (const Mapping& mapping : program.table) put(table, mapping);
+    for (const Mapping& mapping : program.table) apply_mapping(table, mapping);
     std::vector<Mapping> fixes = program.fixes;
     kdy::Model model(memory, table);
     model.reset();
@@ -184,7 +154,7 @@ class Checklist {
     std::map<size_t, std::vector<kdy::Response>> seen;
     for (size_t index = 0; index < program.steps.size(); ++index) {
       const Step& step = program.steps[index];
-      for (const Mapping& mapping : step.table) put(table, mapping);
+      for (const Mapping& mapping : step.table) apply_mapping(table, mapping);
       kdy::Response rsp = model.dispatch(step.dispatch).rsp;
       seen[index].push_back(rsp);
       if (rsp.kind != kdy::RSP_TRAP) continue;
@@ -192,7 +162,7 @@ class Checklist {
       if (rsp.cause != LOAD_PAGE_FAULT && rsp.cause != STORE_PAGE_FAULT) continue;
       for (auto fix = fixes.begin(); fix != fixes.end(); ++fix) {
         if (rsp.tval < fix->va || rsp.tval >= fix->va + PAGE_BYTES) continue;
-        put(table, *fix);
+        apply_mapping(table, *fix);
         fixes.erase(fix);
         --index;
         break;
@@ -596,7 +566,7 @@ void retry_after_remap(Builder& b, unsigned pair, unsigned page) {
 
 void test_misal_straddle(Builder& b) {
   b.program.min_restarts = 16;
-  b.context = translated();
+  b.context = translated_context();
   Checklist checks;
   const Mode modes[] = {Mode::UNIT, Mode::STRIDED, Mode::INDEXED, Mode::SEGMENT};
   unsigned pair = 0;
@@ -669,7 +639,7 @@ void test_misal_straddle(Builder& b) {
 // Fault-only-first loads with a straddling element 0 and element 37
 
 void test_misal_ff(Builder& b) {
-  b.context = translated();
+  b.context = translated_context();
   Checklist checks;
   uint64_t trim = page_pair(b, 0, Mapping::MAP, Mapping::PAGE_FAULT, false);
 
@@ -694,7 +664,7 @@ void test_misal_ff(Builder& b) {
     checks.done_last(b);
     b.csr_read(csr_number::VL);
     checks.scalar(b.next_step() - 1, element);
-    b.vsetvli(0, 0, 0, enc::vtype(sew_code(entry.eew), entry.lmul));
+    b.vsetvli(0, 0, 0, enc::vtype(sew_code_of(entry.eew), entry.lmul));
     b.int_op(VADD, VV, 24, DATA_REG, DATA_REG, 0, false);
     b.csr_read(csr_number::VL);
     checks.scalar(b.next_step() - 1, element);
@@ -741,7 +711,7 @@ void test_misal_ff(Builder& b) {
 // Eight-field segments across a faulting page, resumed from vstart
 
 void test_misal_seg8(Builder& b) {
-  b.context = translated();
+  b.context = translated_context();
   b.program.min_restarts = 6;
   Checklist checks;
   struct Case {
@@ -861,7 +831,7 @@ void test_misal_query(Builder& b) {
   }
 
   // The same across a page, where the second line lies in another frame
-  b.context = translated();
+  b.context = translated_context();
   for (unsigned pair = 0; pair < 8; ++pair) {
     uint64_t boundary = page_pair(b, pair, Mapping::MAP, Mapping::MAP, false);
     unsigned eew = pair % 2 ? 64 : 32;
@@ -901,7 +871,7 @@ void test_misal_kill(Builder& b) {
   }
 
   // A straddle fault behind a misaligned load, with younger loads behind it
-  b.context = translated();
+  b.context = translated_context();
   for (unsigned pair = 0; pair < 2; ++pair) {
     uint64_t boundary = page_pair(b, pair, Mapping::MAP, Mapping::ACCESS_FAULT, false);
     b.set(64, M4, 16);

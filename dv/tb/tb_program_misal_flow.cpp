@@ -58,14 +58,6 @@ bool vtype_legal(unsigned sew, int lmul_log) {
   return lmul_log >= -3 && lmul_log <= 3 && (lmul_log >= 0 || sew <= (64u >> -lmul_log));
 }
 
-Context translated() {
-  Context context;
-  context.priv = 1;
-  context.xlate = true;
-  context.asid = 1;
-  return context;
-}
-
 int64_t cycle_at(const std::map<size_t, uint64_t>& events, size_t step) {
   auto found = events.find(step);
   return found == events.end() ? -1 : static_cast<int64_t>(found->second);
@@ -175,7 +167,7 @@ void test_misal_rate(Builder& b) {
 
   // Reach a page that misses in the micro-TLB with the last byte
   b.map_plain_table();
-  b.context = translated();
+  b.context = translated_context();
   b.sfence();
   warm_page(b, PAGE4K_VA + 0x1000);
   pairs.push_back(
@@ -513,7 +505,7 @@ void random_stream(Builder& b, unsigned length, bool translate) {
   if (translate) {
     b.map_plain_table();
     map_pairs(b);
-    b.context = translated();
+    b.context = translated_context();
 
     // Straddle two of the fixed pages with unmasked loads, so that at least two restarts happen
     b.set(32, M1, 8);
