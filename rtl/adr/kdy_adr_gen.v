@@ -132,13 +132,14 @@ module kdy_adr_gen (
 
   // Place the bytes on the line grid of the base address
   assign line_bytes = {{KDY_LINE_BYTES{1'b0}}, byte_active} << offset_i;
-  assign bytes_o    = line_bytes;
 
-  // Count a line without the bytes that leave in a request of their own
+  // Drop the bytes that leave in a request of their own, and count the lines left
   generate
     for (line = 0; line < LINES; line = line + 1) begin : g_line
-      assign line_has_o[line] = |(line_bytes[KDY_LINE_BYTES*line+:KDY_LINE_BYTES] &
-                                  ~({KDY_LINE_BYTES{split_line_i[line]}} & split_be_i));
+      assign bytes_o[KDY_LINE_BYTES*line+:KDY_LINE_BYTES] =
+          line_bytes[KDY_LINE_BYTES*line+:KDY_LINE_BYTES] &
+          ~({KDY_LINE_BYTES{split_line_i[line]}} & split_be_i);
+      assign line_has_o[line] = |bytes_o[KDY_LINE_BYTES*line+:KDY_LINE_BYTES];
     end
   endgenerate
 

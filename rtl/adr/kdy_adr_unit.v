@@ -166,7 +166,6 @@ module kdy_adr_unit (
   wire [LINES-1:0] split_line;
   wire [KDY_LINE_BYTES-1:0] split_be;
   wire split_active;
-  wire line_split;
   wire send_split;
   wire [2:0] out_idx;
   wire [LINES-1:0] line_bit;
@@ -393,7 +392,6 @@ module kdy_adr_unit (
   end
 
   // Send the straddler's first-page piece after the second page passes, ahead of that page's lines
-  assign line_split = split_q & (line_idx == split_idx);
   assign line_va = {1'b0, base_lo_q[11:6]} + {4'd0, line_idx};
   assign line_in_b = line_va[6];
   assign remain_empty = ~|remain_q;
@@ -440,8 +438,7 @@ module kdy_adr_unit (
 
   assign req_load_o = emit;
   assign req_line_o = emit_end ? {KDY_LINE_W{1'b0}} : {line_ppn, send_split ? 6'h3f : line_va[5:0]};
-  assign req_be_o = emit_end ? {KDY_LINE_BYTES{1'b0}} :
-                    send_split ? split_be : line_be & ~({KDY_LINE_BYTES{line_split}} & split_be);
+  assign req_be_o = emit_end ? {KDY_LINE_BYTES{1'b0}} : send_split ? split_be : line_be;
   assign req_dst_off_o = emit_end ? {KDY_DOFF_W{1'b0}}
                                   : {{(KDY_DOFF_W - 9) {1'b0}}, out_idx, 6'd0} -
                                     {{(KDY_DOFF_W - 6) {1'b0}}, base_lo_q[5:0]};

@@ -25,18 +25,16 @@ module kdy_ldu_ar (
 
   localparam [2:0] SIZE_BEAT = 3'd4;
 
-  integer i;
-  integer q;
-
   // Find the first beat with a byte left
-  reg [3:0] beat_any;
-  reg [3:0] beat_full;
-  reg [1:0] first_beat;
+  reg [ 3:0] beat_any;
+  reg [ 3:0] beat_full;
+  reg [ 1:0] first_beat;
   reg [15:0] beat_bytes;
-  always @* begin
-    for (i = 0; i < 4; i = i + 1) begin
-      beat_any[i]  = |rem_i[i*16+:16];
-      beat_full[i] = &rem_i[i*16+:16];
+  always @* begin : find_beat
+    integer beat;
+    for (beat = 0; beat < 4; beat = beat + 1) begin
+      beat_any[beat]  = |rem_i[beat*16+:16];
+      beat_full[beat] = &rem_i[beat*16+:16];
     end
     first_beat = beat_any[0] ? 2'd0 : beat_any[1] ? 2'd1 : beat_any[2] ? 2'd2 : 2'd3;
     beat_bytes = rem_i[first_beat*16+:16];
@@ -47,18 +45,21 @@ module kdy_ldu_ar (
   reg [15:0] fit2;
   reg [15:0] fit4;
   reg [15:0] fit8;
-  always @* begin
+  always @* begin : find_fit
+    integer pair;
+    integer quad;
+    integer octet;
     fit2 = 16'd0;
     fit4 = 16'd0;
     fit8 = 16'd0;
-    for (q = 0; q < 16; q = q + 2) begin
-      fit2[q] = (eew_i != 2'd0) & (&beat_bytes[q+:2]);
+    for (pair = 0; pair < 16; pair = pair + 2) begin
+      fit2[pair] = (eew_i != 2'd0) & (&beat_bytes[pair+:2]);
     end
-    for (q = 0; q < 16; q = q + 4) begin
-      fit4[q] = eew_i[1] & (&beat_bytes[q+:4]);
+    for (quad = 0; quad < 16; quad = quad + 4) begin
+      fit4[quad] = eew_i[1] & (&beat_bytes[quad+:4]);
     end
-    for (q = 0; q < 16; q = q + 8) begin
-      fit8[q] = (eew_i == 2'd3) & (&beat_bytes[q+:8]);
+    for (octet = 0; octet < 16; octet = octet + 8) begin
+      fit8[octet] = (eew_i == 2'd3) & (&beat_bytes[octet+:8]);
     end
   end
 
@@ -83,15 +84,17 @@ module kdy_ldu_ar (
   wire [15:0] run2_8 = take8 & (take8 >> 8);
 
   // Take the lowest byte left in the beat
-  reg [15:0] first_hot;
-  reg [3:0] first_byte;
-  always @* begin
+  reg  [15:0] first_hot;
+  reg  [ 3:0] first_byte;
+  always @* begin : find_first
+    integer q;
+    integer pick;
     for (q = 0; q < 16; q = q + 1) begin
       first_hot[q] = beat_bytes[q] & ~|(beat_bytes << (16 - q));
     end
     first_byte = 4'd0;
-    for (q = 0; q < 16; q = q + 1) begin
-      first_byte = first_byte | ({4{first_hot[q]}} & q[3:0]);
+    for (pick = 0; pick < 16; pick = pick + 1) begin
+      first_byte = first_byte | ({4{first_hot[pick]}} & pick[3:0]);
     end
   end
 
@@ -119,14 +122,16 @@ module kdy_ldu_ar (
   reg [15:0] narrow_mask;
   reg [16:0] none_from;
   reg past_end;
-  always @* begin
+  always @* begin : cover_narrow
+    integer span;
+    integer from;
     past_end = 1'b0;
-    for (q = 0; q < 16; q = q + 1) begin
-      past_end       = past_end | end_hot[q];
-      narrow_mask[q] = beat_bytes[q] & ~past_end;
+    for (span = 0; span < 16; span = span + 1) begin
+      past_end          = past_end | end_hot[span];
+      narrow_mask[span] = beat_bytes[span] & ~past_end;
     end
-    for (q = 0; q < 17; q = q + 1) begin
-      none_from[q] = ~|({1'b0, beat_bytes} >> q);
+    for (from = 0; from < 17; from = from + 1) begin
+      none_from[from] = ~|({1'b0, beat_bytes} >> from);
     end
   end
 
@@ -138,11 +143,14 @@ module kdy_ldu_ar (
   wire len_four = |(first_hot & (run4_1 | run4_2 | run4_4));
 
   // Take full beats in runs of up to four, else one run of narrow chunks
+  // The run mask is built outside the branch, so that its loop index is
+  // assigned on every path and synthesis infers no latch for it.
   reg [2:0] run_len;
   reg [2:0] beat_index;
-  always @* begin
-    mask_o = 64'd0;
-    beat_index = 3'd0;
+  reg [KDY_LINE_BYTES-1:0] run_mask;
+  always @* begin : select_burst
+    integer run;
+    mask_o  = 64'd0;
     run_len = 3'd1;
     if (first_beat < 2'd3 && beat_full[first_beat+2'd1]) begin
       run_len = 3'd2;
@@ -153,21 +161,21 @@ module kdy_ldu_ar (
         end
       end
     end
+    for (run = 0; run < 4; run = run + 1) begin
+      beat_index = run[2:0];
+      run_mask[run*16+:16] = {16{beat_index >= {1'b0, first_beat} &&
+                                  beat_index < {1'b0, first_beat} + run_len}};
+    end
     if (beat_full[first_beat]) begin
-      for (i = 0; i < 4; i = i + 1) begin
-        beat_index = i[2:0];
-        if (beat_index >= {1'b0, first_beat} && beat_index < {1'b0, first_beat} + run_len) begin
-          mask_o[i*16+:16] = 16'hffff;
-        end
-      end
+      mask_o = run_mask;
       off_o  = {first_beat, 4'd0};
       size_o = SIZE_BEAT;
       len_o  = run_len[1:0] - 2'd1;
     end else begin
       mask_o[first_beat*16+:16] = narrow_mask;
-      off_o  = {first_beat, first_byte};
+      off_o = {first_beat, first_byte};
       size_o = {1'b0, sel_wide, sel_odd};
-      len_o  = {len_three, (len_two & ~len_three) | len_four};
+      len_o = {len_three, (len_two & ~len_three) | len_four};
     end
   end
 
@@ -176,16 +184,17 @@ module kdy_ldu_ar (
   reg run_open;
   reg full_last;
   reg beats_above;
-  always @* begin
+  always @* begin : find_last
+    integer above;
     run_open    = 1'b1;
     full_last   = 1'b1;
     beats_above = 1'b0;
-    for (i = 1; i < 4; i = i + 1) begin
-      if (i > first_beat) begin
-        beats_above = beats_above | beat_any[i];
-        if (!(run_open && beat_full[i])) begin
+    for (above = 1; above < 4; above = above + 1) begin
+      if (above > first_beat) begin
+        beats_above = beats_above | beat_any[above];
+        if (!(run_open && beat_full[above])) begin
           run_open  = 1'b0;
-          full_last = full_last & ~beat_any[i];
+          full_last = full_last & ~beat_any[above];
         end
       end
     end
