@@ -27,6 +27,7 @@ module kdy_adr_sva (
     input logic        adr_xlt_done_o,
     input logic        adr_xlt_trap_o,
     input logic        adr_xlt_trim_o,
+    input logic [ 1:0] iss_eew,
     input logic [15:0] tlb_valid,
     input logic [15:0] tlb_hits,
     input logic        elem,
@@ -44,6 +45,12 @@ module kdy_adr_sva (
   logic req_seen;
   logic [2:0] req_pitch;
   logic req_rev;
+  logic [1:0] insn_eew;
+  logic req_data;
+  logic order_seen;
+  logic [10:0] order_high;
+  logic [10:0] req_low;
+  logic [10:0] req_high;
 
   assign req_fire = adr_req_valid_o && (adr_req_store_o ? stu_req_ready_i : ldu_req_ready_i);
 
@@ -77,6 +84,38 @@ module kdy_adr_sva (
     if (req_fire && !req_seen) begin
       req_pitch <= adr_req_pitch_o;
       req_rev   <= adr_req_rev_o;
+    end
+  end
+
+  // Find the lowest and highest destination position of the request. Image byte x lies at
+  // (dst_off + x) mod 2048, and a reversed request's image has the EEW chunks of its beat
+  // exchanged end for end, so its line byte b is image byte b with the chunk index inverted.
+  assign req_data = adr_req_be_o != '0;
+  always_comb begin
+    logic [ 5:0] flip;
+    logic [10:0] place;
+    flip     = adr_req_rev_o ? {2'b00, 4'hf << insn_eew} : 6'd0;
+    req_low  = '1;
+    req_high = '0;
+    for (int b = 0; b < 64; b++) begin
+      place = adr_req_dst_off_o + 11'(6'(b) ^ flip);
+      if (adr_req_be_o[b] && place < req_low) req_low = place;
+      if (adr_req_be_o[b] && place > req_high) req_high = place;
+    end
+  end
+
+  // Keep the EEW and the highest position sent so far in the instruction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insn_eew   <= '0;
+      order_seen <= 1'b0;
+      order_high <= '0;
+    end else if (seq_adr_valid_i && adr_idle_o) begin
+      insn_eew   <= iss_eew;
+      order_seen <= 1'b0;
+    end else if (req_fire && req_data) begin
+      order_seen <= 1'b1;
+      order_high <= req_high;
     end
   end
 
@@ -117,6 +156,11 @@ module kdy_adr_sva (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       adr_req_valid_o && adr_req_rev_o |-> adr_req_pitch_o == '0
           && $onehot0({|adr_req_be_o[63:48], |adr_req_be_o[47:32], |adr_req_be_o[31:16], |adr_req_be_o[15:0]}));
+
+  // Requests leave in ascending destination order, and no byte goes to a position twice
+  a_req_ascending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_fire && req_data && order_seen |-> req_low > order_high);
 
   // One instruction at a time, one outcome with its last request
   a_issue_idle :
@@ -196,6 +240,7 @@ bind kdy_adr kdy_adr_sva u_kdy_adr_sva (
     .adr_xlt_done_o     (adr_xlt_done_o),
     .adr_xlt_trap_o     (adr_xlt_trap_o),
     .adr_xlt_trim_o     (adr_xlt_trim_o),
+    .iss_eew            (dsp_iss_bus_i[KDY_ISS_MEM_EEW+:2]),
     .tlb_valid          (u_tlb.valid_q),
     .tlb_hits           (u_tlb.hits),
     .elem               (elem_q),

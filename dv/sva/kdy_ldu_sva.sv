@@ -13,6 +13,8 @@ module kdy_ldu_sva (
     input logic [  2:0] ldu_ar_prot_o,
     input logic         ldu_chk_valid_o,
     input logic         ldu_chk_write_o,
+    input logic [  3:0] ldu_chk_id_o,
+    input logic [  5:0] ldu_chk_eg_o,
     input logic         ldu_wr_req_o,
     input logic [  5:0] ldu_wr_eg_o,
     input logic         ldu_wr_gnt_i,
@@ -173,13 +175,26 @@ module kdy_ldu_sva (
   issue_room :
   assert property (seq_ldu_valid_i |-> ldu_room_o);
 
+  // A write that starts, after an idle cycle or a grant, uses the answer asked in the cycle
+  // before for exactly its own instruction and EG; wr_hold keeps both while it waits
+  wr_answer_own :
+  assert property (ldu_wr_req_o && !$past(
+      ldu_wr_req_o && !ldu_wr_gnt_i
+  ) |-> $past(
+      ldu_chk_valid_o && ldu_chk_ok_i
+  ) && $past(
+      ldu_chk_id_o
+  ) == ldu_dst_upd_id_o && $past(
+      ldu_chk_eg_o
+  ) == ldu_wr_eg_o);
+
   // An allowed answer for the second queued write is kept when it becomes the head
   wr_second_kept :
   assert property (wr_fire && wq_count == 2'd2 && ldu_chk_ok_i |=> ldu_wr_req_o);
 
-  // A valid prediction names the EG of the instruction's next push, so its answer is used
+  // A valid prediction names the instruction and EG of the next push, so its answer is used
   pred_right :
-  assert property (wb_push && pred_valid && push_id == pred_id |-> push_eg == pred_eg);
+  assert property (wb_push && pred_valid |-> push_id == pred_id && push_eg == pred_eg);
 
   // The one-burst flag marks exactly the requests that are one chunk, and such a request is one burst
   one_flag_exact :
@@ -257,6 +272,8 @@ bind kdy_ldu kdy_ldu_sva u_ldu_sva (
     .ldu_ar_prot_o     (ldu_ar_prot_o),
     .ldu_chk_valid_o   (ldu_chk_valid_o),
     .ldu_chk_write_o   (ldu_chk_write_o),
+    .ldu_chk_id_o      (ldu_chk_id_o),
+    .ldu_chk_eg_o      (ldu_chk_eg_o),
     .ldu_wr_req_o      (ldu_wr_req_o),
     .ldu_wr_eg_o       (ldu_wr_eg_o),
     .ldu_wr_gnt_i      (ldu_wr_gnt_i),
