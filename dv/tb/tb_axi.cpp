@@ -44,6 +44,7 @@ void Expectations::add(const kdy::MemAccess& access, uint64_t serial, bool privi
   shape.field_bytes = access.field_bytes;
   if (access.offset == 0 && access.va % access.field_bytes != 0) shape.aligned = false;
   ++busy_lines_[access.pa / LINE_BYTES];
+  if (access.write) ++store_lines_[access.pa / LINE_BYTES];
   ++pending_;
 }
 
@@ -172,6 +173,12 @@ void Expectations::release_line(uint64_t pa) {
   if (--found->second == 0) busy_lines_.erase(found);
 }
 
+void Expectations::release_store_line(uint64_t pa) {
+  auto found = store_lines_.find(pa / LINE_BYTES);
+  if (found != store_lines_.end() && --found->second == 0) store_lines_.erase(found);
+  release_line(pa);
+}
+
 bool Expectations::line_busy(uint64_t pa) const {
   return busy_lines_.count(pa / LINE_BYTES) != 0;
 }
@@ -180,6 +187,7 @@ void Expectations::clear() {
   reads_.clear();
   writes_.clear();
   busy_lines_.clear();
+  store_lines_.clear();
   element_order_.clear();
   shapes_.clear();
   pending_ = 0;
@@ -409,7 +417,7 @@ void AxiSlave::write_response() {
   record(Channel::B, burst.address);
   for (uint64_t pa : burst.bytes) {
     if (--writing_[pa] == 0) writing_.erase(pa);
-    expect_.release_line(pa);
+    expect_.release_store_line(pa);
   }
   for (uint64_t serial : burst.serials) last_write_response_[serial] = cycle;
   if (burst.resp != RESP_OKAY) {
@@ -483,6 +491,7 @@ void AxiSlave::sample() {
       wanted.insert(wanted.end(), transfer.begin(), transfer.end());
     }
     expect_.check_order(wanted, "AR", ar.address);
+    burst.chunk = burst.size < 4 && !wanted.empty() && expect_.misaligned(wanted.front().serial);
     reads_.push_back(burst);
   }
   last_ar_ = ar;
@@ -540,6 +549,12 @@ void AxiSlave::sample() {
   if (top_.m_axi_rvalid_i && top_.m_axi_rready_o) read_beat();
   if (top_.m_axi_bvalid_i && top_.m_axi_bready_o) write_response();
   if (reported_read_ && reported_write_) ++paired_cycles_;
+}
+
+// Narrow reads of a misaligned access that have not returned their last beat
+size_t AxiSlave::chunk_reads_outstanding() const {
+  return static_cast<size_t>(
+      std::count_if(reads_.begin(), reads_.end(), [](const ReadBurst& burst) { return burst.chunk; }));
 }
 
 void AxiSlave::check_reports() {

@@ -473,16 +473,9 @@ Cover::Profile Cover::classify(const kdy::Dispatch& dispatch, const kdy::Model& 
 
     // Fields whose bytes cross a line or a page
     if (accessed) {
-      std::map<std::pair<uint64_t, unsigned>, std::pair<const kdy::MemAccess*, const kdy::MemAccess*>> spans;
-      for (const kdy::MemAccess& access : outcome.accesses) {
-        auto entry = spans.emplace(std::make_pair(access.element, access.field), std::make_pair(&access, &access));
-        auto& span = entry.first->second;
-        if (access.va < span.first->va) span.first = &access;
-        if (access.va > span.second->va) span.second = &access;
-      }
-      for (const auto& [key, span] : spans) {
-        if (span.first->pa / 64 != span.second->pa / 64) set(COVER_MISAL_LINE_STRADDLE);
-        if (span.first->va / PAGE_BYTES != span.second->va / PAGE_BYTES) set(COVER_MISAL_PAGE_STRADDLE);
+      for (const FieldSpan& span : field_spans(outcome.accesses)) {
+        if (span.low->pa / 64 != span.high->pa / 64) set(COVER_MISAL_LINE_STRADDLE);
+        if (span.low->va / PAGE_BYTES != span.high->va / PAGE_BYTES) set(COVER_MISAL_PAGE_STRADDLE);
       }
     }
 

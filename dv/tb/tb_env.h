@@ -84,7 +84,13 @@ class Expectations {
     return shape == shapes_.end() ? 1 : shape->second.field_bytes;
   }
   void release_line(uint64_t pa);
+  void release_store_line(uint64_t pa);
   bool line_busy(uint64_t pa) const;
+  bool store_line_busy(uint64_t pa) const { return store_lines_.count(pa / LINE_BYTES) != 0; }
+  bool misaligned(uint64_t serial) const {
+    auto shape = shapes_.find(serial);
+    return shape != shapes_.end() && !shape->second.aligned;
+  }
   bool empty() const { return pending_ == 0 && busy_lines_.empty(); }
   size_t pending() const { return pending_; }
   const std::unordered_map<uint64_t, int>& busy_lines() const { return busy_lines_; }
@@ -92,7 +98,7 @@ class Expectations {
 
  private:
   std::unordered_map<uint64_t, std::deque<ByteExpect>> reads_, writes_;
-  std::unordered_map<uint64_t, int> busy_lines_;
+  std::unordered_map<uint64_t, int> busy_lines_, store_lines_;
   struct Order {
     uint64_t highest = 0;
     unsigned field_bytes = 0;
@@ -137,6 +143,8 @@ class AxiSlave {
   void check_reports();
   bool idle() const { return reads_.empty() && writes_.empty() && reports_.empty(); }
   bool bursts_outstanding() const { return !reads_.empty() || !writes_.empty(); }
+  size_t chunk_reads_outstanding() const;
+  size_t writes_outstanding() const { return writes_.size(); }
   size_t errors_injected() const { return errors_injected_; }
   size_t paired_cycles() const { return paired_cycles_; }
   size_t reports_pending() const { return reports_.size(); }
@@ -156,6 +164,7 @@ class AxiSlave {
     unsigned beat = 0;
     int error_beat = -1;
     uint8_t error_resp = 0;
+    bool chunk = false;
   };
   struct WriteBurst {
     uint64_t address = 0;

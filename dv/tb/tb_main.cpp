@@ -75,6 +75,7 @@ struct Query {
   unsigned size = 0;
   bool must_hit = false;
   bool must_miss = false;
+  bool aimed = false;
 };
 
 uint64_t page_bytes(kdy::PageSize size) {
@@ -136,6 +137,9 @@ class Bench {
   void start_kill();
   void check_idle();
   void issue_query();
+  void send_query(uint64_t address);
+  uint64_t aimed_line();
+  bool aes_writes_due() const;
   void check_query();
   bool quiet() const;
   bool finished() const;
@@ -203,6 +207,8 @@ class Bench {
   size_t empty_writes_ = 0;
   size_t restarts_ = 0;
   size_t busy_queries_ = 0, quiet_queries_ = 0, resets_done_ = 0, busy_kills_ = 0;
+  size_t chunk_read_kills_ = 0, aes_kills_ = 0;
+  std::map<uint64_t, size_t> aimed_queries_;
   int design_errors_ = 0;
 };
 
@@ -455,6 +461,7 @@ void Bench::accept_dispatch() {
   cover_.before(*model_);
   kdy::Outcome outcome = model_->dispatch(step.dispatch);
   cover_.dispatch(step.dispatch, *model_, outcome);
+  if (program_.observe && !in_prologue_) program_.observe(pc_, step.dispatch, outcome);
   ++serial_;
   if (!outcome.flushed) check_verdict(step, outcome);
   bool memory = is_vector_memory(step.dispatch.insn);
@@ -581,9 +588,25 @@ bool Bench::quiet() const {
   return memory_pending_ == 0 && memory_flushed_ == 0 && expect_.empty() && !axi_.bursts_outstanding() && walker_.idle();
 }
 
+// Pick a listed line whose store still waits for B, in half of the cycles
+// that have one, or return 0
+uint64_t Bench::aimed_line() {
+  if (program_.query_lines.empty()) return 0;
+  std::vector<uint64_t> waiting;
+  for (uint64_t line : program_.query_lines)
+    if (expect_.store_line_busy(line)) waiting.push_back(line / LINE_BYTES * LINE_BYTES);
+  if (waiting.empty() || random_() % 2) return 0;
+  return waiting[random_() % waiting.size()];
+}
+
 void Bench::issue_query() {
   top_.qry_valid_i = 0;
   next_query_ = Query();
+  if (uint64_t line = aimed_line()) {
+    next_query_.aimed = true;
+    send_query(line + random_() % LINE_BYTES);
+    return;
+  }
   if (std::uniform_real_distribution<double>(0, 1)(random_) >= program_.query_rate) return;
 
   // Aim at a busy line half of the time
@@ -596,6 +619,10 @@ void Bench::issue_query() {
   } else {
     address = random_() % 2 ? PLAIN_BASE + random_() % PLAIN_SIZE : 0x2000000000ull + random_() % 0x100000;
   }
+  send_query(address);
+}
+
+void Bench::send_query(uint64_t address) {
   next_query_.size = static_cast<unsigned>(random_() % 4);
   next_query_.address = address & ~((1ull << next_query_.size) - 1);
   next_query_.active = true;
@@ -603,6 +630,15 @@ void Bench::issue_query() {
   top_.qry_addr_i = next_query_.address;
   top_.qry_size_i = next_query_.size;
   top_.qry_store_i = random_() % 2;
+}
+
+// Register-file writes of an AES instruction that have not been seen yet
+bool Bench::aes_writes_due() const {
+  constexpr uint32_t OPCODE_VECTOR_CRYPTO = 0x77;
+  for (const auto& queue : eg_queues_)
+    for (const QueuedWrite& entry : queue)
+      if (!entry.prologue && (entry.insn & 0x7F) == OPCODE_VECTOR_CRYPTO) return true;
+  return false;
 }
 
 void Bench::check_idle() {
@@ -712,7 +748,14 @@ void Bench::sample() {
     memory_flushed_ = 0;
     ++kills_;
     if (!expect_.empty() || axi_.bursts_outstanding()) ++busy_kills_;
-    if (options_.verbose) std::printf("[tb] cycle %llu: kill\n", static_cast<unsigned long long>(cycle));
+    size_t chunk_reads = axi_.chunk_reads_outstanding();
+    bool aes_due = aes_writes_due();
+    if (chunk_reads) ++chunk_read_kills_;
+    if (aes_due) ++aes_kills_;
+    if (options_.verbose)
+      std::printf("[tb] cycle %llu: kill with %zu chunk reads and %zu writes outstanding%s\n",
+                  static_cast<unsigned long long>(cycle), chunk_reads, axi_.writes_outstanding(),
+                  aes_due ? ", AES writes due" : "");
     kill_now_ = false;
     trapped_ = false;
     in_prologue_ = restart_prologue_;
@@ -740,6 +783,7 @@ void Bench::sample() {
 #endif
     query_.must_miss = quiet_before && quiet() && !writes_due && !memory_accepted_now_ && !top_.dsp_valid_i;
     if (query_.must_hit) ++busy_queries_;
+    if (query_.must_hit && query_.aimed) ++aimed_queries_[query_.address / LINE_BYTES];
     if (query_.must_miss) ++quiet_queries_;
   }
   first_after_reset_ = false;
@@ -827,6 +871,18 @@ int Bench::run() {
   if (walker_.walks() < static_cast<size_t>(program_.min_walks)) fail("only %zu walks were made", walker_.walks());
   if (busy_kills_ < static_cast<size_t>(program_.min_busy_kills))
     fail("only %zu kills came while bus traffic was outstanding", busy_kills_);
+  if (chunk_read_kills_ < static_cast<size_t>(program_.min_chunk_read_kills))
+    fail("only %zu kills came while chunk reads of a misaligned access were outstanding", chunk_read_kills_);
+  if (aes_kills_ < static_cast<size_t>(program_.min_aes_kills))
+    fail("only %zu kills came while AES register writes were still due", aes_kills_);
+  size_t aimed_total = 0;
+  for (uint64_t line : program_.query_lines) {
+    auto found = aimed_queries_.find(line / LINE_BYTES);
+    if (found == aimed_queries_.end())
+      fail("no query met line 0x%llx while its store waited for B", static_cast<unsigned long long>(line));
+    else
+      aimed_total += found->second;
+  }
 #ifndef KDY_TB_GATE
   if (!vrf_scope_) fail("the register-file monitor is not bound");
 #endif
@@ -842,6 +898,13 @@ int Bench::run() {
               resets_done_, busy_queries_, quiet_queries_, static_cast<unsigned long long>(cycle));
   if (program_.min_busy_kills)
     std::printf("[tb] %zu of %zu kills came while bus traffic was outstanding\n", busy_kills_, kills_);
+  if (program_.min_chunk_read_kills)
+    std::printf("[tb] %zu of %zu kills came while chunk reads were outstanding\n", chunk_read_kills_, kills_);
+  if (program_.min_aes_kills)
+    std::printf("[tb] %zu of %zu kills came while AES register writes were due\n", aes_kills_, kills_);
+  if (!program_.query_lines.empty())
+    std::printf("[tb] %zu queries met %zu listed lines while their stores waited for B\n", aimed_total,
+                program_.query_lines.size());
   cover_.report();
   int total = error_count();
   std::printf("[tb] %s %s seed %llu (%d errors)\n", total ? "FAIL" : "PASS", options_.test.c_str(),

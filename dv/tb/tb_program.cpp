@@ -98,6 +98,19 @@ unsigned element_bytes(uint32_t insn, uint64_t vtype) {
   return width == 0 ? 1 : 1u << (width - 4);
 }
 
+std::vector<FieldSpan> field_spans(const std::vector<kdy::MemAccess>& accesses) {
+  std::map<std::pair<uint64_t, unsigned>, FieldSpan> spans;
+  for (const kdy::MemAccess& access : accesses) {
+    auto entry = spans.emplace(std::make_pair(access.element, access.field), FieldSpan{&access, &access});
+    FieldSpan& span = entry.first->second;
+    if (access.va < span.low->va) span.low = &access;
+    if (access.va > span.high->va) span.high = &access;
+  }
+  std::vector<FieldSpan> result;
+  for (const auto& entry : spans) result.push_back(entry.second);
+  return result;
+}
+
 namespace {
 
 const unsigned int_funct6[INT_OP_COUNT] = {

@@ -84,6 +84,9 @@ struct Timeline {
 // Returns an empty string when the measured figure meets its limit
 using Measure = std::function<std::string(const Timeline&)>;
 
+// Sees the model's outcome of each program step as the harness dispatches it
+using Observe = std::function<void(size_t step, const kdy::Dispatch& dispatch, const kdy::Outcome& outcome)>;
+
 struct Program {
   std::vector<Step> prologue;
   std::vector<Step> steps;
@@ -102,10 +105,17 @@ struct Program {
   int min_restarts = 0;
   int min_walks = 0;
   int min_busy_kills = 0;
+  int min_chunk_read_kills = 0;
+  int min_aes_kills = 0;
+
+  // Physical addresses of lines that queries aim at while a store to them has no B response
+  std::vector<uint64_t> query_lines;
+
   bool fixed_memory = false;
   bool bus_shape = false;
   Backpressure backpressure;
   Measure measure;
+  Observe observe;
 };
 
 struct Context {
@@ -306,6 +316,13 @@ bool is_indexed(uint32_t insn);
 bool is_element_access(uint32_t insn);
 bool descending_stride(uint32_t insn, uint64_t stride);
 unsigned element_bytes(uint32_t insn, uint64_t vtype);
+
+// Lowest and highest virtual byte of each accessed field, in element and field order
+struct FieldSpan {
+  const kdy::MemAccess* low;
+  const kdy::MemAccess* high;
+};
+std::vector<FieldSpan> field_spans(const std::vector<kdy::MemAccess>& accesses);
 
 }  // namespace tb
 

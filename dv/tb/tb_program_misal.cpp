@@ -35,6 +35,7 @@ constexpr uint8_t LOAD_ACCESS_FAULT = 5, STORE_ACCESS_FAULT = 7;
 constexpr uint8_t LOAD_PAGE_FAULT = 13, STORE_PAGE_FAULT = 15;
 constexpr unsigned QUERY_STORES = 48;
 constexpr unsigned KILL_ROUNDS = 8;
+constexpr unsigned STRADDLE_KILLS = 2;
 constexpr unsigned RESET_ROUNDS = 40;
 
 // Smallest integer LMUL whose VLMAX holds vl elements of the given SEW
@@ -552,15 +553,19 @@ uint64_t straddle(Builder& b, const Placement& at) {
   return address;
 }
 
-// Dispatch the last step again after a remap of the faulting page; the new
-// ASID empties the micro-TLB, and vstart still holds the faulting element
-void retry_after_remap(Builder& b, unsigned pair, unsigned page) {
+// Dispatch the last step again after a remap of the faulting page, and vstart
+// still holds the faulting element. A new ASID, or sfence.vma under the same
+// ASID, empties the micro-TLB.
+void retry_after_remap(Builder& b, unsigned pair, unsigned page, bool fence = false) {
   Step last = b.program.steps.back();
   Mapping mapping;
   mapping.va = PAIR_VA + pair * PAIR_SPACING + page * PAGE_BYTES;
   mapping.pa = pair_frame(pair, page);
   b.remap_next(mapping);
-  b.context.asid = static_cast<uint16_t>(b.context.asid + 1);
+  if (fence)
+    b.sfence();
+  else
+    b.context.asid = static_cast<uint16_t>(b.context.asid + 1);
   b.emit(last.dispatch.insn, last.dispatch.rs1, last.dispatch.rs2);
 }
 
@@ -633,6 +638,40 @@ void test_misal_straddle(Builder& b) {
   b.strided(false, 64, DATA_REG, PHYSICAL_LIMIT - 3 - 20, STRIDE_REG, 10, false);
   checks.trap(b.next_step() - 1, LOAD_ACCESS_FAULT, PHYSICAL_LIMIT, 2, false);
 
+  checks.install(b);
+}
+
+// Straddles whose second page faults, retried from vstart after the page is
+// mapped under the same ASID
+
+void test_misal_retry(Builder& b) {
+  b.context = translated_context();
+  Checklist checks;
+  const Mode modes[] = {Mode::UNIT, Mode::STRIDED, Mode::INDEXED, Mode::SEGMENT};
+  unsigned pair = 0;
+  for (Mapping::Kind kind : {Mapping::PAGE_FAULT, Mapping::ACCESS_FAULT})
+    for (Mode mode : modes)
+      for (bool store : {false, true}) {
+        unsigned eew = (pair / 2 + pair / 8) % 2 ? 64 : 32;
+        uint64_t bytes = eew / 8;
+        unsigned index = static_cast<unsigned>(1 + b.pick(5));
+        uint64_t below = 1 + b.pick(bytes - 1) + (mode == Mode::SEGMENT ? bytes * b.pick(2) : 0);
+        bool page_fault = kind == Mapping::PAGE_FAULT;
+        uint8_t cause = page_fault ? (store ? STORE_PAGE_FAULT : LOAD_PAGE_FAULT)
+                                   : (store ? STORE_ACCESS_FAULT : LOAD_ACCESS_FAULT);
+
+        // Take the fault, then remap, fence and dispatch the access again
+        uint64_t boundary = page_pair(b, pair, Mapping::MAP, kind, false);
+        straddle(b, {mode, store, eew, boundary, index, below, false, false});
+        checks.trap(b.next_step() - 1, cause, boundary, index, false);
+        retry_after_remap(b, pair, 1, true);
+        checks.done_last(b);
+        std::printf("[tb] misal_retry: %s %s e%u, element %u with %llu bytes below 0x%llx, %s fault on the second "
+                    "page\n",
+                    mode_name(mode), store ? "store" : "load", eew, index, static_cast<unsigned long long>(below),
+                    static_cast<unsigned long long>(boundary), page_fault ? "page" : "access");
+        ++pair;
+      }
   checks.install(b);
 }
 
@@ -813,7 +852,8 @@ void test_misal_overlap(Builder& b) {
   checks.install(b);
 }
 
-// Stores of single elements across a line or a page, under query traffic
+// Stores of single elements across a line or a page, under query traffic,
+// with queries aimed at the line that each store's split element reaches
 
 void test_misal_query(Builder& b) {
   b.program.query_rate = 0.5;
@@ -827,6 +867,7 @@ void test_misal_query(Builder& b) {
     b.drain_next();
     b.unit_store(eew, DATA_REG, line + LINE_BYTES - 1 - b.pick(bytes - 1), false);
     checks.done_last(b);
+    b.program.query_lines.push_back(line + LINE_BYTES);
     for (unsigned wait = 0; wait < 6; ++wait) b.int_op(VXOR, VI, 24, 24, 3, 0, false);
   }
 
@@ -839,6 +880,7 @@ void test_misal_query(Builder& b) {
     b.drain_next();
     b.unit_store(eew, DATA_REG, boundary - 1 - b.pick(eew / 8 - 1), false);
     checks.done_last(b);
+    b.program.query_lines.push_back(pair_frame(pair, 1));
     for (unsigned wait = 0; wait < 6; ++wait) b.int_op(VXOR, VI, 24, 24, 3, 0, false);
     b.unit_load(eew, 16, boundary - 1 - b.pick(eew / 8 - 1), false);
     checks.done_last(b);
@@ -846,10 +888,12 @@ void test_misal_query(Builder& b) {
   checks.install(b);
 }
 
-// A kill while the chunk reads of an older misaligned load are in flight
+// A kill while the chunk reads of an older misaligned load are in flight, at
+// every kill
 
 void test_misal_kill(Builder& b) {
   b.program.min_busy_kills = 3;
+  b.program.min_chunk_read_kills = KILL_ROUNDS + STRADDLE_KILLS;
   Checklist checks;
   uint32_t reserved = enc::load(0, true, 0, false, 12, enc::width_code(32), 16);
   for (unsigned round = 0; round < KILL_ROUNDS; ++round) {
@@ -872,7 +916,7 @@ void test_misal_kill(Builder& b) {
 
   // A straddle fault behind a misaligned load, with younger loads behind it
   b.context = translated_context();
-  for (unsigned pair = 0; pair < 2; ++pair) {
+  for (unsigned pair = 0; pair < STRADDLE_KILLS; ++pair) {
     uint64_t boundary = page_pair(b, pair, Mapping::MAP, Mapping::ACCESS_FAULT, false);
     b.set(64, M4, 16);
     b.strided(false, 64, DATA_REG, boundary - 0x800 + 3, STRIDE_REG, 25, false);
@@ -920,6 +964,7 @@ void add_misal_tests(std::map<std::string, TestBuilder>& table) {
   table.emplace("misal_pieces", test_misal_pieces);
   table.emplace("misal_aligned_bursts", test_misal_aligned_bursts);
   table.emplace("misal_straddle", test_misal_straddle);
+  table.emplace("misal_retry", test_misal_retry);
   table.emplace("misal_ff", test_misal_ff);
   table.emplace("misal_seg8", test_misal_seg8);
   table.emplace("misal_overlap", test_misal_overlap);

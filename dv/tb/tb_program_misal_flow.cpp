@@ -1,6 +1,7 @@
 // Misaligned element rates and random streams
 #include <algorithm>
 #include <cstdio>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -18,10 +19,14 @@ constexpr unsigned VMUL = 0x25, VMUNARY0 = 0x14, VID = 0x11;
 constexpr uint64_t RATE_BASE = PLAIN_BASE + 0x60000ull;
 constexpr uint64_t RATE_GATHER_BASE = PLAIN_BASE + 0x80000ull;
 constexpr uint64_t RATE_BOUND = 12;
+constexpr uint64_t OFFSET_RATE_BASE = PLAIN_BASE + 0x64000ull;
+constexpr uint64_t PAGE_BYTES = 0x1000ull;
 
 constexpr uint64_t STREAM_BASE = PLAIN_BASE + 0x10000ull;
 constexpr uint64_t STREAM_PAGES = 0xC0;
 constexpr uint64_t ADDRESS_LIMIT = 1ull << 40;
+constexpr unsigned STRADDLE_STEPS = 700;
+constexpr uint64_t STRADDLE_MIN = 200;
 
 // Page pairs of the translated stream, each with its own kind of first or second page
 constexpr uint64_t PAIR_VA = 0x00200000ull;
@@ -125,7 +130,7 @@ std::string report_pair(const Timeline& timeline, const RatePair& pair) {
   int64_t aligned = aligned_end - aligned_dispatch;
   int64_t misaligned = misaligned_end - misaligned_dispatch;
   int64_t extra = misaligned - aligned;
-  std::printf("[tb] misal_rate: %s, last %s %lld cycles after dispatch aligned, %lld misaligned, %+lld cycles%s\n",
+  std::printf("[tb] %s, last %s %lld cycles after dispatch aligned, %lld misaligned, %+lld cycles%s\n",
               pair.name.c_str(), pair.store ? "B" : "EG write", static_cast<long long>(aligned),
               static_cast<long long>(misaligned), static_cast<long long>(extra),
               pair.bounded ? (extra > static_cast<int64_t>(RATE_BOUND) ? ", MISSED" : "") : ", printed only");
@@ -147,11 +152,26 @@ std::string report_run(const Timeline& timeline, const RateRun& run) {
   double total = static_cast<double>(last - dispatch);
   double steady = span > 0 ? static_cast<double>(run.elements - run.elements_per_eg) / span : 0.0;
   double overall = total > 0 ? static_cast<double>(run.elements) / total : 0.0;
-  std::printf("[tb] misal_rate: %s, %llu elements, last write %lld cycles after dispatch, %.3f elements per cycle "
+  std::printf("[tb] %s, %llu elements, last write %lld cycles after dispatch, %.3f elements per cycle "
               "sustained, %.3f from dispatch\n",
               run.name.c_str(), static_cast<unsigned long long>(run.elements), static_cast<long long>(last - dispatch),
               steady, overall);
   return "";
+}
+
+Measure measure_rates(const std::vector<RatePair>& pairs, const std::vector<RateRun>& runs) {
+  return [pairs, runs](const Timeline& timeline) -> std::string {
+    std::string problem;
+    for (const RatePair& pair : pairs) {
+      std::string text = report_pair(timeline, pair);
+      if (!text.empty() && problem.empty()) problem = text;
+    }
+    for (const RateRun& run : runs) {
+      std::string text = report_run(timeline, run);
+      if (!text.empty() && problem.empty()) problem = text;
+    }
+    return problem;
+  };
 }
 
 void test_misal_rate(Builder& b) {
@@ -204,24 +224,30 @@ void test_misal_rate(Builder& b) {
   runs.push_back({"vluxei64.v m8 at odd offsets", b.next_step(), 32, 2});
   b.indexed(false, false, 64, 0, 24, RATE_GATHER_BASE, false);
 
-  b.program.measure = [pairs, runs](const Timeline& timeline) -> std::string {
-    std::string problem;
-    for (const RatePair& pair : pairs) {
-      std::string text = report_pair(timeline, pair);
-      if (!text.empty() && problem.empty()) problem = text;
-    }
-    for (const RateRun& run : runs) {
-      std::string text = report_run(timeline, run);
-      if (!text.empty() && problem.empty()) problem = text;
-    }
-    return problem;
-  };
+  b.program.measure = measure_rates(pairs, runs);
+}
+
+// Compare line start plus 3, 7, 15 and 63 with line start, each pair in a page of its own
+void test_misal_rate_offsets(Builder& b) {
+  b.program.fixed_memory = true;
+  b.program.query_rate = 0.0;
+  std::vector<RatePair> pairs;
+  b.set(32, M8, 64);
+  uint64_t page = OFFSET_RATE_BASE;
+  for (uint64_t offset : {3u, 7u, 15u, 63u}) {
+    std::string from = " from a line start + " + std::to_string(offset);
+    pairs.push_back(unit_pair(b, "vle32.v m8" + from, false, page + 0x100, page + 0x100 + offset, true));
+    pairs.push_back(unit_pair(b, "vse32.v m8" + from, true, page + 0x800, page + 0x800 + offset, true));
+    page += PAGE_BYTES;
+  }
+  b.program.measure = measure_rates(pairs, {});
 }
 
 // Random streams
 
 struct StreamState {
   bool translate = false;
+  bool straddle = false;
   unsigned sew = 32;
   unsigned lmul_code = M1;
   uint64_t avl = 8;
@@ -267,6 +293,16 @@ uint64_t misalign(Builder& b, uint64_t address, unsigned bytes) {
   }
 }
 
+// A page boundary of the translated layout, among 4 KB, 2 MB and 1 GB pages and the page pairs
+uint64_t translated_boundary(Builder& b) {
+  switch (b.pick(6)) {
+    case 0: return PAGE4K_VA + (1 + b.pick(PAGE4K_COUNT)) * 0x1000ull;
+    case 1: return PAGE2M_VA + 0x200000ull;
+    case 2: return PAGE1G_VA + 0x40000000ull;
+    default: return PAIR_VA + b.pick(PAIR_COUNT) * 0x2000ull + 0x1000;
+  }
+}
+
 // A base near a page boundary of the translated layout, or anywhere in plain memory
 uint64_t stream_base(Builder& b, const StreamState& state, unsigned bytes, bool descending) {
   uint64_t boundary;
@@ -277,16 +313,21 @@ uint64_t stream_base(Builder& b, const StreamState& state, unsigned bytes, bool 
     // Now and then straddle 2^40, above which an untranslated element faults
     if (b.chance(0.03)) boundary = ADDRESS_LIMIT;
   } else {
-    switch (b.pick(6)) {
-      case 0: boundary = PAGE4K_VA + (1 + b.pick(PAGE4K_COUNT)) * 0x1000ull; break;
-      case 1: boundary = PAGE2M_VA + 0x200000ull; break;
-      case 2: boundary = PAGE1G_VA + 0x40000000ull; break;
-      default: boundary = PAIR_VA + b.pick(PAIR_COUNT) * 0x2000ull + 0x1000; break;
-    }
+    boundary = translated_boundary(b);
   }
   uint64_t distance = b.chance(0.5) ? b.pick(2 * bytes * 8) : b.pick(0x180);
   uint64_t base = descending ? boundary + distance : boundary - distance - 1;
   return misalign(b, base, bytes);
+}
+
+// A base that puts one field of an early element across a page boundary of the translated
+// layout, with 1 to EEW - 1 bytes of it below the boundary. Consecutive elements lie pitch bytes apart.
+uint64_t straddle_base(Builder& b, unsigned bytes, unsigned fields, int64_t pitch, uint64_t elements) {
+  uint64_t boundary = translated_boundary(b);
+  uint64_t element = pitch ? b.pick(std::min<uint64_t>(elements, 16)) : 0;
+  uint64_t field = b.pick(fields);
+  uint64_t below = 1 + b.pick(bytes - 1);
+  return boundary - below - field * bytes - element * static_cast<uint64_t>(pitch);
 }
 
 int64_t pick_stride(Builder& b, const StreamState& state, unsigned bytes, unsigned fields, unsigned& stride_reg) {
@@ -330,15 +371,19 @@ void under_index_type(Builder& b, const StreamState& state, int index_lmul_log, 
   b.set(state.sew, state.lmul_code, state.avl);
 }
 
-// Fill the index group with random, repeated or pitched offsets that keep their low bits
-void make_indices(Builder& b, const StreamState& state, unsigned index_eew, int index_lmul_log, unsigned vs2,
-                  unsigned fields) {
+// Fill the index group with random, repeated or pitched offsets that keep their low bits, and
+// return the offset of element 0. A straddling stream takes only the repeated and pitched offsets,
+// whose element 0 is known.
+uint64_t make_indices(Builder& b, const StreamState& state, unsigned index_eew, int index_lmul_log, unsigned vs2,
+                      unsigned fields) {
   uint64_t limit = state.translate ? 0x3FFFull : 0xFFFFull;
   uint64_t bytes = state.sew / 8;
-  switch (b.pick(4)) {
+  uint64_t first = 0;
+  switch (state.straddle ? b.pick(2) : b.pick(4)) {
     case 0:
       under_index_type(b, state, index_lmul_log, index_eew, [&] {
-        b.int_op(VMV, VX, vs2, 0, 0, b.pick(0x100) * bytes + 1 + b.pick(bytes), false);
+        first = b.pick(0x100) * bytes + 1 + b.pick(bytes);
+        b.int_op(VMV, VX, vs2, 0, 0, first, false);
       });
       break;
     case 1:
@@ -346,7 +391,8 @@ void make_indices(Builder& b, const StreamState& state, unsigned index_eew, int 
         uint64_t pitch = fields * bytes * (b.chance(0.7) ? 1 : 2);
         b.emit(enc::op(VMUNARY0, false, 0, VID, enc::OPMVV, vs2));
         b.emit(enc::op(VMUL, false, vs2, SCALAR_REG, enc::OPMVX, vs2), pitch);
-        b.int_op(VADD, VX, vs2, vs2, 0, b.pick(64), false);
+        first = b.pick(64);
+        b.int_op(VADD, VX, vs2, vs2, 0, first, false);
       });
       break;
     default:
@@ -354,6 +400,7 @@ void make_indices(Builder& b, const StreamState& state, unsigned index_eew, int 
                        [&] { b.int_op(VAND, VX, vs2, vs2, 0, limit, false); });
       break;
   }
+  return index_eew < 64 ? first & ((1ull << index_eew) - 1) : first;
 }
 
 void stream_access(Builder& b, StreamState& state) {
@@ -375,7 +422,9 @@ void stream_access(Builder& b, StreamState& state) {
     unsigned registers = 1u << b.pick(4);
     unsigned eew = 8u << b.pick(4);
     unsigned reg = registers * static_cast<unsigned>(b.pick(32 / registers));
-    uint64_t base = stream_base(b, state, eew / 8, false);
+    unsigned bytes = store ? 1 : eew / 8;
+    uint64_t base = state.straddle ? straddle_base(b, bytes, 1, bytes, registers * 32 / bytes)
+                                   : stream_base(b, state, eew / 8, false);
     if (store)
       b.whole_store(registers, reg, base);
     else
@@ -423,12 +472,13 @@ void stream_access(Builder& b, StreamState& state) {
   // Place the index group first, so that a load destination can keep clear of it
   unsigned vs2 = 0;
   unsigned index_regs = 0;
+  uint64_t first_offset = 0;
   int index_log = log2_of(eew) - log2_of(state.sew) + lmul_log;
   if (mode == INDEXED) {
     index_regs = regs_of(index_log);
     vs2 = index_regs * static_cast<unsigned>(b.pick(32 / index_regs));
     if (masked && vs2 == 0) vs2 = index_regs % 32;
-    make_indices(b, state, eew, index_log, vs2, fields);
+    first_offset = make_indices(b, state, eew, index_log, vs2, fields);
   }
   unsigned reg = data_group(b, regs, fields, masked, vs2, index_regs);
 
@@ -438,8 +488,15 @@ void stream_access(Builder& b, StreamState& state) {
   unsigned stride_reg = STRIDE_REG;
   int64_t stride = 0;
   if (mode == STRIDED) stride = pick_stride(b, state, data_bytes, fields, stride_reg);
-  uint64_t base = stream_base(b, state, data_bytes, stride < 0);
-  if (mode == STRIDED && stride == -static_cast<int64_t>(data_bytes) && b.chance(0.5))
+  uint64_t base;
+  if (state.straddle) {
+    int64_t pitch = mode == STRIDED ? stride : mode == INDEXED ? 0 : static_cast<int64_t>(data_bytes * fields);
+    uint64_t vl = std::min(state.avl, vlmax_of(state.sew, state.lmul_code));
+    base = straddle_base(b, data_bytes, fields, pitch, vl) - first_offset;
+  } else {
+    base = stream_base(b, state, data_bytes, stride < 0);
+  }
+  if (!state.straddle && mode == STRIDED && stride == -static_cast<int64_t>(data_bytes) && b.chance(0.5))
     base &= ~static_cast<uint64_t>(data_bytes - 1);
 
   switch (mode) {
@@ -499,9 +556,10 @@ void map_pairs(Builder& b) {
   }
 }
 
-void random_stream(Builder& b, unsigned length, bool translate) {
+void random_stream(Builder& b, unsigned length, bool translate, bool straddle = false) {
   StreamState state;
   state.translate = translate;
+  state.straddle = straddle;
   if (translate) {
     b.map_plain_table();
     map_pairs(b);
@@ -541,6 +599,54 @@ void random_stream(Builder& b, unsigned length, bool translate) {
               b.program.steps.size(), accesses, misaligned, indexed);
 }
 
+// Fields across a 4 KB page, counted from the model's outcome of each access as it is dispatched
+
+enum AccessClass { UNIT_CLASS, FIRST_CLASS, WHOLE_CLASS, STRIDED_CLASS, INDEXED_CLASS, SEGMENT_CLASS, CLASS_COUNT };
+const char* const kClassNames[CLASS_COUNT] = {"unit-stride", "fault-only-first", "whole-register",
+                                              "strided",     "indexed",          "segment"};
+
+AccessClass access_class(uint32_t insn) {
+  unsigned mop = insn >> 26 & 3;
+  unsigned lumop = insn >> 20 & 31;
+  if (mop == 2) return STRIDED_CLASS;
+  if (mop & 1) return INDEXED_CLASS;
+  if (lumop == 0x08) return WHOLE_CLASS;
+  if (insn >> 29) return SEGMENT_CLASS;
+  return lumop == 0x10 ? FIRST_CLASS : UNIT_CLASS;
+}
+
+struct StraddleCount {
+  uint64_t fields[CLASS_COUNT] = {};
+  uint64_t accesses = 0;
+};
+
+void test_random_straddle(Builder& b) {
+  random_stream(b, STRADDLE_STEPS, true, true);
+  auto count = std::make_shared<StraddleCount>();
+  b.program.observe = [count](size_t, const kdy::Dispatch& dispatch, const kdy::Outcome& outcome) {
+    uint64_t crossing = 0;
+    for (const FieldSpan& span : field_spans(outcome.accesses))
+      crossing += span.low->va / PAGE_BYTES != span.high->va / PAGE_BYTES;
+    if (!crossing) return;
+    count->fields[access_class(dispatch.insn)] += crossing;
+    ++count->accesses;
+  };
+  b.program.measure = [count](const Timeline&) -> std::string {
+    uint64_t total = 0;
+    std::string classes;
+    for (unsigned index = 0; index < CLASS_COUNT; ++index) {
+      total += count->fields[index];
+      classes += std::string(index ? ", " : "") + kClassNames[index] + " " + std::to_string(count->fields[index]);
+    }
+    std::printf("[tb] random_straddle: %llu fields across a 4 KB page in %llu accesses (%s), at least %llu "
+                "required\n",
+                static_cast<unsigned long long>(total), static_cast<unsigned long long>(count->accesses),
+                classes.c_str(), static_cast<unsigned long long>(STRADDLE_MIN));
+    if (total >= STRADDLE_MIN) return "";
+    return "only " + std::to_string(total) + " fields crossed a page, " + std::to_string(STRADDLE_MIN) + " required";
+  };
+}
+
 void test_random_misal_1(Builder& b) {
   random_stream(b, 700, false);
 }
@@ -556,6 +662,8 @@ void add_misal_flow_tests(std::map<std::string, TestBuilder>& table) {
   table["misal_rate"] = test_misal_rate;
   table["random_misal_1"] = test_random_misal_1;
   table["random_misal_2"] = test_random_misal_2;
+  table["misal_rate_offsets"] = test_misal_rate_offsets;
+  table["random_straddle"] = test_random_straddle;
 }
 
 }  // namespace tb

@@ -442,7 +442,9 @@ void test_zvkned_illegal(Builder& b) {
 // Long AES instructions in flight when a younger instruction traps, with
 // more AES work behind the trap that the kill flushes
 void test_zvkned_kill(Builder& b) {
-  for (unsigned trial = 0; trial < 24; ++trial) {
+  constexpr unsigned TRIALS = 24;
+  b.program.min_aes_kills = TRIALS;
+  for (unsigned trial = 0; trial < TRIALS; ++trial) {
     b.set(32, M8, 64);
     for (unsigned count = 0; count < 3; ++count) {
       b.gap_next(0);
