@@ -12,7 +12,8 @@ ELAB_CMD = set -o pipefail; \
   $(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(FILELIST) \
     2>&1 | tee $(BUILD)/elab/gatesyn_lint.log
 
-# Top-level harness built and run on the simulator
+# Top-level harness built and run on the simulator, with the tests that
+# TEST_ONLY or TEST_SKIP picks
 SIM_TOP_TESTS = VERILATOR="$(POPPY) verilate" dv/tb/run_tests.sh $(BUILD)/tb-sim
 
 # Unit testbench on the simulator: $(call SIM_UNIT_TEST,name,seed)
