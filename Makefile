@@ -4,7 +4,11 @@ SHELL       := /bin/bash
 BUILD       ?= build
 TOP         := kdy_vpu
 FILELIST    := rtl/kdy_vpu.f
-JOBS        ?= $(shell nproc)
+
+# Job counts follow the cores that nproc reports, which taskset limits
+CORES       := $(shell nproc)
+at_most      = $(shell echo $$(( $(1) < $(2) ? $(1) : $(2) )))
+JOBS        ?= $(CORES)
 export JOBS
 VERILATOR   ?= verilator
 SLANG       ?= slang
@@ -29,7 +33,7 @@ UNIT_TESTS  := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci ci-test tools-check lint test elab synth synth-unit pnr pnr-budget formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-sim top-tests-golden coverage coverage-report
+.PHONY: all ci ci-test tools-check lint test elab synth synth-unit pnr pnr-budget formal model mutants clean flatlist unit-tests top-tests model-test unit-tests-sim top-tests-harness top-tests-sim top-tests-golden coverage coverage-report release-test
 
 all: lint test elab
 
@@ -42,7 +46,7 @@ all: lint test elab
 # only merges and reports them once the tests end.
 ci: tools-check
 	@rc=0; \
-	$(MAKE) --no-print-directory -k -j3 lint elab ci-test || rc=1; \
+	$(MAKE) --no-print-directory -k -j$(call at_most,3,$(CORES)) ci-test lint elab || rc=1; \
 	$(MAKE) --no-print-directory mutants || rc=1; \
 	$(MAKE) --no-print-directory formal || rc=1; \
 	if [ $$rc -ne 0 ]; then echo "ci: FAIL"; exit 1; fi
@@ -83,17 +87,19 @@ elab: $(BUILD)/$(TOP).flat.f
 	$(ELAB_CMD)
 	@echo "elab: PASS"
 
-# Unit testbenches, model self-test and the top-level tests, each also on
+# Unit testbenches, model self-test and the whole top-level list in
+# Verilator, the unit testbenches and the simulator's CI share of the list on
 # the simulator named in tools/, and the golden set once its harness is built
 test:
 	@mkdir -p $(BUILD)
 	@rm -rf $(COVERAGE_DATA)
-	@$(MAKE) --no-print-directory -j5 unit-tests model-test top-tests-golden unit-tests-sim top-tests-sim
+	@$(MAKE) --no-print-directory -j$(call at_most,6,$(CORES)) \
+	  top-tests top-tests-golden top-tests-sim unit-tests unit-tests-sim model-test
 	@echo "test: PASS"
 
-# The golden set reruns the harness folder of top-tests, so it waits for them
-top-tests-golden: top-tests
-	@$(MAKE) --no-print-directory golden
+# The golden set runs on the harness of top-tests beside the list
+top-tests-golden: top-tests-harness
+	@$(MAKE) --no-print-directory golden GOLDEN_HARNESS_BUILT=1
 
 # A unit testbench that reads vectors finds them at +vectors=
 UNIT_VECTORS = $(abspath $(BUILD))/unit/$(1).vectors
@@ -107,7 +113,7 @@ unit-tests: $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
 UNIT_SECOND_RUN_adr := +index_vstart
 
 # Compile jobs of each unit testbench build
-UNIT_BUILD_JOBS ?= 2
+UNIT_BUILD_JOBS ?= $(call at_most,2,$(CORES))
 
 # The second run's counters stay out of the coverage figures. The main loop
 # of dv/unit/unit_main.cpp fails a run in which any assertion fired, also
@@ -171,8 +177,11 @@ model-test: $(PYTHON_VENV)/.installed
 	  -o $(BUILD)/model/fp_driver
 	$(PYTHON) dv/model/fpcheck/check_fp.py $(BUILD)/model/fp_driver
 
-top-tests:
-	COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR="$(TEST_VERILATOR)" JOBS=$(JOBS) \
+top-tests-harness:
+	VERILATOR="$(TEST_VERILATOR)" JOBS=$(JOBS) BUILD_ONLY=1 dv/tb/run_tests.sh $(BUILD)/tb
+
+top-tests: top-tests-harness
+	COVERAGE_DIR=$(COVERAGE_DATA) VERILATOR="$(TEST_VERILATOR)" JOBS=$(JOBS) HARNESS_BUILT=1 \
 	  dv/tb/run_tests.sh $(BUILD)/tb
 
 unit-tests-sim: $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
@@ -183,8 +192,17 @@ unit-tests-sim: $(call UNIT_VECTORS,fma) $(call UNIT_VECTORS,cvt)
 	  tail -1 $(BUILD)/unit_sim_$$t.log; \
 	done
 
+# The simulator runs the tests that SIM_CI_TESTS names in CI, and
+# release-test runs the rest of the list
+SIM_CI_TESTS := dv/tb/sim_ci_tests.txt
+
 top-tests-sim:
-	$(SIM_TOP_TESTS)
+	TEST_ONLY=$(SIM_CI_TESTS) $(SIM_TOP_TESTS)
+
+# Tests of every release beyond CI (outside CI)
+release-test:
+	TEST_SKIP=$(SIM_CI_TESTS) $(SIM_TOP_TESTS)
+	@echo "release-test: PASS"
 
 # Line and branch coverage of the top-level list and the unit testbenches,
 # with the test plan's cover points; dv/tb/README.rst says how they are
@@ -227,6 +245,7 @@ coverage-report: $(BUILD)/$(TOP).flat.f
 
 golden:
 	VERILATOR="$(TEST_VERILATOR)" COVERAGE_DIR=$(abspath $(BUILD))/golden/coverage \
+	  HARNESS_BUILT=$(GOLDEN_HARNESS_BUILT) \
 	  dv/golden/run.py $(BUILD)/golden --harness $(BUILD)/tb --set ci
 
 golden-full:
@@ -326,17 +345,19 @@ pnr-unit-%:
 	@echo "pnr: $* done in $$(cut -d' ' -f2 $(PNR_DIR)/$*/runtime.txt) s"
 
 # Deliberate one-line faults, each on a copy of the tree
-# MUTANT_JOBS copies run at once, and each copy builds the top-level harness
-# and runs its tests MUTANT_TEST_JOBS at a time.
+# MUTANT_JOBS copies run at once, and each copy of a top-level row builds the
+# harness and runs its tests MUTANT_TEST_JOBS at a time. Their product stays
+# within the cores, because each row has a wall-clock limit.
 MUTANT_UNITS     ?= adr,alu,axi,div,dsp,fpu,ldu,mul,prm,ram,seq,stu,vrf
 MUTANT_JOBS      ?= $(JOBS)
-MUTANT_TEST_JOBS ?= 2
+MUTANT_TEST_JOBS ?= 1
+MUTANT_IDS       ?=
 
 mutants:
 	MUTANT_UNIT_BUILD='$(MUTANT_UNIT_BUILD)' MUTANT_UNIT_TEST='$(MUTANT_UNIT_TEST)' \
 	  MUTANT_TOP_TEST='$(MUTANT_TOP_TEST)' \
 	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS)
+	  --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Formal checks of the scoreboard and the reorder buffer; an undecided or
 # timed-out proof fails the target

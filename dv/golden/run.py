@@ -403,7 +403,7 @@ def main():
 
     # Build and run every program on the ISA simulator
     expected = {}
-    with ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS") or os.cpu_count())) as pool:
+    with ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS") or len(os.sched_getaffinity(0)))) as pool:
         futures = {p[0]: pool.submit(prepare, p, folder, simulator) for p in programs}
         for name, future in futures.items():
             try:

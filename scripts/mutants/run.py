@@ -182,7 +182,7 @@ def prove_seq(row, root):
     return row, "not proved"
 
 
-def run(row, build):
+def run(row, build, timeout):
     if row["test"].startswith("waived:"):
         return row, "waived"
     root = os.path.join(build, row["id"])
@@ -220,16 +220,23 @@ def run(row, build):
         command = TOP_COMMAND + " " + name.replace(",", " ")
     try:
         result = subprocess.run(["bash", "-c", command], cwd=root, capture_output=True,
-                                text=True, timeout=900)
+                                text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out"
     with open(os.path.join(root, "test.log"), "w") as log:
         log.write(result.stdout + result.stderr)
     if "FAIL build" in result.stdout:
         return row, "build error"
-    if result.returncode != 0:
+    if result.returncode == 0:
+        return row, "survived"
+    if kind == "unit":
         return row, "killed"
-    return row, "survived"
+
+    # Only a failed test of the list is a kill, never an error of the runner
+    killers = re.findall(r"^FAIL  (\S+)", result.stdout, re.M)
+    if not killers:
+        return row, "not run: " + (result.stdout.strip().splitlines() or ["no output"])[-1]
+    return row, "killed by " + ",".join(killers)
 
 
 def main():
@@ -243,7 +250,8 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds of a row's test")
     args = parser.parse_args()
     units = set(args.units.split(",")) if args.units else None
     ids = set(args.ids.split(",")) if args.ids else None
@@ -254,11 +262,12 @@ def main():
     waived = 0
     proved = 0
 
-    # Start the rows of the top-level list first, because they take longest
-    # and the unit rows fill the gaps they leave at the end
-    order = sorted(rows, key=lambda r: not r["test"].startswith("top:"))
+    # Start the proofs first, because they take longest, then the rows of the
+    # top-level list, and let the unit rows fill the gaps at the end
+    rank = {"proved": 0, "top": 1}
+    order = sorted(rows, key=lambda r: rank.get(r["test"].split(":")[0], 2))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, row, args.build) for row in order]
+        futures = [pool.submit(run, row, args.build, args.timeout) for row in order]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} "
@@ -267,7 +276,7 @@ def main():
                 waived += 1
             elif outcome == "proved equal":
                 proved += 1
-            elif outcome != "killed":
+            elif not outcome.startswith("killed"):
                 failures += 1
     print(f"mutants: {len(rows) - failures - waived - proved} killed, "
           f"{proved} proved equal, {waived} waived, {failures} not")
