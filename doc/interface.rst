@@ -168,7 +168,10 @@ transfer.
 
 The walker answers under the satp that the core holds. The core keeps satp
 unchanged while a vector memory instruction that was dispatched before the
-satp write has not had its response.
+satp write has not had its response. The micro-TLB never keeps a walk that
+ended in a page fault or an access fault, so after such a trap the page can
+be mapped and the access retried without sfence.vma, and the retry walks
+again.
 
 .. list-table:: Memory query, idle and bus error
    :header-rows: 1

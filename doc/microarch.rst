@@ -1856,6 +1856,12 @@ Address check details:
 * ``seq_adr_valid`` comes only while ``adr_idle`` is high, and
   ``dsp_sfence`` only while the unit is idle. ``adr_xlt_done`` depends
   combinationally on the target's request ready.
+* Requests leave in ascending destination order. Within one instruction,
+  every request with an active byte places all of its bytes above every
+  byte of the requests accepted before it, where image byte ``x`` lies at
+  ``(dst_off + x) mod 2048`` and line byte ``b`` of a reversed request is
+  image byte ``b`` with its chunk index inverted within the beat, so the
+  rule is the same for the linear, row and reversed layouts.
 
 The address check is built from three modules. ``kdy_adr`` captures the
 instruction, waits for v0 and holds the state that both walks share: the
@@ -1962,7 +1968,8 @@ by the EEW its index), and registers whether it exists. The generator still
 counts it in page A, so page A is checked for every active element with a
 byte there. Page B is also checked when the straddler is active, and its
 current element is then the straddler. The first-page lines go out after
-page A passes, but the last of them leaves without the straddler's bytes.
+page A passes, but the last of them leaves without the straddler's bytes,
+which the generator drops from its byte mask before the lines are counted.
 Those bytes follow as a request of their own for the same line, only after
 page B passes and before the first line of page B, so requests stay in
 ascending destination order and no byte of the straddler is accessed

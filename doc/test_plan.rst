@@ -605,7 +605,8 @@ states whether it must execute or trap.
        traps (a .vs key inside vd, a reserved code, or a load at 2^40) and
        four AES instructions and a ``vadd.vv`` behind it, 24 times
      - the older instructions finish, the younger ones are flushed by the
-       kill and rerun, and every result matches the model
+       kill and rerun, and every result matches the model. Every kill must
+       come while an AES instruction still has register-file writes due
    * - ``zvkned_reset``
      - four resets, each followed by a dispatch in the first cycle, in 150
        bursts of three AES instructions at LMUL 1/2 to 8 with stores and
@@ -1000,6 +1001,49 @@ those rest on the directed tests and the model. ``random_misal_1`` and
 ``random_misal_2`` are generated streams of the same kind, untranslated and
 translated with faulting page pairs, and ``misal_rate`` measures the rates
 of design-review rows 25 and 26.
+
+The cases below hold the query port, kills, the rate bound and page
+straddles to requirements that the tests above meet only by chance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected outcome
+   * - ``misal_query``
+     - 48 single e32 or e64 elements stored across a line and 8 across a
+       page into another frame, with queries in half of all cycles and,
+       while a store has no B response, queries aimed at the line that its
+       split element reaches in half of the cycles
+     - a hit for every query of a busy line, and at least one aimed query
+       for each of the 56 second lines
+   * - ``misal_kill``
+     - misaligned strided loads with four chunks for most elements, a
+       reserved encoding or a straddle access fault behind them and
+       misaligned work behind that, ten kills in all
+     - at every kill a chunk read of a misaligned access is outstanding on
+       the bus, and every result matches the model
+   * - ``misal_retry``
+     - a straddling element of a unit-stride, strided, indexed or segment
+       load or store at e32 or e64 whose second page takes a page fault or
+       an access fault; the page is then mapped under the same ASID and
+       ``sfence.vma`` is issued before the access is offered again
+     - the trap of the specification (tval the first byte of the second
+       page, vstart the element), then completion of the retry from vstart
+       with the model's results
+   * - ``misal_rate_offsets``
+     - ``vle32.v`` and ``vse32.v`` at m8 (vl 64) from a line start and from
+       the line start plus 3, 7, 15 and 63, each pair from a quiet unit on
+       a page that the misaligned access does not leave, fixed memory
+     - the last EG write or last B at most 12 cycles after the aligned
+       access at every offset (``misal_rate`` covers plus 1)
+   * - ``random_straddle``
+     - the translated stream of ``random_misal_2`` with each base placed so
+       that one field of an early element crosses a page boundary, with
+       the random and the fixed memory
+     - at least 200 fields across a 4 KB page in the model's outcomes of
+       the run, and every result matches the model
 
 Registered check answers
 ------------------------
