@@ -15,7 +15,7 @@ SLANG       ?= slang
 SBY         ?= sby
 
 # Formal front end and the solvers that the proofs name
-FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yices-smt2 bitwuzla
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
 # Compiler cache of the C++ builds, kept in the build folder; it is keyed on
 # the preprocessed source and the compiler options, and paths under the tree
@@ -359,9 +359,10 @@ mutants:
 	  scripts/mutants/run.py dv/mutants/mutants.tsv --units $(MUTANT_UNITS) --build $(BUILD)/mutants \
 	  --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
-# Formal checks of the scoreboard and the reorder buffer; an undecided or
-# timed-out proof fails the target
-FORMAL_TASKS := kdy_seq:bmc kdy_seq:prove kdy_rob:bmc kdy_rob:prove
+# Formal checks of the scoreboard, the reorder buffer and the load unit's
+# write answer; an undecided or timed-out proof fails the target
+FORMAL_TASKS := kdy_seq:bmc kdy_seq:prove kdy_rob:bmc kdy_rob:prove \
+                kdy_ldu:prove kdy_ldu:cond kdy_ldu:bmc kdy_ldu:cover
 
 formal:
 	@rc=0; for t in $(FORMAL_TASKS); do echo "formal: $$t"; \
