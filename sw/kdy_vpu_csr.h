@@ -1,4 +1,4 @@
-/* Keady-VPU vector CSRs */
+/* Keady-VPU CSRs */
 #ifndef KDY_VPU_CSR_H
 #define KDY_VPU_CSR_H
 
@@ -10,6 +10,7 @@
 #define KDY_CSR_VL     0xC20u
 #define KDY_CSR_VTYPE  0xC21u
 #define KDY_CSR_VLENB  0xC22u
+#define KDY_CSR_KDYPF  0x7C0u
 
 /* Geometry */
 #define KDY_VLEN  256u
@@ -66,6 +67,25 @@
 #define KDY_VXRM_RNE 1u
 #define KDY_VXRM_RDN 2u
 #define KDY_VXRM_ROD 3u
+
+/* kdypf fields */
+#define KDY_KDYPF_EN_SHIFT   0
+#define KDY_KDYPF_EN         (1ull << KDY_KDYPF_EN_SHIFT)
+#define KDY_KDYPF_DIST_SHIFT 1
+#define KDY_KDYPF_DIST_MASK  (0x3ull << KDY_KDYPF_DIST_SHIFT)
+#define KDY_KDYPF_SIZE_SHIFT 3
+#define KDY_KDYPF_SIZE_MASK  (0x3Full << KDY_KDYPF_SIZE_SHIFT)
+#define KDY_KDYPF_BASE_SHIFT 12
+#define KDY_KDYPF_BASE_MASK  (0xFFFFFFFull << KDY_KDYPF_BASE_SHIFT)
+#define KDY_KDYPF_SIZE_MIN   12u
+#define KDY_KDYPF_SIZE_MAX   40u
+
+/* Build a kdypf value: distance 1 to 4, region of 2^log2_size bytes at base */
+#define KDY_KDYPF(en, distance, log2_size, base)                                 \
+  ((((unsigned long long)(en) & 1u) << KDY_KDYPF_EN_SHIFT) |                      \
+   ((((unsigned long long)(distance) - 1u) & 3u) << KDY_KDYPF_DIST_SHIFT) |       \
+   (((unsigned long long)(log2_size) & 0x3Fu) << KDY_KDYPF_SIZE_SHIFT) |          \
+   ((unsigned long long)(base) & KDY_KDYPF_BASE_MASK))
 
 /* Response kinds */
 #define KDY_RSP_DONE   0u

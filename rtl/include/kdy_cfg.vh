@@ -60,6 +60,22 @@ localparam KDY_ROB_ROWS      = 64;
 localparam KDY_ROB_ROW_W     = 6;
 localparam KDY_WR_OUTSTANDING = 8;
 
+// Stride prefetcher
+localparam KDY_PF_ENTRIES      = 4;
+localparam KDY_PF_ENTRY_W      = 2;
+localparam KDY_PF_QUEUE        = 8;
+localparam KDY_PF_QUEUE_W      = 3;
+localparam KDY_PF_OUTSTANDING  = 16;
+localparam KDY_PF_OUT_W        = 4;
+localparam [3:0] KDY_PF_READ_ID = 4'd15;
+localparam KDY_PF_STRIDE_LIMIT = 32768;
+localparam KDY_PF_STRIDE_W     = 16;
+localparam KDY_PF_VLINE_W      = 58;
+localparam KDY_PF_DIST_W       = 2;
+localparam KDY_PF_SIZE_W       = 6;
+localparam KDY_PF_BASE_W       = 28;
+localparam KDY_PF_LEN_W        = 9;
+
 // Line request layout
 localparam KDY_DOFF_W        = 11;
 localparam KDY_PITCH_W       = 3;

@@ -131,6 +131,18 @@ localparam [11:0] KDY_CSR_VL     = 12'hC20;
 localparam [11:0] KDY_CSR_VTYPE  = 12'hC21;
 localparam [11:0] KDY_CSR_VLENB  = 12'hC22;
 
+// Prefetch CSR kdypf, custom machine-level read and write
+localparam [11:0] KDY_CSR_KDYPF      = 12'h7C0;
+localparam        KDY_KDYPF_EN       = 0;
+localparam        KDY_KDYPF_DIST_LO  = 1;
+localparam        KDY_KDYPF_DIST_HI  = 2;
+localparam        KDY_KDYPF_SIZE_LO  = 3;
+localparam        KDY_KDYPF_SIZE_HI  = 8;
+localparam        KDY_KDYPF_BASE_LO  = 12;
+localparam        KDY_KDYPF_BASE_HI  = 39;
+localparam [5:0]  KDY_KDYPF_SIZE_MIN = 6'd12;
+localparam [5:0]  KDY_KDYPF_SIZE_MAX = 6'd40;
+
 // SEW and LMUL codes of vtype
 localparam [2:0] KDY_SEW_8   = 3'd0;
 localparam [2:0] KDY_SEW_16  = 3'd1;
