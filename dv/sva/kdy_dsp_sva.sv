@@ -12,6 +12,7 @@ module kdy_dsp_sva #(
     input logic             dsp_iss_valid_o,
     input logic [ISS_W-1:0] dsp_iss_bus_o,
     input logic [      1:0] dsp_iss_rsp_kind_o,
+    input logic [     63:0] dsp_iss_rsp_data_o,
     input logic             seq_rq_room_i,
     input logic             seq_ift_room_i,
     input logic             seq_ift_empty_i,
@@ -25,6 +26,11 @@ module kdy_dsp_sva #(
     input logic             dsp_pend_ld_o,
     input logic             dsp_pend_st_o,
     input logic             dsp_idle_o,
+    input logic             dsp_pf_en_o,
+    input logic [      1:0] dsp_pf_dist_o,
+    input logic [      5:0] dsp_pf_size_o,
+    input logic [     27:0] dsp_pf_base_o,
+    input logic             dsp_pf_flush_o,
     input logic             dq_empty,
     input logic             dq_full,
     input logic             dq_pop,
@@ -208,8 +214,78 @@ module kdy_dsp_sva #(
   // Known control outputs out of reset
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {dsp_ready_o, dsp_iss_valid_o, dsp_sfence_o, dsp_pend_ld_o, dsp_pend_st_o, dsp_idle_o}
+      {
+        dsp_ready_o,
+        dsp_iss_valid_o,
+        dsp_sfence_o,
+        dsp_pend_ld_o,
+        dsp_pend_st_o,
+        dsp_idle_o,
+        dsp_pf_en_o,
+        dsp_pf_dist_o,
+        dsp_pf_size_o,
+        dsp_pf_base_o,
+        dsp_pf_flush_o
+      }
   ));
+
+  // Legalize a kdypf value: size clamped to 12..40, base bits below the size and
+  // every unnamed bit cleared
+  function automatic logic [63:0] pf_legal(input logic [63:0] value);
+    logic [ 5:0] size;
+    logic [63:0] legal;
+    size = value[8:3];
+    if (size < 6'd12) size = 6'd12;
+    if (size > 6'd40) size = 6'd40;
+    legal = '0;
+    legal[2:0] = value[2:0];
+    legal[8:3] = size;
+    for (int b = 12; b < 40; b++) legal[b] = (b >= size) ? value[b] : 1'b0;
+    return legal;
+  endfunction
+
+  // Model kdypf from the accesses that issue
+  wire pf_access = dsp_iss_valid_o && is_csr && insn[31:20] == KDY_CSR_KDYPF &&
+                   dsp_iss_rsp_kind_o != KDY_RSP_TRAP;
+  wire pf_writes = !insn[13] || insn[19:15] != 5'd0;
+  wire [63:0] pf_operand = insn[14] ? {59'd0, insn[19:15]} : iss_scalar;
+  logic [63:0] pf_model;
+  logic [63:0] pf_next;
+
+  always_comb begin
+    case (insn[13:12])
+      2'b01:   pf_next = pf_legal(pf_operand);
+      2'b10:   pf_next = pf_legal(pf_model | pf_operand);
+      default: pf_next = pf_legal(pf_model & ~pf_operand);
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pf_model <= pf_legal(64'd0);
+    else if (pf_access && pf_writes) pf_model <= pf_next;
+  end
+
+  a_pf_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !dsp_pf_en_o && !dsp_pf_flush_o);
+  a_pf_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   {dsp_pf_base_o, dsp_pf_size_o, dsp_pf_dist_o, dsp_pf_en_o} ==
+                   {pf_model[39:12], pf_model[8:0]});
+  a_pf_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pf_access |-> dsp_iss_rsp_kind_o == KDY_RSP_SCALAR && dsp_iss_rsp_data_o == pf_model);
+  a_pf_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_pf_flush_o == ((pf_access && pf_writes) || dsp_sfence_o));
+
+  // The core checks the privilege of kdypf, so no access to it traps for privilege
+  a_pf_no_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dsp_iss_valid_o && is_csr && insn[31:20] == KDY_CSR_KDYPF &&
+                   insn[14:12] != 3'd4 |-> dsp_iss_rsp_kind_o != KDY_RSP_TRAP);
+
+  c_pf_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pf_access && pf_writes);
 
 endmodule
 
@@ -225,6 +301,7 @@ bind kdy_dsp kdy_dsp_sva #(
     .dsp_iss_valid_o   (dsp_iss_valid_o),
     .dsp_iss_bus_o     (dsp_iss_bus_o),
     .dsp_iss_rsp_kind_o(dsp_iss_rsp_kind_o),
+    .dsp_iss_rsp_data_o(dsp_iss_rsp_data_o),
     .seq_rq_room_i     (seq_rq_room_i),
     .seq_ift_room_i    (seq_ift_room_i),
     .seq_ift_empty_i   (seq_ift_empty_i),
@@ -238,6 +315,11 @@ bind kdy_dsp kdy_dsp_sva #(
     .dsp_pend_ld_o     (dsp_pend_ld_o),
     .dsp_pend_st_o     (dsp_pend_st_o),
     .dsp_idle_o        (dsp_idle_o),
+    .dsp_pf_en_o       (dsp_pf_en_o),
+    .dsp_pf_dist_o     (dsp_pf_dist_o),
+    .dsp_pf_size_o     (dsp_pf_size_o),
+    .dsp_pf_base_o     (dsp_pf_base_o),
+    .dsp_pf_flush_o    (dsp_pf_flush_o),
     .dq_empty          (dq_empty),
     .dq_full           (dq_full),
     .dq_pop            (iss_load),

@@ -38,6 +38,11 @@ module kdy_dsp (
     dsp_sfence_o,
     dsp_pend_ld_o,
     dsp_pend_st_o,
+    dsp_pf_en_o,
+    dsp_pf_dist_o,
+    dsp_pf_size_o,
+    dsp_pf_base_o,
+    dsp_pf_flush_o,
     dsp_idle_o
 );
 
@@ -82,6 +87,11 @@ module kdy_dsp (
   output wire dsp_sfence_o;
   output wire dsp_pend_ld_o;
   output wire dsp_pend_st_o;
+  output wire dsp_pf_en_o;
+  output wire [KDY_PF_DIST_W-1:0] dsp_pf_dist_o;
+  output wire [KDY_PF_SIZE_W-1:0] dsp_pf_size_o;
+  output wire [KDY_PF_BASE_W-1:0] dsp_pf_base_o;
+  output wire dsp_pf_flush_o;
   output wire dsp_idle_o;
 
   // Queue entry layout
@@ -124,7 +134,7 @@ module kdy_dsp (
   reg                     iss_cfg_keep_vl_q;
   reg  [    KDY_VL_W-1:0] iss_cfg_vlmax_q;
   reg                     iss_csr_write_q;
-  reg  [             7:0] iss_csr_operand_q;
+  reg  [            63:0] iss_csr_operand_q;
 
   // Gate state
   reg                     xlt_busy_q;
@@ -295,7 +305,7 @@ module kdy_dsp (
   wire [ 8:0] dec_cfg_avl_vl;
   wire        dec_cfg_keep_vl;
   wire [ 8:0] dec_cfg_vlmax;
-  wire [ 7:0] dec_csr_operand;
+  wire [63:0] dec_csr_operand;
 
   kdy_dsp_chk u_chk (
       .chk_insn_i       (head_insn[31:14]),
@@ -529,6 +539,7 @@ module kdy_dsp (
   assign dsp_iss_rsp_vstart_o = arch_vstart;
 
   // Vector CSR state
+  wire pf_csr_write;
   wire vset_fire = iss_fire && !iss_illegal && iss_cfg_q;
   wire csr_fire = iss_fire && iss_csr;
   wire clear_vstart = iss_fire && !iss_illegal && !iss_csr && !iss_sfence;
@@ -560,7 +571,12 @@ module kdy_dsp (
       .csr_lmul_o        (arch_lmul),
       .csr_vl_o          (arch_vl),
       .csr_vstart_o      (arch_vstart),
-      .csr_vxrm_o        (arch_vxrm)
+      .csr_vxrm_o        (arch_vxrm),
+      .csr_pf_en_o       (dsp_pf_en_o),
+      .csr_pf_dist_o     (dsp_pf_dist_o),
+      .csr_pf_size_o     (dsp_pf_size_o),
+      .csr_pf_base_o     (dsp_pf_base_o),
+      .csr_pf_write_o    (pf_csr_write)
   );
 
   // Track translation and the pending trap
@@ -588,6 +604,9 @@ module kdy_dsp (
   assign dsp_pend_ld_o = (dsp_accept && push_load) || dq_any_load || iss_ld || (xlt_busy_q && xlt_load_q);
   assign dsp_pend_st_o = (dsp_accept && push_store) || dq_any_store || iss_st || (xlt_busy_q && !xlt_load_q);
   assign dsp_sfence_o = iss_fire && iss_sfence;
+
+  // Flush the prefetcher on every kdypf write and every sfence.vma
+  assign dsp_pf_flush_o = pf_csr_write || dsp_sfence_o;
   assign dsp_idle_o = dq_empty && !iss_valid_q && !xlt_busy_q;
 
 endmodule

@@ -47,7 +47,7 @@ module kdy_dsp_chk (
     output wire [  8:0] chk_cfg_avl_vl_o,
     output wire         chk_cfg_keep_vl_o,
     output wire [  8:0] chk_cfg_vlmax_o,
-    output wire [  7:0] chk_csr_operand_o
+    output wire [ 63:0] chk_csr_operand_o
 );
 
   `include "kdy_cfg.vh"
@@ -334,6 +334,6 @@ module kdy_dsp_chk (
   assign chk_cfg_avl_vl_o = (cfg_avl_big || (cfg_avl_x0 && vd != 5'd0)) ? cfg_vlmax : cfg_avl[8:0];
   assign chk_cfg_keep_vl_o = cfg_avl_x0 && (vd == 5'd0);
   assign chk_cfg_vlmax_o = cfg_vlmax;
-  assign chk_csr_operand_o = csr_imm ? {3'd0, vs1} : chk_rs1_i[7:0];
+  assign chk_csr_operand_o = csr_imm ? {59'd0, vs1} : chk_rs1_i;
 
 endmodule

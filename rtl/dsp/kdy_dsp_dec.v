@@ -340,7 +340,8 @@ module kdy_dsp_dec (
       end else begin
         cls = KDY_DSP_CLS_CSR;
         case (csr_addr)
-          KDY_CSR_VSTART, KDY_CSR_VXSAT, KDY_CSR_VXRM, KDY_CSR_VCSR: csr_known = 1'b1;
+          KDY_CSR_VSTART, KDY_CSR_VXSAT, KDY_CSR_VXRM, KDY_CSR_VCSR, KDY_CSR_KDYPF:
+          csr_known = 1'b1;
           KDY_CSR_VL, KDY_CSR_VTYPE, KDY_CSR_VLENB: begin
             csr_known = 1'b1;
             csr_ro = 1'b1;
