@@ -251,3 +251,158 @@ bind kdy_adr kdy_adr_sva u_kdy_adr_sva (
     .elem_req_load      (el_req_load),
     .elem_fault_set     (el_fault_set)
 );
+
+// Prefetch lookup assertions
+
+module kdy_adr_pf_sva (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        adr_idle_o,
+    input logic        dsp_sfence_i,
+    input logic        dsp_pf_en_i,
+    input logic [ 5:0] dsp_pf_size_i,
+    input logic [27:0] dsp_pf_base_i,
+    input logic        dsp_pf_flush_i,
+    input logic        pfu_pfq_valid_i,
+    input logic [57:0] pfu_pfq_va_i,
+    input logic        pfu_pfq_xlate_i,
+    input logic        adr_pfq_take_o,
+    input logic        adr_pf_valid_o,
+    input logic [33:0] adr_pf_line_o,
+    input logic        adr_pf_priv_o,
+    input logic        axi_pf_ready_i,
+    input logic        adr_pf_idle_o,
+    input logic        ptw_req_valid_o,
+    input logic [26:0] ptw_req_vpn_o,
+    input logic [26:0] page_vpn,
+    input logic        ptw_rsp_valid_i,
+    input logic        unit_look,
+    input logic        elem_look,
+    input logic        tlb_fill,
+    input logic        tlb_flush,
+    input logic [15:0] tlb_valid,
+    input logic [ 3:0] tlb_fill_ptr,
+    input logic        look_valid,
+    input logic        look_free,
+    input logic        out_valid
+);
+
+  logic        flush;
+  logic        look_va_high;
+  logic        out_va_high;
+  logic        look_xlate;
+  logic        out_xlate;
+  logic [33:0] look_va_line;
+  logic [33:0] out_va_line;
+  logic [27:0] region_keep;
+
+  assign flush = dsp_pf_flush_i || dsp_sfence_i;
+  assign region_keep = 28'hfff_ffff << (dsp_pf_size_i - 6'd12);
+
+  // Follow each line's virtual address through the two stages
+  always_ff @(posedge clk_i) begin
+    if (adr_pfq_take_o) begin
+      look_va_high <= pfu_pfq_va_i[57:34] != '0;
+      look_va_line <= pfu_pfq_va_i[33:0];
+      look_xlate   <= pfu_pfq_xlate_i;
+    end
+    if (look_valid && (!out_valid || axi_pf_ready_i)) begin
+      out_va_high <= look_va_high;
+      out_va_line <= look_va_line;
+      out_xlate   <= look_xlate;
+    end
+  end
+
+  // Take the head only when it is offered, enabled, and the walk's lookup is idle
+  a_pf_take_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_pfq_take_o |-> pfu_pfq_valid_i && dsp_pf_en_i && !flush);
+  a_pf_take_walk_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_pfq_take_o |-> !unit_look && !elem_look);
+  a_pf_take_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adr_pfq_take_o |-> look_free);
+
+  // Never walk or change the micro-TLB for a prefetch
+  // A walk request starts only after a lookup of the walk itself, for the page register.
+  a_pf_no_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(ptw_req_valid_o) |-> $past(unit_look || elem_look) && !adr_idle_o);
+  a_pf_walk_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ptw_req_valid_o |-> ptw_req_vpn_o == page_vpn);
+  a_pf_fill_on_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tlb_fill |-> ptw_rsp_valid_i);
+  a_pf_tlb_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !tlb_fill && !tlb_flush |=> $stable(tlb_valid) && $stable(tlb_fill_ptr));
+
+  // Pass only lines inside the region and below 2^40
+  a_pf_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_pf_valid_o && !flush |-> ((adr_pf_line_o[33:6] ^ dsp_pf_base_i) & region_keep) == '0);
+  a_pf_bare_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_pf_valid_o && !out_xlate |-> !out_va_high && adr_pf_line_o == out_va_line);
+
+  // Empty both stages in the cycle after a flush
+  a_pf_flush_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |=> adr_pf_idle_o);
+  a_pf_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_pf_idle_o == (!look_valid && !out_valid));
+
+  // Hold the offered line until it is taken
+  a_pf_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adr_pf_valid_o && !axi_pf_ready_i && !flush |=> adr_pf_valid_o && $stable(
+      {adr_pf_line_o, adr_pf_priv_o}
+  ));
+
+  // Region moves only with a flush, in the same cycle or the one before
+  a_pf_region_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$stable({dsp_pf_size_i, dsp_pf_base_i}) |-> dsp_pf_flush_i || $past(dsp_pf_flush_i));
+
+  // Cover lookups beside a walk and passed lines
+  c_pf_take_in_insn :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) adr_pfq_take_o && !adr_idle_o);
+  c_pf_pass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) adr_pf_valid_o && axi_pf_ready_i);
+  c_pf_flush_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flush && look_valid && out_valid);
+
+endmodule
+
+bind kdy_adr kdy_adr_pf_sva u_kdy_adr_pf_sva (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .adr_idle_o     (adr_idle_o),
+    .dsp_sfence_i   (dsp_sfence_i),
+    .dsp_pf_en_i    (dsp_pf_en_i),
+    .dsp_pf_size_i  (dsp_pf_size_i),
+    .dsp_pf_base_i  (dsp_pf_base_i),
+    .dsp_pf_flush_i (dsp_pf_flush_i),
+    .pfu_pfq_valid_i(pfu_pfq_valid_i),
+    .pfu_pfq_va_i   (pfu_pfq_va_i),
+    .pfu_pfq_xlate_i(pfu_pfq_xlate_i),
+    .adr_pfq_take_o (adr_pfq_take_o),
+    .adr_pf_valid_o (adr_pf_valid_o),
+    .adr_pf_line_o  (adr_pf_line_o),
+    .adr_pf_priv_o  (adr_pf_priv_o),
+    .axi_pf_ready_i (axi_pf_ready_i),
+    .adr_pf_idle_o  (adr_pf_idle_o),
+    .ptw_req_valid_o(ptw_req_valid_o),
+    .ptw_req_vpn_o  (ptw_req_vpn_o),
+    .page_vpn       (page_hi_q[26:0]),
+    .ptw_rsp_valid_i(ptw_rsp_valid_i),
+    .unit_look      (u_unit.pc_state_q == u_unit.PC_LOOK),
+    .elem_look      (u_elem.c_state_q == u_elem.CS_LOOK),
+    .tlb_fill       (u_tlb.fill_i),
+    .tlb_flush      (u_tlb.flush_i),
+    .tlb_valid      (u_tlb.valid_q),
+    .tlb_fill_ptr   (u_tlb.fill_ptr_q),
+    .look_valid     (u_pf.look_valid_q),
+    .look_free      (u_pf.look_free),
+    .out_valid      (u_pf.out_valid_q)
+);

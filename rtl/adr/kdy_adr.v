@@ -55,7 +55,29 @@ module kdy_adr (
     adr_xlt_tval_o,
     adr_xlt_elem_o,
     adr_xlt_trim_o,
-    adr_idle_o
+    adr_xlt_priv_o,
+    adr_xlt_sum_o,
+    adr_xlt_mxr_o,
+    adr_xlt_asid_o,
+    adr_xlt_xlate_o,
+    adr_idle_o,
+    dsp_pf_en_i,
+    dsp_pf_size_i,
+    dsp_pf_base_i,
+    dsp_pf_flush_i,
+    pfu_pfq_valid_i,
+    pfu_pfq_va_i,
+    pfu_pfq_priv_i,
+    pfu_pfq_sum_i,
+    pfu_pfq_mxr_i,
+    pfu_pfq_asid_i,
+    pfu_pfq_xlate_i,
+    adr_pfq_take_o,
+    adr_pf_valid_o,
+    adr_pf_line_o,
+    adr_pf_priv_o,
+    axi_pf_ready_i,
+    adr_pf_idle_o
 );
 
   // The shared include files hold more constants than one module uses.
@@ -134,7 +156,38 @@ module kdy_adr (
   output wire [63:0] adr_xlt_tval_o;
   output wire [KDY_VSTART_W-1:0] adr_xlt_elem_o;
   output wire adr_xlt_trim_o;
+
+  // Context of the instruction in translation
+  output wire [1:0] adr_xlt_priv_o;
+  output wire adr_xlt_sum_o;
+  output wire adr_xlt_mxr_o;
+  output wire [KDY_ASID_W-1:0] adr_xlt_asid_o;
+  output wire adr_xlt_xlate_o;
+
   output wire adr_idle_o;
+
+  // Prefetch control
+  input wire dsp_pf_en_i;
+  input wire [KDY_PF_SIZE_W-1:0] dsp_pf_size_i;
+  input wire [KDY_PF_BASE_W-1:0] dsp_pf_base_i;
+  input wire dsp_pf_flush_i;
+
+  // Prefetch queue head
+  input wire pfu_pfq_valid_i;
+  input wire [KDY_PF_VLINE_W-1:0] pfu_pfq_va_i;
+  input wire [1:0] pfu_pfq_priv_i;
+  input wire pfu_pfq_sum_i;
+  input wire pfu_pfq_mxr_i;
+  input wire [KDY_ASID_W-1:0] pfu_pfq_asid_i;
+  input wire pfu_pfq_xlate_i;
+  output wire adr_pfq_take_o;
+
+  // Checked prefetch line
+  output wire adr_pf_valid_o;
+  output wire [KDY_LINE_W-1:0] adr_pf_line_o;
+  output wire adr_pf_priv_o;
+  input wire axi_pf_ready_i;
+  output wire adr_pf_idle_o;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_V0 = 2'd1;
@@ -244,6 +297,18 @@ module kdy_adr (
   wire                      req_accept;
   wire                      req_free;
   wire                      any_fault;
+
+  // Prefetch lookup
+  reg                       us_look_q;
+  wire                      el_look;
+  wire                      walk_look;
+  wire [     KDY_VPN_W-1:0] pf_tlb_vpn;
+  wire                      pf_tlb_hit;
+  wire [     KDY_PPN_W-1:0] pf_tlb_ppn;
+  wire                      pf_tlb_r;
+  wire                      pf_tlb_x;
+  wire                      pf_tlb_u;
+  wire                      pf_tlb_a;
 
   // Decode the issue bus
   assign iss_vm = dsp_iss_bus_i[KDY_ISS_VM];
@@ -364,6 +429,13 @@ module kdy_adr (
       .look_u_o   (tlb_u),
       .look_a_o   (tlb_a),
       .look_d_o   (tlb_d),
+      .pf_vpn_i   (pf_tlb_vpn),
+      .pf_hit_o   (pf_tlb_hit),
+      .pf_ppn_o   (pf_tlb_ppn),
+      .pf_r_o     (pf_tlb_r),
+      .pf_x_o     (pf_tlb_x),
+      .pf_u_o     (pf_tlb_u),
+      .pf_a_o     (pf_tlb_a),
       .fill_i     (us_tlb_fill | el_tlb_fill),
       .fill_vpn_i (page_hi_q[KDY_VPN_W-1:0]),
       .fill_size_i(ptw_rsp_size_i),
@@ -444,6 +516,7 @@ module kdy_adr (
       .page_load_o    (el_page_load),
       .page_next_o    (el_page_next),
       .page_step_o    (el_page_step),
+      .look_o         (el_look),
       .look_bad_i     (look_bad),
       .look_hit_i     (look_hit),
       .look_ppn_i     (look_ppn),
@@ -529,6 +602,57 @@ module kdy_adr (
   assign adr_xlt_cause_o   = any_fault ? fault_cause_q : 5'd0;
   assign adr_xlt_tval_o    = any_fault ? fault_tval_q : 64'd0;
   assign adr_xlt_elem_o    = any_fault ? fault_elem_q : {KDY_VSTART_W{1'b0}};
+  assign adr_xlt_priv_o    = priv_q;
+  assign adr_xlt_sum_o     = sum_q;
+  assign adr_xlt_mxr_o     = mxr_q;
+  assign adr_xlt_asid_o    = tlb_asid_q;
+  assign adr_xlt_xlate_o   = xlate_q;
   assign adr_idle_o        = (state_q == ST_IDLE);
+
+  // Mark the unit-stride walk's lookup cycles
+  // The walk looks up in the cycle after its start, a page step or a fill, and in no
+  // other. Its start counts even when no element is active, which costs a prefetch
+  // that cycle.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      us_look_q <= 1'b0;
+    end else begin
+      us_look_q <= (setup_fire & ~elem_q) | us_page_step | us_tlb_fill;
+    end
+  end
+
+  assign walk_look = us_look_q | el_look;
+
+  // Look up and check prefetch lines in cycles the walk leaves idle
+  kdy_adr_pf u_pf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (dsp_pf_flush_i | dsp_sfence_i),
+      .en_i         (dsp_pf_en_i),
+      .walk_look_i  (walk_look),
+      .tlb_asid_i   (tlb_asid_q),
+      .pfq_valid_i  (pfu_pfq_valid_i),
+      .pfq_va_i     (pfu_pfq_va_i),
+      .pfq_priv_i   (pfu_pfq_priv_i),
+      .pfq_sum_i    (pfu_pfq_sum_i),
+      .pfq_mxr_i    (pfu_pfq_mxr_i),
+      .pfq_asid_i   (pfu_pfq_asid_i),
+      .pfq_xlate_i  (pfu_pfq_xlate_i),
+      .pfq_take_o   (adr_pfq_take_o),
+      .tlb_vpn_o    (pf_tlb_vpn),
+      .tlb_hit_i    (pf_tlb_hit),
+      .tlb_ppn_i    (pf_tlb_ppn),
+      .tlb_r_i      (pf_tlb_r),
+      .tlb_x_i      (pf_tlb_x),
+      .tlb_u_i      (pf_tlb_u),
+      .tlb_a_i      (pf_tlb_a),
+      .region_size_i(dsp_pf_size_i),
+      .region_base_i(dsp_pf_base_i),
+      .pf_valid_o   (adr_pf_valid_o),
+      .pf_line_o    (adr_pf_line_o),
+      .pf_priv_o    (adr_pf_priv_o),
+      .pf_ready_i   (axi_pf_ready_i),
+      .idle_o       (adr_pf_idle_o)
+  );
 
 endmodule

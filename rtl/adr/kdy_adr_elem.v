@@ -14,6 +14,7 @@ module kdy_adr_elem (
     page_load_o,
     page_next_o,
     page_step_o,
+    look_o,
     look_bad_i,
     look_hit_i,
     look_ppn_i,
@@ -75,6 +76,7 @@ module kdy_adr_elem (
   output wire page_load_o;
   output wire [KDY_VA_W-13:0] page_next_o;
   output wire page_step_o;
+  output wire look_o;
   input wire look_bad_i;
   input wire look_hit_i;
   input wire [KDY_PPN_W-1:0] look_ppn_i;
@@ -359,6 +361,7 @@ module kdy_adr_elem (
   assign page_load_o     = x_to_check;
   assign page_next_o     = x_va[63:12];
   assign page_step_o     = c_look & look_pass & ~c_whole;
+  assign look_o          = c_look;
   assign tlb_fill_o      = walk_back & ~walk_fault;
   assign ptw_req_valid_o = (c_state_q == CS_WREQ);
 

@@ -82,6 +82,24 @@ module tb_adr;
   logic          idx_chk_ok;
   logic          idx_rd_gnt;
   logic [127:0]  idx_rd_data;
+  logic          pf_en;
+  logic [5:0]    pf_size;
+  logic [27:0]   pf_base;
+  logic          pf_flush;
+  logic          pfq_valid;
+  logic          pfq_offered;
+  logic [57:0]   pfq_va;
+  logic [1:0]    pfq_priv;
+  logic          pfq_sum;
+  logic          pfq_mxr;
+  logic [15:0]   pfq_asid;
+  logic          pfq_xlate;
+  logic          pfq_take;
+  logic          pf_valid;
+  logic [33:0]   pf_line;
+  logic          pf_priv;
+  logic          pf_ready;
+  logic          pf_idle;
 
   kdy_adr u_dut (
       .clk_i               (clk),
@@ -138,7 +156,24 @@ module tb_adr;
       .adr_xlt_tval_o      (xlt_tval),
       .adr_xlt_elem_o      (xlt_elem),
       .adr_xlt_trim_o      (xlt_trim),
-      .adr_idle_o          (adr_idle)
+      .adr_idle_o          (adr_idle),
+      .dsp_pf_en_i         (pf_en),
+      .dsp_pf_size_i       (pf_size),
+      .dsp_pf_base_i       (pf_base),
+      .dsp_pf_flush_i      (pf_flush),
+      .pfu_pfq_valid_i     (pfq_valid),
+      .pfu_pfq_va_i        (pfq_va),
+      .pfu_pfq_priv_i      (pfq_priv),
+      .pfu_pfq_sum_i       (pfq_sum),
+      .pfu_pfq_mxr_i       (pfq_mxr),
+      .pfu_pfq_asid_i      (pfq_asid),
+      .pfu_pfq_xlate_i     (pfq_xlate),
+      .adr_pfq_take_o      (pfq_take),
+      .adr_pf_valid_o      (pf_valid),
+      .adr_pf_line_o       (pf_line),
+      .adr_pf_priv_o       (pf_priv),
+      .axi_pf_ready_i      (pf_ready),
+      .adr_pf_idle_o       (pf_idle)
   );
 
   // Run settings
@@ -196,6 +231,7 @@ module tb_adr;
   int          walk_delay;
   logic [26:0] walk_vpn;
   logic [15:0] walk_asid;
+  logic [26:0] ptw_rsp_vpn;
 
   // Forced fault on one page, with every page 4 KB so that no superpage hides it
   logic        force_on;
@@ -604,6 +640,7 @@ module tb_adr;
         logic        af;
         walk(walk_asid, walk_vpn, size, ppn, perm, pf, af);
         ptw_rsp_valid <= 1'b1;
+        ptw_rsp_vpn   <= walk_vpn;
         ptw_rsp_size  <= size;
         if (!pf && !af) begin
           held_q.push_back({size, walk_vpn});
@@ -621,6 +658,7 @@ module tb_adr;
     end
     if (rst_n && ptw_req_valid && ptw_req_ready) begin
       if (walk_open) $fatal(1, "second walk while one is open");
+      if (!insn_busy) $fatal(1, "walk with no instruction");
       foreach (held_q[i]) begin
         if (held_q[i][26:18] == ptw_req_vpn[26:18]
             && (held_q[i][28:27] == KDY_PAGE_1G || held_q[i][17:9] == ptw_req_vpn[17:9])
@@ -670,7 +708,7 @@ module tb_adr;
     cycle = cycle + 1;
     if (!rst_n) begin
       if (req_valid || ptw_req_valid || chk_valid != 0 || src_upd_valid != 0 || xlt_done || idx_chk_valid
-          || idx_rd_req)
+          || idx_rd_req || pf_valid || pfq_take || !pf_idle)
         $fatal(1, "output valid during reset");
     end else begin
       if (idx_chk_valid) begin
@@ -765,6 +803,241 @@ module tb_adr;
         if (xlt_trap) n_traps++;
         if (xlt_trim) n_trims++;
       end
+    end
+  end
+
+  // Prefetch queue head, region and the AXI master's register
+
+  // Keep the micro-TLB as the specification fills it, with the last 16 good walks since a flush
+  // and the ASID of the translated instruction that filled them
+  typedef struct packed {
+    logic [26:0] vpn;
+    logic [1:0]  size;
+    logic [27:0] ppn;
+    logic [5:0]  perm;
+  } leaf_t;
+
+  typedef struct packed {
+    logic [33:0] line;
+    logic        priv;
+  } pf_line_t;
+
+  localparam int PF_PASS = 0;
+  localparam int PF_CANON = 1;
+  localparam int PF_ASID = 2;
+  localparam int PF_MISS = 3;
+  localparam int PF_USER = 4;
+  localparam int PF_READ = 5;
+  localparam int PF_ACCESSED = 6;
+  localparam int PF_HIGH = 7;
+  localparam int PF_REGION = 8;
+  localparam int PF_REASONS = 9;
+
+  leaf_t       tlb_ref[$];
+  logic [15:0] tlb_ref_asid;
+  pf_line_t    pf_exp_q[$];
+  int          pf_offer_pct;
+  int          pf_ready_pct;
+  int          pf_flush_pct;
+  logic        pf_ready_draw;
+  logic        pf_region_now;
+  logic        pf_region_next;
+  logic        pf_was_flush;
+  int          n_pf_take;
+  int          n_pf_take_busy;
+  int          n_pf_defer;
+  int          n_pf_lines;
+  int          n_pf_flush_drop;
+  int          n_pf_super;
+  int          n_pf_bare_pass;
+  int          n_pf_mxr;
+  int          n_pf_machine;
+  int          n_pf_reason [0:PF_REASONS-1];
+
+  // Clear the head as the queue's reset does, and refuse lines in a flush as the AXI master does
+  assign pfq_valid = pfq_offered && rst_n;
+  assign pf_ready  = pf_ready_draw && !pf_flush && !sfence;
+
+  // Classify one line against the reference micro-TLB, in the order the specification gives
+  task automatic pf_check(input logic [57:0] va_line, input logic xlate, input logic [1:0] priv,
+                          input logic sum, input logic mxr, input logic [15:0] asid,
+                          output int reason, output logic [33:0] line);
+    logic [63:0] va;
+    logic [39:0] pa;
+    logic        found;
+    logic        r, w, x, u, a, d;
+    leaf_t       hit;
+    va     = {va_line, 6'd0};
+    reason = PF_PASS;
+    pa     = va[39:0];
+    found  = 1'b0;
+    hit    = '0;
+    if (xlate) begin
+      foreach (tlb_ref[i]) begin
+        if (tlb_ref[i].vpn[26:18] == va[38:30]
+            && (tlb_ref[i].size == KDY_PAGE_1G || tlb_ref[i].vpn[17:9] == va[29:21])
+            && (tlb_ref[i].size != KDY_PAGE_4K || tlb_ref[i].vpn[8:0] == va[20:12])) begin
+          found = 1'b1;
+          hit   = tlb_ref[i];
+        end
+      end
+      {r, w, x, u, a, d} = hit.perm;
+      case (hit.size)
+        KDY_PAGE_4K: pa = {hit.ppn, va[11:0]};
+        KDY_PAGE_2M: pa = {hit.ppn[27:9], va[20:0]};
+        default:     pa = {hit.ppn[27:18], va[29:0]};
+      endcase
+      if (va[63:38] != '0 && va[63:38] != '1) reason = PF_CANON;
+      else if (asid != tlb_ref_asid) reason = PF_ASID;
+      else if (!found) reason = PF_MISS;
+      else if (priv == KDY_PRIV_U ? !u : (u && !sum)) reason = PF_USER;
+      else if (!r && !(x && mxr)) reason = PF_READ;
+      else if (!a) reason = PF_ACCESSED;
+    end else if (va[63:40] != 0) begin
+      reason = PF_HIGH;
+    end
+    if (reason == PF_PASS && pf_size < 40 && (pa[39:12] >> (pf_size - 12)) != (pf_base >> (pf_size - 12)))
+      reason = PF_REGION;
+    line = pa[39:6];
+    if (reason == PF_PASS && xlate && hit.size != KDY_PAGE_4K) n_pf_super++;
+    if (reason == PF_PASS && !xlate) n_pf_bare_pass++;
+    if (reason == PF_PASS && xlate && !r) n_pf_mxr++;
+    if (reason == PF_PASS && xlate && priv == KDY_PRIV_M) n_pf_machine++;
+  endtask
+
+  // Draw a line: on a page the micro-TLB holds, near the current instruction, anywhere, or
+  // outside the address space
+  task automatic pf_draw();
+    logic [63:0] va;
+    leaf_t       leaf;
+    int          pick;
+    va   = {$urandom, $urandom};
+    pick = $urandom_range(19);
+    if (pick < 11 && tlb_ref.size() != 0) begin
+      leaf = tlb_ref[$urandom_range(tlb_ref.size() - 1)];
+      case (leaf.size)
+        KDY_PAGE_4K: va = {{25{leaf.vpn[26]}}, leaf.vpn, va[11:0]};
+        KDY_PAGE_2M: va = {{25{leaf.vpn[26]}}, leaf.vpn[26:9], va[20:0]};
+        default:     va = {{25{leaf.vpn[26]}}, leaf.vpn[26:18], va[29:0]};
+      endcase
+    end else if (pick < 15) begin
+      va = pick_base(1'b1, 1, 256) + 64'($urandom_range(8191)) - 64'd4096;
+    end else if (pick < 17) begin
+      va = {{25{va[38]}}, va[38:0]};
+    end else if (pick == 17) begin
+      va = va ^ (64'd1 << (39 + $urandom_range(24)));
+    end
+    pfq_xlate <= ($urandom_range(4) != 0);
+    if ($urandom_range(4) == 0) begin
+      // Place a bare line inside the region, or just above 2^40
+      va = ($urandom_range(3) == 0) ? {23'd0, 1'b1, va[39:0]}
+                                    : {24'd0, pf_base, va[11:0]};
+      pfq_xlate <= 1'b0;
+    end
+    pfq_va   <= va[63:6];
+    pfq_priv <= ($urandom_range(5) == 0) ? KDY_PRIV_M : 2'($urandom_range(1));
+    pfq_sum  <= 1'($urandom_range(1));
+    pfq_mxr  <= 1'($urandom_range(1));
+    pfq_asid <= ($urandom_range(7) == 0) ? asid_pool[$urandom_range(3)] : tlb_ref_asid;
+  endtask
+
+  // Model the prefetch stages at each edge, then update the reference micro-TLB and the head
+  always @(posedge clk) begin
+    logic        flush;
+    logic [33:0] line;
+    int          reason;
+    pf_line_t    got;
+    pf_line_t    want;
+    flush         = sfence || pf_flush;
+    pf_ready_draw <= ($urandom_range(99) < pf_ready_pct);
+    if (!rst_n) begin
+      pf_exp_q.delete();
+      tlb_ref.delete();
+      tlb_ref_asid = '0;
+      pfq_offered <= 1'b0;
+    end else begin
+      // Take only an offered, enabled head, never in a flush cycle, and always when the
+      // address check is idle and the AXI master has room
+      if (pfq_take && (!pfq_valid || !pf_en || flush)) $fatal(1, "prefetch take without an enabled head");
+      if (pfq_valid && pf_en && !flush && pf_ready && adr_idle && !pfq_take)
+        $fatal(1, "prefetch head left waiting while the address check is idle");
+      if (pfq_valid && pf_en && !flush && pf_ready && !adr_idle && !pfq_take) n_pf_defer++;
+      if (pf_was_flush && !pf_idle) $fatal(1, "prefetch stages not empty after a flush");
+      if (pf_exp_q.size() != 0 && pf_idle) $fatal(1, "prefetch idle with a passed line inside");
+
+      // Compare each line the AXI master takes with the oldest expected one
+      if (pf_valid && pf_ready) begin
+        got = {pf_line, pf_priv};
+        if (pf_exp_q.size() == 0) $fatal(1, "prefetch line %h with none expected", pf_line);
+        want = pf_exp_q.pop_front();
+        if (got != want) begin
+          $display("got  line %h priv %0d", pf_line, pf_priv);
+          $display("want line %h priv %0d", want.line, want.priv);
+          $fatal(1, "prefetch line mismatch");
+        end
+        n_pf_lines++;
+      end
+
+      if (pfq_take) begin
+        pf_check(pfq_va, pfq_xlate, pfq_priv, pfq_sum, pfq_mxr, pfq_asid, reason, line);
+        n_pf_reason[reason]++;
+        n_pf_take++;
+        if (!adr_idle) n_pf_take_busy++;
+        if (reason == PF_PASS) pf_exp_q.push_back({line, pfq_priv != KDY_PRIV_U});
+      end
+      if (flush) begin
+        if (pf_exp_q.size() != 0) n_pf_flush_drop++;
+        pf_exp_q.delete();
+      end
+
+      // Empty the micro-TLB on sfence and on a translated instruction of another ASID, fill it
+      // from each good walk
+      if (sfence) begin
+        tlb_ref.delete();
+      end else if (seq_adr_valid && adr_idle && iss_bus[KDY_ISS_XLATE]) begin
+        if (iss_bus[KDY_ISS_ASID+:16] != tlb_ref_asid) tlb_ref.delete();
+        tlb_ref_asid = iss_bus[KDY_ISS_ASID+:16];
+      end else if (ptw_rsp_valid && !ptw_rsp_pf && !ptw_rsp_af) begin
+        tlb_ref.push_back({ptw_rsp_vpn, ptw_rsp_size, ptw_rsp_ppn,
+                           ptw_rsp_r, ptw_rsp_w, ptw_rsp_x, ptw_rsp_u, ptw_rsp_a, ptw_rsp_d});
+        if (tlb_ref.size() > 16) void'(tlb_ref.pop_front());
+      end
+
+      // Offer the next head after a take, and drop the head on a flush as the queue does
+      if (pfq_take || flush || !pfq_valid) begin
+        pfq_offered <= ($urandom_range(99) < pf_offer_pct);
+        pf_draw();
+      end
+    end
+    pf_was_flush = rst_n && flush;
+  end
+
+  // Write the prefetch CSR now and then: flush, and show the new region with the pulse or one
+  // cycle after it
+  always @(negedge clk) begin
+    if (pf_flush) begin
+      pf_flush = 1'b0;
+      if (pf_region_next) pf_region_now = 1'b1;
+    end else if (rst_n && $urandom_range(999) < pf_flush_pct) begin
+      pf_flush       = 1'b1;
+      pf_region_next = ($urandom_range(1) == 1);
+      pf_region_now  = !pf_region_next;
+    end
+    if (pf_region_now) begin
+      pf_region_now = 1'b0;
+      pf_region_next = 1'b0;
+      pf_en = ($urandom_range(9) != 0);
+      case ($urandom_range(3))
+        0:       pf_size = 6'd40;
+        1:       pf_size = 6'(12 + $urandom_range(28));
+        default: pf_size = 6'(28 + $urandom_range(12));
+      endcase
+
+      // Centre the region on a page the micro-TLB holds most of the time
+      pf_base = 28'($urandom);
+      if (tlb_ref.size() != 0 && $urandom_range(3) != 0) pf_base = tlb_ref[$urandom_range(tlb_ref.size() - 1)].ppn;
+      if ($urandom_range(3) == 0) pf_base = {4'd0, pf_base[23:0]};
+      pf_base = (pf_size == 40) ? 28'd0 : (pf_base >> (pf_size - 12)) << (pf_size - 12);
     end
   end
 
@@ -1239,6 +1512,19 @@ module tb_adr;
     s2_prog       = 0;
     idx_gnt_en    = 1'b0;
     idx_bytes_per = 1;
+    pf_en         = 1'b1;
+    pf_size       = 6'd40;
+    pf_base       = '0;
+    pf_flush      = 1'b0;
+    pf_region_now = 1'b0;
+    pf_region_next = 1'b0;
+    pf_was_flush  = 1'b0;
+    pf_offer_pct  = 70;
+    pf_ready_pct  = 70;
+    pf_flush_pct  = 5;
+    {n_pf_take, n_pf_take_busy, n_pf_defer, n_pf_lines, n_pf_flush_drop} = '0;
+    {n_pf_super, n_pf_bare_pass, n_pf_mxr, n_pf_machine} = '0;
+    for (int i = 0; i < PF_REASONS; i++) n_pf_reason[i] = 0;
     $display("address check test, seed %0d, %0d instructions%s", seed, num_insns,
              element_runs ? ", strided, indexed and segment accesses included" : "");
     repeat (3) @(negedge clk);
@@ -1359,6 +1645,26 @@ module tb_adr;
           || n_pitched == 0 || n_rev == 0 || n_line_cross == 0 || n_row_split == 0)
         $fatal(1, "element mix missed a case");
     end
+
+    // Stop the prefetch head and let every passed line leave
+    pf_offer_pct = 0;
+    pf_flush_pct = 0;
+    pf_ready_pct = 100;
+    repeat (6) @(negedge clk);
+    if (!pf_idle || pf_exp_q.size() != 0) $fatal(1, "prefetch lines left in the address check");
+    $display("prefetch lookups %0d, %0d beside an instruction, %0d deferred by the walk, %0d lines passed",
+             n_pf_take, n_pf_take_busy, n_pf_defer, n_pf_lines);
+    $display("prefetch drops: canonical %0d, ASID %0d, miss %0d, user %0d, read %0d, accessed %0d, above 2^40 %0d, region %0d",
+             n_pf_reason[PF_CANON], n_pf_reason[PF_ASID], n_pf_reason[PF_MISS], n_pf_reason[PF_USER],
+             n_pf_reason[PF_READ], n_pf_reason[PF_ACCESSED], n_pf_reason[PF_HIGH], n_pf_reason[PF_REGION]);
+    $display("prefetch passes: superpage %0d, untranslated %0d, execute-only with MXR %0d, machine mode %0d; flushes with lines inside %0d",
+             n_pf_super, n_pf_bare_pass, n_pf_mxr, n_pf_machine, n_pf_flush_drop);
+    for (int i = 0; i < PF_REASONS; i++) begin
+      if (n_pf_reason[i] == 0) $fatal(1, "prefetch mix missed outcome %0d", i);
+    end
+    if (n_pf_take_busy == 0 || n_pf_defer == 0 || n_pf_lines == 0 || n_pf_flush_drop == 0 || n_pf_super == 0
+        || n_pf_bare_pass == 0 || n_pf_mxr == 0 || n_pf_machine == 0)
+      $fatal(1, "prefetch mix missed a case");
     $display("%0d cycles", cycle);
     $display("PASS tb_adr seed %0d", seed);
     $finish;
