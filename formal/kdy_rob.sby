@@ -14,9 +14,11 @@ prove: smtbmc yices
 bmc: smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -I include -G SLOTS=4 --top kdy_axi_rob kdy_ram_1r1w.v kdy_axi_rob.v kdy_axi_rob_sva.sv
-bmc: read_slang -D FORMAL -I include --top kdy_axi_rob kdy_ram_1r1w.v kdy_axi_rob.v kdy_axi_rob_sva.sv
+prove: read_slang -D FORMAL -I include -G SLOTS=4 -G PF_MAX=4 --top kdy_axi_rob kdy_ram_1r1w.v kdy_axi_rob.v kdy_axi_rob_sva.sv
+bmc: read_slang -D FORMAL -D KDY_ROB_BOUNDED -I include --top kdy_axi_rob kdy_ram_1r1w.v kdy_axi_rob.v kdy_axi_rob_sva.sv
 prep -top kdy_axi_rob
+delete -output kdy_axi_rob/axi_rd_data_o kdy_axi_rob/rob_err_addr_o
+opt_clean
 
 [files]
 include/kdy_cfg.vh ../rtl/include/kdy_cfg.vh

@@ -13,6 +13,13 @@ module kdy_axi_sva (
     input logic [127:0] axi_rd_data_o,
     input logic         axi_rd_last_o,
     input logic         ldu_rd_ready_i,
+    input logic         adr_pf_valid_i,
+    input logic [ 33:0] adr_pf_line_i,
+    input logic         adr_pf_priv_i,
+    input logic         axi_pf_ready_o,
+    input logic         dsp_pf_en_i,
+    input logic         dsp_pf_flush_i,
+    input logic         pf_issue_i,
     input logic         stu_aw_valid_i,
     input logic         axi_aw_ready_o,
     input logic [ 39:0] stu_aw_addr_i,
@@ -49,6 +56,7 @@ module kdy_axi_sva (
     input logic [  1:0] m_axi_arburst_o,
     input logic [  3:0] m_axi_arcache_o,
     input logic [  2:0] m_axi_arprot_o,
+    input logic         m_axi_aruser_o,
     input logic         m_axi_arvalid_o,
     input logic         m_axi_arready_i,
     input logic [  3:0] m_axi_rid_i,
@@ -60,11 +68,14 @@ module kdy_axi_sva (
     input logic         berr_valid_o,
     input logic [ 39:0] berr_addr_o,
     input logic         berr_write_o,
+    input logic         berr_pf_o,
     input logic         axi_idle_o
 );
 
   localparam int SLOTS = 16;
   localparam int WRITES = 8;
+  localparam int PREFETCHES = 16;
+  localparam logic [3:0] PF_ID = 4'd15;
 
   logic ldu_ar_fire;
   logic rd_fire;
@@ -77,6 +88,10 @@ module kdy_axi_sva (
   logic b_fire;
   logic r_error;
   logic b_error;
+  logic pf_ar_fire;
+  logic demand_ar_fire;
+  logic r_pf;
+  logic r_demand;
 
   assign ldu_ar_fire = ldu_ar_valid_i & axi_ar_ready_o;
   assign rd_fire     = axi_rd_valid_o & ldu_rd_ready_i;
@@ -89,6 +104,65 @@ module kdy_axi_sva (
   assign b_fire      = m_axi_bvalid_i & m_axi_bready_o;
   assign r_error     = m_axi_rresp_i[1];
   assign b_error     = m_axi_bresp_i[1];
+
+  // Track prefetches from the line register to their beat. An ID 15 beat is
+  // a prefetch's while one is owed on the bus.
+  logic        pf_hold;
+  logic [33:0] pf_hold_line;
+  logic        pf_hold_priv;
+  logic        pf_buffered;
+  logic [33:0] pf_buffered_line;
+  logic        pf_buffered_priv;
+  logic [ 4:0] pf_owed;
+  logic [33:0] pf_lines         [PREFETCHES];
+  logic [ 3:0] pf_lines_head;
+  logic [ 3:0] pf_lines_tail;
+  logic        r_report_pf;
+  logic [39:0] r_report_addr;
+
+  assign pf_ar_fire     = ar_fire & m_axi_aruser_o;
+  assign demand_ar_fire = ar_fire & ~m_axi_aruser_o;
+  assign r_pf           = m_axi_rid_i == PF_ID && pf_owed != '0;
+  assign r_demand       = r_fire & ~r_pf;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_hold       <= 1'b0;
+      pf_buffered   <= 1'b0;
+      pf_owed       <= '0;
+      pf_lines_head <= '0;
+      pf_lines_tail <= '0;
+      r_report_pf   <= 1'b0;
+      r_report_addr <= '0;
+    end else begin
+      if (dsp_pf_flush_i) begin
+        pf_hold <= 1'b0;
+      end else if (adr_pf_valid_i && axi_pf_ready_o) begin
+        pf_hold      <= 1'b1;
+        pf_hold_line <= adr_pf_line_i;
+        pf_hold_priv <= adr_pf_priv_i;
+      end else if (pf_issue_i) begin
+        pf_hold <= 1'b0;
+      end
+      if (pf_issue_i) begin
+        pf_buffered      <= 1'b1;
+        pf_buffered_line <= pf_hold_line;
+        pf_buffered_priv <= pf_hold_priv;
+      end else if (pf_ar_fire) begin
+        pf_buffered <= 1'b0;
+      end
+      if (pf_ar_fire) begin
+        pf_lines[pf_lines_tail] <= m_axi_araddr_o[39:6];
+        pf_lines_tail <= pf_lines_tail + 1'b1;
+      end
+      if (r_fire && r_pf) pf_lines_head <= pf_lines_head + 1'b1;
+      pf_owed <= pf_owed + 5'(pf_ar_fire) - 5'(r_fire && r_pf);
+      if (r_fire && r_error) begin
+        r_report_pf   <= r_pf;
+        r_report_addr <= {pf_lines[pf_lines_head], 6'd0};
+      end
+    end
+  end
 
   // Track read bursts from the ports, in request order
   localparam int TRACK = 32;
@@ -133,13 +207,13 @@ module kdy_axi_sva (
         entry_len[ld_seq]  <= ldu_ar_len_i;
         entry_done[ld_seq] <= 1'b0;
       end
-      if (ar_fire) begin
+      if (demand_ar_fire) begin
         ar_seq                   <= ar_seq + 1'b1;
         slot_out[m_axi_arid_o]   <= 1'b1;
         slot_entry[m_axi_arid_o] <= ar_seq;
         slot_rcv[m_axi_arid_o]   <= '0;
       end
-      if (r_fire) begin
+      if (r_demand) begin
         slot_rcv[m_axi_rid_i] <= slot_rcv[m_axi_rid_i] + 1'b1;
         beats_in <= beats_in + 1;
         if (m_axi_rlast_i) begin
@@ -156,7 +230,7 @@ module kdy_axi_sva (
           release_beat <= release_beat + 1'b1;
         end
       end
-      reads_out <= reads_out + 5'(ar_fire) - 5'(r_fire & m_axi_rlast_i);
+      reads_out <= reads_out + 5'(demand_ar_fire) - 5'(r_demand & m_axi_rlast_i);
     end
   end
 
@@ -241,7 +315,7 @@ module kdy_axi_sva (
         ar_queue[ar_queue_tail] <= {ldu_ar_addr_i, ldu_ar_len_i, ldu_ar_size_i, ldu_ar_prot_i};
         ar_queue_tail <= ar_queue_tail + 1'b1;
       end
-      if (ar_fire) ar_queue_head <= ar_queue_head + 1'b1;
+      if (demand_ar_fire) ar_queue_head <= ar_queue_head + 1'b1;
       if (stu_aw_fire) begin
         aw_queue[aw_queue_tail] <= {stu_aw_addr_i, stu_aw_len_i, stu_aw_prot_i};
         aw_queue_tail <= aw_queue_tail + 1'b1;
@@ -252,7 +326,7 @@ module kdy_axi_sva (
         w_queue_tail <= w_queue_tail + 1'b1;
       end
       if (w_fire) w_queue_head <= w_queue_head + 1'b1;
-      ar_held  <= ar_held + 3'(ldu_ar_fire) - 3'(ar_fire);
+      ar_held  <= ar_held + 3'(ldu_ar_fire) - 3'(demand_ar_fire);
       aw_held  <= aw_held + 3'(stu_aw_fire) - 3'(aw_fire);
       w_held   <= w_held + 3'(stu_w_fire) - 3'(w_fire);
       aw_ahead <= aw_ahead + int'(aw_fire) - int'(w_fire & m_axi_wlast_o);
@@ -265,7 +339,7 @@ module kdy_axi_sva (
   // Send every accepted request once, in order and unchanged
   a_ar_buffer_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_fire |-> ar_held != 0 && {m_axi_araddr_o, m_axi_arlen_o[1:0], m_axi_arsize_o,
+    demand_ar_fire |-> ar_held != 0 && {m_axi_araddr_o, m_axi_arlen_o[1:0], m_axi_arsize_o,
       m_axi_arprot_o} == ar_queue[ar_queue_head]);
   a_aw_buffer_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -279,7 +353,8 @@ module kdy_axi_sva (
   // Hold at most two requests per channel, and show the oldest one
   a_ar_buffer_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_held <= 3'(BUFFERED) && (ar_held == 0 || m_axi_arvalid_o));
+    ar_held + 3'(pf_buffered) <= 3'(BUFFERED) && (ar_held == 0 || m_axi_arvalid_o)
+      && (!pf_buffered || m_axi_arvalid_o));
   a_aw_buffer_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_held <= 3'(BUFFERED) && (aw_held == 0 || m_axi_awvalid_o));
@@ -297,7 +372,7 @@ module kdy_axi_sva (
     m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(
       {m_axi_arid_o,
       m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o, m_axi_arcache_o,
-      m_axi_arprot_o}
+      m_axi_arprot_o, m_axi_aruser_o}
   ));
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -362,13 +437,47 @@ module kdy_axi_sva (
   // Check read IDs against slot use
   a_ar_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_fire |-> !slot_out[m_axi_arid_o] && ar_seq != ld_seq
+    demand_ar_fire |-> !slot_out[m_axi_arid_o] && ar_seq != ld_seq
       && m_axi_arlen_o == {6'd0, entry_len[ar_seq]});
   a_r_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> slot_out[m_axi_rid_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> r_pf || slot_out[m_axi_rid_i]);
   a_r_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_fire |-> m_axi_rlast_i == (slot_rcv[m_axi_rid_i] == {1'b0, entry_len[slot_entry[m_axi_rid_i]]}));
+    r_demand |-> m_axi_rlast_i == (slot_rcv[m_axi_rid_i] == {1'b0, entry_len[slot_entry[m_axi_rid_i]]}));
+
+  // Check each prefetch read: one beat at the start of the held line, ID 15
+  a_pf_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axi_arvalid_o && m_axi_aruser_o |-> m_axi_arid_o == PF_ID && m_axi_arlen_o == 8'd0
+      && m_axi_arsize_o == 3'b100 && m_axi_araddr_o[5:0] == 6'd0);
+  a_pf_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_ar_fire |-> pf_buffered && m_axi_araddr_o[39:6] == pf_buffered_line
+      && m_axi_arprot_o == {2'b01, pf_buffered_priv});
+
+  // Send a prefetch only from a held line, with EN set, no flush and no burst
+  // offered, below the limit, into an empty AR buffer
+  a_pf_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_issue_i |-> pf_hold && dsp_pf_en_i && !dsp_pf_flush_i && !ldu_ar_valid_i
+      && pf_owed + 5'(pf_buffered) < 5'(PREFETCHES) && !m_axi_arvalid_o && ar_held == 0
+      && !pf_buffered);
+  a_pf_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_pf_ready_o |-> !pf_hold);
+
+  // Keep ID 15 for prefetches or for one burst, never both
+  a_pf_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(slot_out[PF_ID] && (pf_owed != '0 || pf_buffered))
+      && pf_owed + 5'(pf_buffered) <= 5'(PREFETCHES));
+  a_pf_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire && r_pf |-> m_axi_rlast_i);
+
+  // Report a prefetch error with its line and the prefetch flag
+  a_pf_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!berr_pf_o || (berr_valid_o && !berr_write_o && berr_addr_o == r_report_addr))
+      && (!berr_valid_o || berr_write_o || berr_pf_o == r_report_pf));
   // The load unit keeps one entry per slot, so a burst counts until its last
   // transfer is released to it, not only until its slot is read out.
   a_reads_max :
@@ -387,6 +496,9 @@ module kdy_axi_sva (
   a_beats_once :
   assert property (@(posedge clk_i)
     !rst_ni || (beats_out <= beats_in && (!axi_idle_o || beats_out == beats_in)));
+  a_pf_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_idle_o |-> !pf_hold && !pf_buffered && pf_owed == '0);
 
   // Check write bursts and responses
   a_wlast :
@@ -423,7 +535,7 @@ module kdy_axi_sva (
   assert property (@(posedge clk_i)
     !rst_ni |-> !(m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o || m_axi_rready_o
       || m_axi_bready_o || axi_ar_ready_o || axi_aw_ready_o || axi_w_ready_o
-      || axi_rd_valid_o || axi_b_done_o || berr_valid_o));
+      || axi_rd_valid_o || axi_b_done_o || berr_valid_o || axi_pf_ready_o || berr_pf_o));
 
 endmodule
 
@@ -440,6 +552,13 @@ bind kdy_axi kdy_axi_sva u_kdy_axi_sva (
     .axi_rd_data_o  (axi_rd_data_o),
     .axi_rd_last_o  (axi_rd_last_o),
     .ldu_rd_ready_i (ldu_rd_ready_i),
+    .adr_pf_valid_i (adr_pf_valid_i),
+    .adr_pf_line_i  (adr_pf_line_i),
+    .adr_pf_priv_i  (adr_pf_priv_i),
+    .axi_pf_ready_o (axi_pf_ready_o),
+    .dsp_pf_en_i    (dsp_pf_en_i),
+    .dsp_pf_flush_i (dsp_pf_flush_i),
+    .pf_issue_i     (pf_issue),
     .stu_aw_valid_i (stu_aw_valid_i),
     .axi_aw_ready_o (axi_aw_ready_o),
     .stu_aw_addr_i  (stu_aw_addr_i),
@@ -476,6 +595,7 @@ bind kdy_axi kdy_axi_sva u_kdy_axi_sva (
     .m_axi_arburst_o(m_axi_arburst_o),
     .m_axi_arcache_o(m_axi_arcache_o),
     .m_axi_arprot_o (m_axi_arprot_o),
+    .m_axi_aruser_o (m_axi_aruser_o),
     .m_axi_arvalid_o(m_axi_arvalid_o),
     .m_axi_arready_i(m_axi_arready_i),
     .m_axi_rid_i    (m_axi_rid_i),
@@ -487,5 +607,6 @@ bind kdy_axi kdy_axi_sva u_kdy_axi_sva (
     .berr_valid_o   (berr_valid_o),
     .berr_addr_o    (berr_addr_o),
     .berr_write_o   (berr_write_o),
+    .berr_pf_o      (berr_pf_o),
     .axi_idle_o     (axi_idle_o)
 );

@@ -5,6 +5,7 @@ module kdy_axi_berr (
     rst_ni,
     rob_err_valid_i,
     rob_err_addr_i,
+    rob_err_pf_i,
     wr_err_valid_i,
     wr_err_addr_i,
     m_axi_rready_o,
@@ -12,6 +13,7 @@ module kdy_axi_berr (
     berr_valid_o,
     berr_addr_o,
     berr_write_o,
+    berr_pf_o,
     berr_idle_o
 );
 
@@ -26,6 +28,7 @@ module kdy_axi_berr (
   // Error responses of both channels
   input wire rob_err_valid_i;
   input wire [KDY_PA_W-1:0] rob_err_addr_i;
+  input wire rob_err_pf_i;
   input wire wr_err_valid_i;
   input wire [KDY_PA_W-1:0] wr_err_addr_i;
 
@@ -37,11 +40,13 @@ module kdy_axi_berr (
   output wire berr_valid_o;
   output wire [KDY_PA_W-1:0] berr_addr_o;
   output wire berr_write_o;
+  output wire berr_pf_o;
 
   output wire berr_idle_o;
 
   reg                 read_hold_q;
   reg  [KDY_PA_W-1:0] read_addr_q;
+  reg                 read_pf_q;
   reg                 write_hold_q;
   reg  [KDY_PA_W-1:0] write_addr_q;
   reg                 write_first_q;
@@ -63,6 +68,7 @@ module kdy_axi_berr (
   assign berr_valid_o = read_hold_q | write_hold_q;
   assign berr_write_o = send_write;
   assign berr_addr_o = send_write ? write_addr_q : read_addr_q;
+  assign berr_pf_o = send_read & read_pf_q;
 
   // Look one cycle ahead for the readies
   assign read_hold_d = rob_err_valid_i | (read_hold_q & ~send_read);
@@ -75,12 +81,16 @@ module kdy_axi_berr (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_hold_q   <= 1'b0;
+      read_pf_q     <= 1'b0;
       write_hold_q  <= 1'b0;
       write_first_q <= 1'b0;
       rready_q      <= 1'b0;
       bready_q      <= 1'b0;
     end else begin
-      read_hold_q   <= read_hold_d;
+      read_hold_q <= read_hold_d;
+      if (rob_err_valid_i) begin
+        read_pf_q <= rob_err_pf_i;
+      end
       write_hold_q  <= write_hold_d;
       write_first_q <= write_first_d;
       rready_q      <= ~read_hold_d | send_read_d;

@@ -9,6 +9,7 @@ module kdy_axi_skid #(
     in_valid_i,
     in_ready_o,
     in_data_i,
+    side_valid_i,
     out_gate_i,
     out_valid_o,
     out_ready_i,
@@ -25,6 +26,9 @@ module kdy_axi_skid #(
   input wire in_valid_i;
   output wire in_ready_o;
   input wire [WIDTH-1:0] in_data_i;
+
+  // Entry that bypasses the ready, only while the buffer is empty
+  input wire side_valid_i;
 
   // AXI side
   input wire out_gate_i;
@@ -47,7 +51,7 @@ module kdy_axi_skid #(
 
   // Move the older entry into the output register when it frees
   assign in_fire = in_valid_i & ready_q;
-  assign out_load = (skid_valid_q | in_fire) & (~out_valid_q | out_ready_i) & out_gate_i;
+  assign out_load = (skid_valid_q | in_fire | side_valid_i) & (~out_valid_q | out_ready_i) & out_gate_i;
 
   // Park an accepted entry that the output register cannot take
   assign skid_valid_d = (skid_valid_q | in_fire) & ~out_load;
