@@ -15,5 +15,6 @@
 -f rtl/ldu/ldu.f
 -f rtl/stu/stu.f
 -f rtl/axi/axi.f
+-f rtl/pfu/pfu.f
 -f rtl/ram/ram.f
 rtl/top/kdy_vpu.v

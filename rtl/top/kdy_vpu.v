@@ -81,6 +81,7 @@ module kdy_vpu (
     output wire [1:0]    m_axi_arburst_o,
     output wire [3:0]    m_axi_arcache_o,
     output wire [2:0]    m_axi_arprot_o,
+    output wire          m_axi_aruser_o,
     output wire          m_axi_arvalid_o,
     input  wire          m_axi_arready_i,
     input  wire [3:0]    m_axi_rid_i,
@@ -93,7 +94,8 @@ module kdy_vpu (
     // Bus error
     output wire          berr_valid_o,
     output wire [39:0]   berr_addr_o,
-    output wire          berr_write_o
+    output wire          berr_write_o,
+    output wire          berr_pf_o
 );
 
 `include "kdy_cfg.vh"
@@ -186,6 +188,11 @@ module kdy_vpu (
   wire [63:0]                       adr_xlt_tval;
   wire [KDY_VSTART_W-1:0]           adr_xlt_elem;
   wire                              adr_xlt_trim;
+  wire [1:0]                        adr_xlt_priv;
+  wire                              adr_xlt_sum;
+  wire                              adr_xlt_mxr;
+  wire [KDY_ASID_W-1:0]             adr_xlt_asid;
+  wire                              adr_xlt_xlate;
 
   // Register file
   wire [KDY_VRF_RD_PORTS-1:0]          vrf_rd_req;
@@ -333,6 +340,31 @@ module kdy_vpu (
   wire                              fpu_age_ok;
   wire                              prm_age_ok;
 
+  // Prefetch CSR
+  wire                              dsp_pf_en;
+  wire [KDY_PF_DIST_W-1:0]          dsp_pf_dist;
+  wire [KDY_PF_SIZE_W-1:0]          dsp_pf_size;
+  wire [KDY_PF_BASE_W-1:0]          dsp_pf_base;
+  wire                              dsp_pf_flush;
+
+  // Prefetch lines from the queue to the address check
+  wire                              pfu_pfq_valid;
+  wire [KDY_PF_VLINE_W-1:0]         pfu_pfq_va;
+  wire [1:0]                        pfu_pfq_priv;
+  wire                              pfu_pfq_sum;
+  wire                              pfu_pfq_mxr;
+  wire [KDY_ASID_W-1:0]             pfu_pfq_asid;
+  wire                              pfu_pfq_xlate;
+  wire                              adr_pfq_take;
+
+  // Checked prefetch lines from the address check to the AXI master
+  wire                              adr_pf_valid;
+  wire [KDY_LINE_W-1:0]             adr_pf_line;
+  wire                              adr_pf_priv;
+  wire                              axi_pf_ready;
+  wire                              pfu_idle;
+  wire                              adr_pf_idle;
+
   // Index reads of the address check
   assign adr_idx_chk_id    = adr_chk_id[KDY_IFT_ID_W-1:0];
   assign adr_idx_chk_write = 1'b0;
@@ -362,7 +394,7 @@ module kdy_vpu (
   assign vrf_wr_be   = {prm_wr_be, fpu_wr_be, ldu_wr_be, alu_wr_be};
 
   assign idle_o = dsp_idle & seq_idle & alu_idle & fpu_idle & prm_idle & adr_idle & ldu_idle &
-                  stu_idle & axi_idle;
+                  stu_idle & axi_idle & pfu_idle & adr_pf_idle;
 
   kdy_dsp u_dsp (
       .clk_i                (clk_i),
@@ -402,6 +434,11 @@ module kdy_vpu (
       .dsp_sfence_o         (dsp_sfence),
       .dsp_pend_ld_o        (dsp_pend_ld),
       .dsp_pend_st_o        (dsp_pend_st),
+      .dsp_pf_en_o          (dsp_pf_en),
+      .dsp_pf_dist_o        (dsp_pf_dist),
+      .dsp_pf_size_o        (dsp_pf_size),
+      .dsp_pf_base_o        (dsp_pf_base),
+      .dsp_pf_flush_o       (dsp_pf_flush),
       .dsp_idle_o           (dsp_idle)
   );
 
@@ -693,7 +730,57 @@ module kdy_vpu (
       .adr_xlt_tval_o      (adr_xlt_tval),
       .adr_xlt_elem_o      (adr_xlt_elem),
       .adr_xlt_trim_o      (adr_xlt_trim),
-      .adr_idle_o          (adr_idle)
+      .adr_xlt_priv_o      (adr_xlt_priv),
+      .adr_xlt_sum_o       (adr_xlt_sum),
+      .adr_xlt_mxr_o       (adr_xlt_mxr),
+      .adr_xlt_asid_o      (adr_xlt_asid),
+      .adr_xlt_xlate_o     (adr_xlt_xlate),
+      .adr_idle_o          (adr_idle),
+      .dsp_pf_en_i         (dsp_pf_en),
+      .dsp_pf_size_i       (dsp_pf_size),
+      .dsp_pf_base_i       (dsp_pf_base),
+      .dsp_pf_flush_i      (dsp_pf_flush),
+      .pfu_pfq_valid_i     (pfu_pfq_valid),
+      .pfu_pfq_va_i        (pfu_pfq_va),
+      .pfu_pfq_priv_i      (pfu_pfq_priv),
+      .pfu_pfq_sum_i       (pfu_pfq_sum),
+      .pfu_pfq_mxr_i       (pfu_pfq_mxr),
+      .pfu_pfq_asid_i      (pfu_pfq_asid),
+      .pfu_pfq_xlate_i     (pfu_pfq_xlate),
+      .adr_pfq_take_o      (adr_pfq_take),
+      .adr_pf_valid_o      (adr_pf_valid),
+      .adr_pf_line_o       (adr_pf_line),
+      .adr_pf_priv_o       (adr_pf_priv),
+      .axi_pf_ready_i      (axi_pf_ready),
+      .adr_pf_idle_o       (adr_pf_idle)
+  );
+
+  kdy_pfu u_pfu (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .seq_adr_valid_i (seq_adr_valid),
+      .dsp_iss_bus_i   (dsp_iss_bus),
+      .adr_xlt_done_i  (adr_xlt_done),
+      .adr_xlt_trap_i  (adr_xlt_trap),
+      .adr_xlt_trim_i  (adr_xlt_trim),
+      .adr_xlt_elem_i  (adr_xlt_elem),
+      .adr_xlt_priv_i  (adr_xlt_priv),
+      .adr_xlt_sum_i   (adr_xlt_sum),
+      .adr_xlt_mxr_i   (adr_xlt_mxr),
+      .adr_xlt_asid_i  (adr_xlt_asid),
+      .adr_xlt_xlate_i (adr_xlt_xlate),
+      .dsp_pf_en_i     (dsp_pf_en),
+      .dsp_pf_dist_i   (dsp_pf_dist),
+      .dsp_pf_flush_i  (dsp_pf_flush),
+      .pfu_pfq_valid_o (pfu_pfq_valid),
+      .pfu_pfq_va_o    (pfu_pfq_va),
+      .pfu_pfq_priv_o  (pfu_pfq_priv),
+      .pfu_pfq_sum_o   (pfu_pfq_sum),
+      .pfu_pfq_mxr_o   (pfu_pfq_mxr),
+      .pfu_pfq_asid_o  (pfu_pfq_asid),
+      .pfu_pfq_xlate_o (pfu_pfq_xlate),
+      .adr_pfq_take_i  (adr_pfq_take),
+      .pfu_idle_o      (pfu_idle)
   );
 
   kdy_ldu u_ldu (
@@ -821,6 +908,12 @@ module kdy_vpu (
       .axi_rd_data_o    (axi_rd_data),
       .axi_rd_last_o    (axi_rd_last),
       .ldu_rd_ready_i   (ldu_rd_ready),
+      .adr_pf_valid_i   (adr_pf_valid),
+      .adr_pf_line_i    (adr_pf_line),
+      .adr_pf_priv_i    (adr_pf_priv),
+      .axi_pf_ready_o   (axi_pf_ready),
+      .dsp_pf_en_i      (dsp_pf_en),
+      .dsp_pf_flush_i   (dsp_pf_flush),
       .stu_aw_valid_i   (stu_aw_valid),
       .axi_aw_ready_o   (axi_aw_ready),
       .stu_aw_addr_i    (stu_aw_addr),
@@ -857,6 +950,7 @@ module kdy_vpu (
       .m_axi_arburst_o  (m_axi_arburst_o),
       .m_axi_arcache_o  (m_axi_arcache_o),
       .m_axi_arprot_o   (m_axi_arprot_o),
+      .m_axi_aruser_o   (m_axi_aruser_o),
       .m_axi_arvalid_o  (m_axi_arvalid_o),
       .m_axi_arready_i  (m_axi_arready_i),
       .m_axi_rid_i      (m_axi_rid_i),
@@ -868,6 +962,7 @@ module kdy_vpu (
       .berr_valid_o     (berr_valid_o),
       .berr_addr_o      (berr_addr_o),
       .berr_write_o     (berr_write_o),
+      .berr_pf_o        (berr_pf_o),
       .axi_idle_o       (axi_idle)
   );
 
