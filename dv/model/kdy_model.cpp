@@ -68,6 +68,8 @@ void Model::reset() {
   vstart_ = 0;
   vxrm_ = 0;
   vxsat_ = 0;
+  kdypf_ = kKdypfReset;
+  prefetcher_.flush();
   std::memset(vrf_known_, 0, sizeof(vrf_known_));
   illegal_reason_.clear();
 }
@@ -186,8 +188,13 @@ Outcome Model::execute_system(const Dispatch& d) {
   uint32_t insn = d.insn;
   unsigned category = funct3(insn);
 
-  // Handle sfence.vma
-  if ((insn & 0xfe007fff) == 0x12000073) return Outcome();
+  // Handle sfence.vma, which also flushes the prefetcher
+  if ((insn & 0xfe007fff) == 0x12000073) {
+    prefetcher_.flush();
+    Outcome out;
+    out.prefetch_flush = true;
+    return out;
+  }
   if (category == 0 || category == 4) return illegal(insn, "reserved");
 
   // Read the old value
@@ -202,6 +209,7 @@ Outcome Model::execute_system(const Dispatch& d) {
     case 0xc20: old_value = vl_; read_only = true; break;
     case 0xc21: old_value = vtype_; read_only = true; break;
     case 0xc22: old_value = kVlenBytes; read_only = true; break;
+    case kCsrKdypf: old_value = kdypf_; break;
     default: return illegal(insn, "not a vector CSR");
   }
 
@@ -224,10 +232,15 @@ Outcome Model::execute_system(const Dispatch& d) {
         vxsat_ = value & 1;
         vxrm_ = (value >> 1) & 3;
         break;
+      case kCsrKdypf:
+        kdypf_ = kdypf_legalize(value);
+        prefetcher_.flush();
+        break;
     }
   }
 
   Outcome out;
+  out.prefetch_flush = writes && csr == kCsrKdypf;
   out.rsp.kind = RSP_SCALAR;
   out.rsp.scalar = old_value;
   return out;

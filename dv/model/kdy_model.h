@@ -97,11 +97,77 @@ struct MemAccess {
   uint32_t request_alone = 0;
 };
 
+// Prefetch CSR kdypf
+constexpr unsigned kCsrKdypf = 0x7c0;
+constexpr unsigned kKdypfSizeMin = 12;
+constexpr unsigned kKdypfSizeMax = 40;
+constexpr uint64_t kKdypfReset = uint64_t(kKdypfSizeMin) << 3;
+
+// Raw field packing, and the value that a write of raw leaves
+uint64_t kdypf_value(bool enable, unsigned distance, unsigned size_log2, uint64_t base);
+uint64_t kdypf_legalize(uint64_t raw);
+inline bool kdypf_enabled(uint64_t csr) { return csr & 1; }
+inline unsigned kdypf_distance(uint64_t csr) { return unsigned((csr >> 1) & 3) + 1; }
+inline unsigned kdypf_size(uint64_t csr) { return unsigned((csr >> 3) & 63); }
+
+// True when a physical line lies in the region of a legalized kdypf value
+bool kdypf_in_region(uint64_t csr, uint64_t pa);
+
+// One line that a training load asks for, at target distance footprint
+struct PrefetchLine {
+  uint64_t va = 0;
+  unsigned footprint = 0;
+};
+
+// What one training load did to the table and which lines it generated,
+// in queue order, with the context that they are checked under
+struct PrefetchEvent {
+  uint32_t insn = 0;
+  uint64_t base = 0;
+  int64_t stride = 0;
+  uint64_t length = 0;
+  unsigned distance = 0;
+  bool hit = false;
+  unsigned confidence = 0;
+  bool first_confident = false;
+  std::vector<PrefetchLine> lines;
+  unsigned skipped = 0;
+  Dispatch context;
+};
+
+// Stride training table of the prefetcher
+class Prefetcher {
+ public:
+  static constexpr unsigned kEntries = 4;
+  static constexpr int64_t kStrideLimit = 32768;
+
+  struct Entry {
+    bool valid = false;
+    uint32_t insn = 0;
+    uint64_t last_base = 0;
+    int64_t stride = 0;
+    unsigned confidence = 0;
+    bool target_valid = false;
+    uint64_t target_first = 0, target_last = 0;
+  };
+
+  void flush();
+  PrefetchEvent train(const Dispatch& d, uint64_t length, unsigned distance);
+  const Entry& entry(unsigned index) const { return entries_[index]; }
+
+ private:
+  Entry entries_[kEntries];
+  unsigned next_ = 0;
+};
+
 struct Outcome {
   bool flushed = false;  // dropped by a pending trap: no response, no effect
   Response rsp;
   std::vector<EgWrite> writes;     // every body EG of the destination, in order
   std::vector<MemAccess> accesses; // every active byte, each once
+  bool prefetch_flush = false;     // a kdypf write or sfence.vma
+  bool trains = false;             // a load that trained the prefetcher
+  PrefetchEvent training;
 };
 
 // A vector register group that an instruction reads, with its EEW (1 for
@@ -116,6 +182,11 @@ struct SourceGroup {
 };
 
 constexpr unsigned kMaxSourceGroups = 4;
+
+// Sv39 check of one access under the context of d. On success pa is the
+// physical address, otherwise cause is the exception code.
+bool translate(const PageTable& table, const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
+               uint8_t* cause);
 
 // Lists the source groups of an instruction under vtype (none under vill)
 unsigned source_groups(uint32_t insn, uint64_t vtype, SourceGroup* groups);
@@ -148,6 +219,8 @@ class Model {
   uint64_t vstart() const { return vstart_; }
   uint64_t vxrm() const { return vxrm_; }
   uint64_t vxsat() const { return vxsat_; }
+  uint64_t kdypf() const { return kdypf_; }
+  const Prefetcher& prefetcher() const { return prefetcher_; }
 
   // Register file bytes and known-bit masks (unknown after reset)
   const uint8_t* vreg(unsigned r) const { return &vrf_[r * 32]; }
@@ -198,6 +271,8 @@ class Model {
   const PageTable& pt_;
   bool trap_pending_ = false;
   uint64_t vl_ = 0, vtype_ = 0, vstart_ = 0, vxrm_ = 0, vxsat_ = 0;
+  uint64_t kdypf_ = kKdypfReset;
+  Prefetcher prefetcher_;
   uint8_t vrf_[32 * 32] = {};
   uint8_t vrf_known_[32 * 32] = {};
   std::string illegal_reason_;

@@ -133,8 +133,8 @@ struct AccessShape {
   bool masked = false;
 };
 
-bool Model::translate(const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
-                      uint8_t* cause) const {
+bool translate(const PageTable& table, const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
+               uint8_t* cause) {
   uint8_t page_cause = store ? 15 : 13;
   uint8_t access_cause = store ? 7 : 5;
 
@@ -157,7 +157,7 @@ bool Model::translate(const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
   }
 
   // Check the leaf the walker returns
-  WalkResult leaf = pt_.walk((va >> 12) & ((1ull << 27) - 1));
+  WalkResult leaf = table.walk((va >> 12) & ((1ull << 27) - 1));
   if (leaf.page_fault) {
     *cause = page_cause;
     return false;
@@ -181,6 +181,11 @@ bool Model::translate(const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
   uint64_t offset_mask = (1ull << offset_bits) - 1;
   *pa = ((leaf.ppn << 12) & ~offset_mask & ((1ull << 40) - 1)) | (va & offset_mask);
   return true;
+}
+
+bool Model::translate(const Dispatch& d, uint64_t va, bool store, uint64_t* pa,
+                      uint8_t* cause) const {
+  return kdy::translate(pt_, d, va, store, pa, cause);
 }
 
 bool Model::decode_access(uint32_t insn, bool store, AccessShape& a, Outcome& trap) {
@@ -381,6 +386,15 @@ Outcome Model::execute_memory(const Dispatch& d, bool store) {
   }
   assign_requests(out.accesses, merge, row_limit, a.fields, a.data_bytes);
   if (store) return out;
+
+  // Train the prefetcher with a unit-stride load that cleared translation.
+  // The footprint counts from the base up to the trimmed vl.
+  bool unit_stride = a.mode != Mode::Strided && a.mode != Mode::Indexed;
+  if (unit_stride && out.rsp.kind != RSP_TRAP && kdypf_enabled(kdypf_)) {
+    uint64_t evl = fault_at < a.evl ? fault_at : a.evl;
+    out.trains = true;
+    out.training = prefetcher_.train(d, evl * segment_bytes, kdypf_distance(kdypf_));
+  }
 
   // Keep every field's original body: EGs past a fault or trim are still
   // written, with every byte enable low.

@@ -115,6 +115,7 @@ uint32_t csr_insn(unsigned funct3, unsigned csr, unsigned rs1, unsigned rd) {
 
 constexpr unsigned kCsrrw = 1, kCsrrs = 2, kCsrrc = 3, kCsrrwi = 5,
                    kCsrrsi = 6, kCsrrci = 7;
+constexpr unsigned kKdypf = 0x7c0;
 constexpr unsigned kVstart = 0x008, kVxsat = 0x009, kVxrm = 0x00a,
                    kVcsr = 0x00f, kVl = 0xc20, kVtype = 0xc21, kVlenb = 0xc22;
 
@@ -3992,6 +3993,201 @@ void test_coalescing() {
   check_requests(out, {0, 2, 3, 7, 8}, {0, 0, 1, 1, 2}, {0, 0, 1, 1, 2}, "vloxei8 at e64 across a line");
 }
 
+// Prefetch CSR and training table
+struct PrefetchBench : Bench {
+  Outcome csr(unsigned funct3, unsigned rs1, uint64_t value = 0) {
+    return run(csr_insn(funct3, kKdypf, rs1, 1), value);
+  }
+
+  // Train with one load and check its lines
+  void load(uint32_t insn, uint64_t base, std::initializer_list<uint64_t> lines, const std::string& what,
+            unsigned skipped = 0) {
+    Outcome out = run(insn, base, 0);
+    check(out.trains, what + " trains");
+    std::vector<uint64_t> seen;
+    for (const PrefetchLine& line : out.training.lines) seen.push_back(line.va);
+    check(seen == std::vector<uint64_t>(lines), what + " lines");
+    check_eq(out.training.skipped, skipped, what + " skipped lines");
+  }
+};
+
+void test_prefetch_csr() {
+  section("prefetch CSR");
+  PrefetchBench b;
+
+  Outcome out = b.csr(kCsrrs, 0);
+  check(out.rsp.kind == RSP_SCALAR, "kdypf read answers a scalar");
+  check_eq(out.rsp.scalar, 0x60, "kdypf reset value");
+  check(!out.prefetch_flush, "a read does not flush");
+
+  // Write every field, out of range and with reserved bits set
+  b.set_vstart(6);
+  out = b.csr(kCsrrw, 11, ~0ull);
+  check_eq(out.rsp.scalar, 0x60, "csrrw old value");
+  check(out.prefetch_flush, "a write flushes");
+  check_eq(b.model.kdypf(), 0x147, "all ones: SIZE 40 and no base");
+  check_eq(b.model.vstart(), 6, "kdypf access leaves vstart alone");
+  b.csr(kCsrrw, 11, 0xABCDEF10A1ull);
+  check_eq(b.model.kdypf(), 0xABCDE000A1ull, "SIZE 20 clears base bits 19:12");
+  b.csr(kCsrrw, 11, 0x5E29);
+  check_eq(b.model.kdypf(), 0x5061, "SIZE 5 reads 12, bits 11:9 ignored");
+  b.csr(kCsrrw, 11, 0xFFFFFF0000000001ull);
+  check_eq(b.model.kdypf(), 0x61, "bits 63:40 ignored");
+
+  // Set and clear bits from the legal old value
+  b.csr(kCsrrw, 11, 0x5061);
+  out = b.csr(kCsrrs, 11, 0x6);
+  check_eq(out.rsp.scalar, 0x5061, "csrrs old value");
+  check_eq(b.model.kdypf(), 0x5067, "csrrs sets DIST");
+  out = b.csr(kCsrrc, 11, 0x1);
+  check_eq(b.model.kdypf(), 0x5066, "csrrc clears EN");
+  out = b.csr(kCsrrs, 0, ~0ull);
+  check(!out.prefetch_flush, "csrrs x0 does not write");
+  check_eq(b.model.kdypf(), 0x5066, "csrrs x0 keeps the value");
+  out = b.csr(kCsrrs, 11, 0);
+  check(out.prefetch_flush, "csrrs of zero from a register still writes");
+
+  // Immediate forms take uimm5
+  out = b.csr(kCsrrwi, 0x1F);
+  check_eq(out.rsp.scalar, 0x5066, "csrrwi old value");
+  check_eq(b.model.kdypf(), 0x67, "csrrwi 31: SIZE 3 reads 12");
+  b.csr(kCsrrsi, 0x10);
+  check_eq(b.model.kdypf(), 0x77, "csrrsi reaches SIZE 14");
+  b.csr(kCsrrci, 0x04);
+  check_eq(b.model.kdypf(), 0x73, "csrrci clears a DIST bit");
+  out = b.csr(kCsrrci, 0);
+  check(!out.prefetch_flush && out.rsp.scalar == 0x73, "csrrci 0 reads only");
+
+  // Accept the access under any data privilege
+  b.ctx.priv = 0;
+  out = b.csr(kCsrrw, 11, 0x141);
+  check(out.rsp.kind == RSP_SCALAR && b.model.kdypf() == 0x141, "U data privilege still writes");
+  b.ctx.priv = 3;
+
+  // Region test
+  check(kdypf_in_region(0x147, 0xFFFFFFFFC0ull), "SIZE 40 holds all of memory");
+  check(!kdypf_in_region(0x147, 1ull << 40), "nothing at or above 2^40");
+  check(kdypf_in_region(0xABCDE000A1ull, 0xABCDEFFFC0ull), "top line of a 1 MB region");
+  check(!kdypf_in_region(0xABCDE000A1ull, 0xABCDF00000ull), "line past a 1 MB region");
+  check(!kdypf_in_region(0xABCDE000A1ull, 0xABCDDFFFC0ull), "line below a 1 MB region");
+  b.model.reset();
+  check_eq(b.model.kdypf(), 0x60, "reset value again");
+}
+
+void test_prefetch_training() {
+  section("prefetch training");
+  PrefetchBench b;
+
+  // Stay untrained while disabled
+  b.set_vtype(32, 0, 8);
+  Outcome out = b.run(vle(32, 1), 0x10000);
+  check(!out.trains, "no training while EN is clear");
+
+  // Learn a stride of 256 at D = 2
+  b.csr(kCsrrw, 11, 0x143);
+  out = b.run(vle(32, 1), 0x10000);
+  check(out.trains && !out.training.hit && out.training.lines.empty(), "first execution allocates");
+  check_eq(out.training.length, 32, "footprint of vle32 at vl 8");
+  out = b.run(vle(32, 1), 0x10100);
+  check(out.training.hit && out.training.confidence == 1 && out.training.lines.empty(), "second records the stride");
+  b.load(vle(32, 1), 0x10200, {0x10300, 0x10400}, "first confident load");
+  b.load(vle(32, 1), 0x10300, {0x10500}, "steady load");
+  b.load(vle(32, 1), 0x10400, {0x10600}, "next steady load");
+
+  // Change the stride, then confirm the new one
+  out = b.run(vle(32, 1), 0x10480);
+  check(out.training.lines.empty() && out.training.confidence == 1, "new stride clears confidence");
+  b.load(vle(32, 1), 0x10500, {0x10580, 0x10600}, "confident again at 128");
+
+  // Skip lines of the own footprint, of the target below and of the last target
+  b.csr(kCsrrw, 11, 0x143);
+  b.set_vtype(8, 2, 100);
+  b.run(vle(8, 4), 0x20010);
+  b.run(vle(8, 4), 0x20038);
+  b.load(vle(8, 4), 0x20060, {0x20100}, "overlapping footprints", 4);
+  b.load(vle(8, 4), 0x20088, {}, "steady target already covered", 2);
+  b.load(vle(8, 4), 0x200B0, {0x20140}, "steady target past the last", 1);
+
+  // A negative stride at D = 1
+  b.csr(kCsrrw, 11, 0x141);
+  b.set_vtype(32, 0, 8);
+  b.run(vle(32, 1), 0x30400);
+  b.run(vle(32, 1), 0x30300);
+  b.load(vle(32, 1), 0x30200, {0x30100}, "negative stride");
+  b.load(vle(32, 1), 0x30100, {0x30000}, "negative stride steady");
+
+  // A zero stride and a stride of 32 KB clear the confidence
+  out = b.run(vle(32, 1), 0x30100);
+  check(out.training.lines.empty() && out.training.confidence == 0, "zero stride");
+  b.run(vle(32, 1), 0x30100 + 0x8000);
+  out = b.run(vle(32, 1), 0x30100 + 0x10000);
+  check(out.training.confidence == 0 && out.training.lines.empty(), "stride of 32 KB");
+  b.run(vle(32, 1), 0x30100 + 0x10000 - 0x7FFF);
+  out = b.run(vle(32, 1), 0x30100 + 0x10000 - 2 * 0x7FFF);
+  check(out.training.lines.size() == 1 && out.training.first_confident, "stride of -32767 is learned");
+
+  // Round-robin replacement
+  b.csr(kCsrrw, 11, 0x141);
+  for (unsigned reg = 1; reg <= 5; ++reg) b.run(vle(32, reg), 0x40000);
+  out = b.run(vle(32, 1), 0x40100);
+  check(!out.training.hit, "fifth word evicts the first");
+  out = b.run(vle(32, 5), 0x40100);
+  check(out.training.hit, "fifth word still held");
+
+  // Every flush empties the table
+  b.run(vle(32, 5), 0x40200);
+  b.csr(kCsrrs, 0);
+  out = b.run(vle(32, 5), 0x40300);
+  check(out.training.hit, "a read does not flush");
+  b.run(0x12000073);
+  out = b.run(vle(32, 5), 0x40400);
+  check(!out.training.hit, "sfence.vma flushes");
+  b.csr(kCsrrs, 11, 0);
+  out = b.run(vle(32, 5), 0x40500);
+  check(!out.training.hit, "a write of the same value flushes");
+
+  // Footprints of the other unit-stride forms
+  b.set_vtype(16, 0, 5);
+  out = b.run(vlseg(3, 16, 4), 0x50000);
+  check(out.trains && out.training.length == 30, "vlseg3e16 at vl 5 covers 30 bytes");
+  out = b.run(vlre(2, 8, 4), 0x50000);
+  check(out.trains && out.training.length == 64, "vl2re8 covers 64 bytes");
+  b.set_vtype(8, 0, 20);
+  out = b.run(vlm(4), 0x50000);
+  check(out.trains && out.training.length == 3, "vlm.v at vl 20 covers 3 bytes");
+
+  // Strided, indexed, stores and empty loads never train
+  out = b.run(vlse(8, 4, kStrideReg), 0x50000, 64);
+  check(!out.trains, "strided load");
+  out = b.run(vlxei(false, 8, 4, 8), 0x50000);
+  check(!out.trains, "indexed load");
+  out = b.run(vse(8, 4), 0x50000);
+  check(!out.trains, "store");
+  b.set_vtype(8, 0, 0);
+  out = b.run(vle(8, 4), 0x50000);
+  check(!out.trains, "vl = 0");
+  b.set_vtype(8, 0, 4);
+  b.set_vstart(4);
+  out = b.run(vle(8, 4), 0x50000);
+  check(!out.trains, "vstart = vl");
+
+  // Train with the trimmed vl and the load's context, never after a trap
+  b.ctx.xlate = true;
+  b.ctx.priv = 1;
+  b.ctx.asid = 7;
+  b.ctx.sum = true;
+  b.pt.map(0x1000, 0x80001000, PAGE_4K, true, true, false, false, true, true);
+  b.set_vtype(32, 0, 8);
+  out = b.run(vleff(32, 4), 0x1FF0);
+  check(out.trains && out.training.length == 16, "trimmed fault-only-first covers 4 elements");
+  check(out.training.context.priv == 1 && out.training.context.asid == 7 && out.training.context.sum &&
+            out.training.context.xlate,
+        "training context");
+  b.set_vtype(32, 0, 8);
+  out = b.run(vle(32, 4), 0x1FF0);
+  check(out.rsp.kind == RSP_TRAP && !out.trains, "a load that traps does not train");
+}
+
 int main() {
   test_vset();
   test_csr();
@@ -4011,6 +4207,8 @@ int main() {
   test_segment();
   test_segment_faults();
   test_coalescing();
+  test_prefetch_csr();
+  test_prefetch_training();
   test_misaligned();
   test_access_sweep();
   test_misaligned_sweep();
