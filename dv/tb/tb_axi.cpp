@@ -13,6 +13,10 @@ constexpr uint8_t RESP_OKAY = 0;
 constexpr uint8_t RESP_SLVERR = 2;
 constexpr uint8_t RESP_DECERR = 3;
 constexpr unsigned FIXED_LATENCY = 24;
+constexpr unsigned COLD_LATENCY = 80;
+constexpr unsigned PREFETCH_ID = 15;
+constexpr unsigned ID_COUNT = 16;
+constexpr uint64_t PAGE_BYTES = 4096;
 
 uint64_t beat_address(uint64_t start, unsigned size, unsigned beat) {
   uint64_t bytes = 1ull << size;
@@ -193,6 +197,265 @@ void Expectations::clear() {
   pending_ = 0;
 }
 
+// Prefetch check
+
+void PrefetchCheck::reset(uint64_t csr) {
+  candidates_.clear();
+  next_ = 0;
+  for (uint64_t& end : epoch_end_) end = std::min(end, cycle);
+  epoch_csr_.push_back(csr);
+  epoch_sfence_.push_back(false);
+  epoch_busy_.push_back(false);
+  epoch_end_.push_back(UINT64_MAX);
+  pending_flushes_.clear();
+  translation_from_ = cycle;
+  outstanding_.clear();
+  std::fill(std::begin(demand_ids_), std::end(demand_ids_), 0u);
+  after_demand15_ = false;
+  versions_.clear();
+  table_changed();
+}
+
+// Keep every page table that a micro-TLB entry of a live candidate can come from
+void PrefetchCheck::table_changed() {
+  if (!versions_.empty()) versions_.back().to = cycle;
+  uint64_t oldest = translation_from_;
+  for (size_t index = next_; index < candidates_.size(); ++index)
+    oldest = std::min(oldest, candidates_[index].translation_from);
+  versions_.erase(std::remove_if(versions_.begin(), versions_.end(),
+                                 [oldest](const Version& version) { return version.to < oldest; }),
+                  versions_.end());
+  versions_.push_back({cycle, UINT64_MAX, table_});
+}
+
+size_t PrefetchCheck::flush(bool sfence, uint64_t csr) {
+  epoch_csr_.push_back(csr);
+  epoch_sfence_.push_back(sfence);
+  epoch_busy_.push_back(!outstanding_.empty());
+  epoch_end_.push_back(UINT64_MAX);
+  if (sfence) translation_from_ = cycle;
+  size_t epoch = epoch_csr_.size() - 1;
+  pending_flushes_.push_back(epoch);
+  return epoch;
+}
+
+// End every epoch before the flush once the flush has answered. A prefetch
+// that AR showed before then may still complete, because a valid AR is
+// never withdrawn.
+void PrefetchCheck::flush_done(size_t epoch) {
+  pending_flushes_.erase(std::remove(pending_flushes_.begin(), pending_flushes_.end(), epoch),
+                         pending_flushes_.end());
+  if (!outstanding_.empty()) epoch_busy_[epoch] = true;
+  if (Cover* cover = Cover::current(); cover && epoch_busy_[epoch])
+    cover->hit(epoch_sfence_[epoch] ? COVER_PREFETCH_FLUSH_SFENCE : COVER_PREFETCH_FLUSH_CSR);
+  for (size_t older = 0; older < epoch; ++older) epoch_end_[older] = std::min(epoch_end_[older], cycle);
+}
+
+void PrefetchCheck::train(size_t step, bool prologue, const kdy::PrefetchEvent& event) {
+  PrefetchTraining training;
+  training.step = step;
+  training.prologue = prologue;
+  training.cycle = cycle;
+  training.event = event;
+  for (const kdy::PrefetchLine& line : event.lines) {
+    uint64_t pa = 0;
+    uint8_t cause = 0;
+    bool passes = kdy::translate(table_, event.context, line.va, false, &pa, &cause);
+    training.pa.push_back(passes ? pa : ~0ull);
+    training.in_region.push_back(passes && kdy::kdypf_in_region(epoch_csr_.back(), pa));
+    candidates_.push_back({trainings_.size(), static_cast<unsigned>(training.pa.size() - 1), epoch_csr_.size() - 1,
+                           translation_from_});
+  }
+  candidate_count_ += event.lines.size();
+  trainings_.push_back(std::move(training));
+}
+
+// How far a candidate gets towards a prefetch read of line with prot
+PrefetchCheck::Match PrefetchCheck::match(const Candidate& candidate, uint64_t line, unsigned prot,
+                                          uint64_t shown) const {
+  const PrefetchTraining& training = trainings_[candidate.training];
+  const kdy::Dispatch& context = training.event.context;
+  uint64_t va = training.event.lines[candidate.index].va;
+  bool translated = false;
+  for (const Version& version : versions_) {
+    if (version.to < candidate.translation_from) continue;
+    uint64_t pa = 0;
+    uint8_t cause = 0;
+    if (kdy::translate(version.table, context, va, false, &pa, &cause) && (pa & ~(LINE_BYTES - 1)) == line) {
+      translated = true;
+      break;
+    }
+  }
+  if (!translated) return Match::NONE;
+  if ((prot & 1) != (context.priv != 0 ? 1u : 0u)) return Match::PROT;
+  uint64_t csr = epoch_csr_[candidate.epoch];
+  if (!kdy::kdypf_enabled(csr) || !kdy::kdypf_in_region(csr, line)) return Match::REGION;
+  if (epoch_end_[candidate.epoch] < shown) return Match::DEAD;
+
+  // Every stage was empty while idle_o was high, so only a later load can have generated the line
+  if (training.cycle < idle_cycle_) return Match::IDLE;
+  return Match::YES;
+}
+
+// The check that drops a candidate, judged when a later one is read. A page
+// counts as missing from the micro-TLB when no walk of it was taken since the
+// last sfence.vma or reset before the training load, or when its walk faults.
+PrefetchCheck::Drop PrefetchCheck::drop_reason(const Candidate& candidate) const {
+  const PrefetchTraining& training = trainings_[candidate.training];
+  const kdy::Dispatch& context = training.event.context;
+  uint64_t va = training.event.lines[candidate.index].va;
+  uint64_t pa = va;
+  if (!context.xlate) {
+    if (va >> 40) return Drop::CANONICAL;
+  } else {
+    uint64_t upper = va >> 38;
+    if (upper != 0 && upper != (~0ull >> 38)) return Drop::CANONICAL;
+    constexpr uint64_t VPN_MASK = (1ull << 27) - 1;
+    uint64_t vpn = (va >> 12) & VPN_MASK;
+    bool walked = false;
+    if (walks_)
+      for (const auto& [at, requested] : *walks_)
+        walked = walked || (at >= candidate.translation_from && (requested & VPN_MASK) == vpn);
+    kdy::WalkResult leaf = table_.walk(vpn);
+    if (!walked || leaf.page_fault || leaf.access_fault) return Drop::MISS;
+    uint8_t cause = 0;
+    if (!kdy::translate(table_, context, va, false, &pa, &cause)) return Drop::PERMISSION;
+  }
+  return kdy::kdypf_in_region(epoch_csr_[candidate.epoch], pa) ? Drop::NONE : Drop::REGION;
+}
+
+// Cover the candidates that a read passes over. One left out before a later
+// one of the same load on the same page cannot have been dropped by a check,
+// only by a full queue.
+void PrefetchCheck::note_holes(size_t matched) {
+  Cover* cover = Cover::current();
+  if (!cover) return;
+  const Candidate& used = candidates_[matched];
+  uint64_t page = trainings_[used.training].event.lines[used.index].va / PAGE_BYTES;
+  for (size_t index = next_; index < matched; ++index) {
+    const Candidate& skipped = candidates_[index];
+    switch (drop_reason(skipped)) {
+      case Drop::MISS: cover->hit(COVER_PREFETCH_DROP_MISS); break;
+      case Drop::PERMISSION: cover->hit(COVER_PREFETCH_DROP_PERMISSION); break;
+      case Drop::REGION: cover->hit(COVER_PREFETCH_DROP_REGION); break;
+      case Drop::CANONICAL: cover->hit(COVER_PREFETCH_DROP_CANONICAL); break;
+      case Drop::NONE: break;
+    }
+    if (skipped.training != used.training) continue;
+    if (trainings_[skipped.training].event.lines[skipped.index].va / PAGE_BYTES != page) continue;
+    cover->hit(COVER_PREFETCH_QUEUE_FULL);
+  }
+}
+
+void PrefetchCheck::read(unsigned id, uint64_t address, unsigned length, unsigned size, unsigned prot,
+                         uint64_t shown) {
+  ++counts_.reads;
+  if (id != PREFETCH_ID) fail("prefetch AR at 0x%llx on ID %u, not 15", static_cast<unsigned long long>(address), id);
+  if (length != 0 || size != 4)
+    fail("prefetch AR at 0x%llx is %u beats of %u bytes, not one of 16", static_cast<unsigned long long>(address),
+         length + 1, 1u << size);
+  if (address % LINE_BYTES)
+    fail("prefetch AR at 0x%llx is not at a line start", static_cast<unsigned long long>(address));
+  if (demand_ids_[PREFETCH_ID])
+    fail("prefetch AR at 0x%llx while a demand read holds ID 15", static_cast<unsigned long long>(address));
+  for (size_t epoch : pending_flushes_) epoch_busy_[epoch] = true;
+
+  // Match the earliest live candidate after the last one used
+  uint64_t line = address & ~(LINE_BYTES - 1);
+  size_t found = SIZE_MAX;
+  Match best = Match::NONE;
+  for (size_t index = next_; index < candidates_.size(); ++index) {
+    Match result = match(candidates_[index], line, prot, shown);
+    if (result == Match::YES) {
+      found = index;
+      break;
+    }
+    best = std::max(best, result);
+  }
+
+  PrefetchRead entry;
+  entry.cycle = cycle;
+  entry.line = address;
+  entry.prot = prot;
+  if (found == SIZE_MAX) {
+    bool earlier = false;
+    for (size_t index = next_; index-- > 0 && !earlier;)
+      earlier = match(candidates_[index], line, prot, shown) == Match::YES;
+    const char* reason = earlier                    ? "it repeats or reorders an earlier candidate line"
+                         : best == Match::DEAD      ? "its candidate lines were flushed before"
+                         : best == Match::IDLE      ? "its candidate lines are of loads dispatched before idle_o was high"
+                         : best == Match::REGION    ? "it lies outside the prefetch region or the prefetcher is disabled"
+                         : best == Match::PROT      ? "ARPROT does not carry the training privilege"
+                                                    : "no live candidate translates to it under a readable leaf";
+    fail("prefetch AR at 0x%llx (ARPROT %u) matches no candidate line of the predictor: %s",
+         static_cast<unsigned long long>(address), prot, reason);
+  } else {
+    note_holes(found);
+    next_ = found + 1;
+    const Candidate& candidate = candidates_[found];
+    const PrefetchTraining& training = trainings_[candidate.training];
+    entry.training = candidate.training;
+    entry.candidate = candidate.index;
+
+    // Cover what the bus shows of the candidate
+    if (Cover* cover = Cover::current()) {
+      cover->hit(static_cast<CoverPoint>(COVER_PREFETCH_DISTANCE_1 + training.event.distance - 1));
+      if (training.event.stride < 0) cover->hit(COVER_PREFETCH_NEGATIVE_STRIDE);
+      if (training.event.skipped) cover->hit(COVER_PREFETCH_FILTERED);
+      if (training.event.lines[candidate.index].footprint < training.event.distance)
+        cover->hit(COVER_PREFETCH_CATCH_UP);
+      if (after_demand15_ && training.cycle < demand15_since_) cover->hit(COVER_PREFETCH_WAITS_SLOT15);
+    }
+  }
+  after_demand15_ = false;
+  prefetched_.emplace(line, cycle);
+  log_.push_back(entry);
+  outstanding_.push_back(log_.size() - 1);
+}
+
+void PrefetchCheck::demand_read(unsigned id, uint64_t address, const std::vector<ByteExpect>& wanted) {
+  if (id == PREFETCH_ID && !outstanding_.empty())
+    fail("demand AR at 0x%llx on ID 15 while %zu prefetches are outstanding",
+         static_cast<unsigned long long>(address), outstanding_.size());
+  if (id == PREFETCH_ID && demand_ids_[id] == 0) demand15_since_ = cycle;
+  ++demand_ids_[id % ID_COUNT];
+  bool all_but_15 = std::all_of(std::begin(demand_ids_), std::begin(demand_ids_) + PREFETCH_ID,
+                                [](unsigned count) { return count > 0; });
+  if (Cover* cover = Cover::current(); cover && all_but_15 && !outstanding_.empty())
+    cover->hit(COVER_PREFETCH_DEMAND_NOT_SLOT15);
+
+  // Count each line of each load once, at its first AR
+  if (wanted.empty()) return;
+  uint64_t line = address & ~(LINE_BYTES - 1);
+  uint64_t key = wanted.front().serial << 34 ^ line / LINE_BYTES;
+  if (!demand_seen_.emplace(key, cycle).second) return;
+  ++counts_.demand_lines;
+  auto prefetched = prefetched_.find(line);
+  if (prefetched != prefetched_.end() && prefetched->second < cycle) ++counts_.demand_lines_prefetched;
+}
+
+void PrefetchCheck::demand_done(unsigned id) {
+  if (--demand_ids_[id % ID_COUNT] == 0 && id == PREFETCH_ID) after_demand15_ = true;
+}
+
+void PrefetchCheck::beat(uint8_t resp) {
+  if (outstanding_.empty()) {
+    fail("prefetch beat with no prefetch outstanding");
+    return;
+  }
+  PrefetchRead& entry = log_[outstanding_.front()];
+  outstanding_.pop_front();
+  entry.return_cycle = cycle;
+  entry.resp = resp;
+  ++counts_.beats;
+}
+
+void PrefetchCheck::error_report(uint64_t address, bool write, bool prefetch) {
+  reports_.push_back({cycle, address, write, prefetch});
+  ++(prefetch ? counts_.error_reports : counts_.demand_error_reports);
+  if (Cover* cover = Cover::current(); cover && prefetch) cover->hit(COVER_PREFETCH_ERROR);
+}
+
 // AXI slave
 
 AxiSlave::AxiSlave(Vkdy_vpu& top, kdy::Memory& memory, Expectations& expect, Random& random, bool fixed)
@@ -248,6 +511,15 @@ unsigned AxiSlave::latency(uint64_t address) {
   return fixed_ ? FIXED_LATENCY : 1 + static_cast<unsigned>(random_() % 40);
 }
 
+// A cold line answers its first read late and is warm once that read returns
+unsigned AxiSlave::read_latency(uint64_t address) {
+  if (!cold_ || warm_ || window_of(address)) return latency(address);
+  auto line = warm_at_.emplace(address / LINE_BYTES, cycle + COLD_LATENCY);
+  if (line.second) return COLD_LATENCY;
+  return line.first->second > cycle + FIXED_LATENCY ? static_cast<unsigned>(line.first->second - cycle)
+                                                   : FIXED_LATENCY;
+}
+
 unsigned AxiSlave::data_gap(unsigned limit) {
   return limit ? static_cast<unsigned>(random_() % (limit + 1)) : 0;
 }
@@ -276,20 +548,25 @@ void AxiSlave::drive() {
       if (std::find(seen.begin(), seen.end(), burst.id) != seen.end()) continue;
       seen.push_back(burst.id);
       if (burst.ready_at <= cycle) candidates.push_back(static_cast<int>(index));
-      if (fixed_) break;
+      if (fixed_ && !cold_) break;
     }
-    if (!candidates.empty() && (fixed_ || ready_chance()))
+
+    // Let cold memory answer a warm line of another ID first, oldest burst first
+    if (cold_ && !candidates.empty())
+      presenting_ = candidates.front();
+    else if (!candidates.empty() && (fixed_ || ready_chance()))
       presenting_ = candidates[random_() % candidates.size()];
   }
   top_.m_axi_rvalid_i = presenting_ >= 0;
   if (presenting_ >= 0) {
     const ReadBurst& burst = reads_[presenting_];
     uint64_t container = beat_address(burst.address, burst.size, burst.beat) & ~15ull;
+    // Give a prefetch beat data that no load may use
     for (unsigned word = 0; word < 4; ++word) {
       uint32_t value = 0;
       for (unsigned byte = 0; byte < 4; ++byte)
         value |= static_cast<uint32_t>(memory_.read(container + word * 4 + byte)) << (8 * byte);
-      top_.m_axi_rdata_i[word] = value;
+      top_.m_axi_rdata_i[word] = burst.prefetch ? static_cast<uint32_t>(burst.junk >> (16 * word)) ^ value : value;
     }
     top_.m_axi_rid_i = burst.id;
     top_.m_axi_rresp_i = static_cast<int>(burst.beat) == burst.error_beat ? burst.error_resp : RESP_OKAY;
@@ -334,7 +611,31 @@ void AxiSlave::read_beat() {
   ReadBurst& burst = reads_[presenting_];
   uint64_t begin = beat_address(burst.address, burst.size, burst.beat);
   uint64_t end = beat_end(burst.address, burst.size, burst.beat);
-  record(Channel::R, begin);
+  bool error = static_cast<int>(burst.beat) == burst.error_beat;
+  if (burst.prefetch) {
+    if (verbose_)
+      std::printf("[tb] cycle %llu: R id %u prefetch beat of 0x%llx%s\n", static_cast<unsigned long long>(cycle),
+                  burst.id, static_cast<unsigned long long>(burst.address), error ? " with an error" : "");
+    if (burst.beat == 0) prefetch_->beat(error ? burst.error_resp : RESP_OKAY);
+  } else {
+    read_demand_beat(burst, begin, end);
+  }
+  if (error) {
+    reports_.push_back({burst.address, false, burst.prefetch});
+    ++errors_injected_;
+    reported_read_ = true;
+  }
+  if (++burst.beat > burst.length) {
+    if (!burst.prefetch) prefetch_->demand_done(burst.id);
+    reads_.erase(reads_.begin() + presenting_);
+    presenting_ = -1;
+  } else if (!fixed_) {
+    presenting_ = -1;
+  }
+}
+
+void AxiSlave::read_demand_beat(const ReadBurst& burst, uint64_t begin, uint64_t end) {
+  record(Channel::R, begin, burst.id, burst.beat == burst.length);
   if (verbose_)
     std::printf("[tb] cycle %llu: R id %u beat %u of 0x%llx\n", static_cast<unsigned long long>(cycle), burst.id,
                 burst.beat, static_cast<unsigned long long>(burst.address));
@@ -347,17 +648,6 @@ void AxiSlave::read_beat() {
     else
       last_read_beat_[expect.serial] = cycle;
     if (--reading_[pa] == 0) reading_.erase(pa);
-  }
-  if (static_cast<int>(burst.beat) == burst.error_beat) {
-    reports_.push_back({burst.address, false});
-    ++errors_injected_;
-    reported_read_ = true;
-  }
-  if (++burst.beat > burst.length) {
-    reads_.erase(reads_.begin() + presenting_);
-    presenting_ = -1;
-  } else if (!fixed_) {
-    presenting_ = -1;
   }
 }
 
@@ -407,6 +697,10 @@ void AxiSlave::write_beat() {
   burst->data_at = cycle + 1 + data_gap(burst->data_gap);
   if (++burst->beats > burst->length) {
     burst->ready_at = cycle + latency(burst->address);
+    if (cold_) {
+      auto line = warm_at_.emplace(burst->address / LINE_BYTES, burst->ready_at);
+      line.first->second = std::min(line.first->second, burst->ready_at);
+    }
     bool error = paired_ || std::uniform_real_distribution<double>(0, 1)(random_) < error_rate_;
     burst->resp = error ? pick_error() : RESP_OKAY;
   }
@@ -443,25 +737,18 @@ void AxiSlave::sample() {
   ar.burst = top_.m_axi_arburst_o;
   ar.cache = top_.m_axi_arcache_o;
   ar.prot = top_.m_axi_arprot_o;
+  ar.user = top_.m_axi_aruser_o;
   if (last_ar_.valid && (!ar.valid || ar != last_ar_)) fail("AR changed before it was accepted");
-  if (ar.valid && top_.m_axi_arready_i) {
+  if (ar.valid && !last_ar_.valid) ar_shown_ = cycle;
+  if (ar.valid && top_.m_axi_arready_i && ar.user) {
+    accept_prefetch(ar);
+  } else if (ar.valid && top_.m_axi_arready_i) {
     if (verbose_)
       std::printf("[tb] cycle %llu: AR id %u at 0x%llx, %u beats of %u bytes\n", static_cast<unsigned long long>(cycle),
                   ar.id, static_cast<unsigned long long>(ar.address), ar.length + 1, 1u << ar.size);
     check_address(ar, false);
-    record(Channel::AR, ar.address);
-    ReadBurst burst;
-    burst.id = ar.id;
-    burst.address = ar.address;
-    burst.length = ar.length;
-    burst.size = std::min(ar.size, 4u);
-    burst.privileged = ar.prot & 1;
-    burst.ready_at = cycle + latency(ar.address);
-    bool error = paired_ || std::uniform_real_distribution<double>(0, 1)(random_) < error_rate_;
-    if (error) {
-      burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
-      burst.error_resp = pick_error();
-    }
+    record(Channel::AR, ar.address, ar.id);
+    ReadBurst burst = open_burst(ar);
     // A second read of a byte in flight could return on another ID ahead of the older one, and the
     // specification keeps it back within one load too (a zero stride or a repeated index)
     bool overlap = false;
@@ -492,6 +779,7 @@ void AxiSlave::sample() {
     }
     expect_.check_order(wanted, "AR", ar.address);
     burst.chunk = burst.size < 4 && !wanted.empty() && expect_.misaligned(wanted.front().serial);
+    prefetch_->demand_read(ar.id, ar.address, wanted);
     reads_.push_back(burst);
   }
   last_ar_ = ar;
@@ -557,18 +845,51 @@ size_t AxiSlave::chunk_reads_outstanding() const {
       std::count_if(reads_.begin(), reads_.end(), [](const ReadBurst& burst) { return burst.chunk; }));
 }
 
+// Take a prefetch read out of every byte, order and shape check
+void AxiSlave::accept_prefetch(const AddressPayload& ar) {
+  if (verbose_)
+    std::printf("[tb] cycle %llu: AR id %u prefetch at 0x%llx prot %u\n", static_cast<unsigned long long>(cycle), ar.id,
+                static_cast<unsigned long long>(ar.address), ar.prot);
+  check_address(ar, false);
+  prefetch_->read(ar.id, ar.address, ar.length, ar.size, ar.prot, ar_shown_);
+  ReadBurst burst = open_burst(ar);
+  burst.prefetch = true;
+  burst.junk = random_() | 1;
+  reads_.push_back(burst);
+}
+
+// Time a read burst and pick its error beat, if any
+AxiSlave::ReadBurst AxiSlave::open_burst(const AddressPayload& ar) {
+  ReadBurst burst;
+  burst.id = ar.id;
+  burst.address = ar.address;
+  burst.length = ar.length;
+  burst.size = std::min(ar.size, 4u);
+  burst.privileged = ar.prot & 1;
+  burst.ready_at = cycle + read_latency(ar.address);
+  bool error = paired_ || std::uniform_real_distribution<double>(0, 1)(random_) < error_rate_;
+  if (error) {
+    burst.error_beat = paired_ ? 0 : static_cast<int>(random_() % (burst.length + 1));
+    burst.error_resp = pick_error();
+  }
+  return burst;
+}
+
 void AxiSlave::check_reports() {
   if (top_.berr_valid_o) {
     uint64_t address = top_.berr_addr_o;
     bool write = top_.berr_write_o;
+    bool prefetch = top_.berr_pf_o;
     auto found = std::find_if(reports_.begin(), reports_.end(), [&](const ErrorReport& report) {
-      return report.address == address && report.write == write;
+      return report.address == address && report.write == write && report.prefetch == prefetch;
     });
-    if (found == reports_.end())
-      fail("bus error report for %s at 0x%llx was not injected", write ? "B" : "R",
-           static_cast<unsigned long long>(address));
-    else
+    if (found == reports_.end()) {
+      fail("bus error report for %s at 0x%llx with berr_pf_o %u was not injected", write ? "B" : "R",
+           static_cast<unsigned long long>(address), prefetch);
+    } else {
       reports_.erase(found);
+      prefetch_->error_report(address, write, prefetch);
+    }
   }
 
   // Reports left from earlier cycles must stall their channel
@@ -612,6 +933,7 @@ void Walker::sample() {
     vpn_ = vpn;
     ready_at_ = cycle + (fixed_ ? 6 : 1 + random_() % 30);
     ++walks_;
+    requests_.emplace_back(cycle, vpn);
   }
   last_valid_ = valid && !top_.ptw_req_ready_i;
   last_vpn_ = vpn;

@@ -170,6 +170,23 @@ const char* const cover_names[COVER_COUNT] = {
     "misal_fault_first_page_store",
     "misal_fault_second_page_load",
     "misal_fault_second_page_store",
+    "prefetch_distance_1",
+    "prefetch_distance_2",
+    "prefetch_distance_3",
+    "prefetch_distance_4",
+    "prefetch_negative_stride",
+    "prefetch_filtered",
+    "prefetch_error",
+    "prefetch_flush_csr",
+    "prefetch_flush_sfence",
+    "prefetch_demand_not_slot15",
+    "prefetch_waits_slot15",
+    "prefetch_queue_full",
+    "prefetch_drop_miss",
+    "prefetch_drop_permission",
+    "prefetch_drop_region",
+    "prefetch_drop_canonical",
+    "prefetch_catch_up",
 };
 
 constexpr unsigned OPIVV = 0, OPFVV = 1, OPMVV = 2, OPIVI = 3, OPIVX = 4, OPFVF = 5, OPMVX = 6;

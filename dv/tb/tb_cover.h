@@ -179,6 +179,31 @@ enum CoverPoint {
   COVER_MISAL_FAULT_FIRST_PAGE_STORE,
   COVER_MISAL_FAULT_SECOND_PAGE_LOAD,
   COVER_MISAL_FAULT_SECOND_PAGE_STORE,
+
+  // Prefetches as the bus shows them: the distance of the training load,
+  // a negative stride, a load with filtered lines, an error beat, a flush
+  // with a prefetch in flight, each side of the slot 15 rule and a drop
+  // that only a full queue explains
+  COVER_PREFETCH_DISTANCE_1,
+  COVER_PREFETCH_DISTANCE_2,
+  COVER_PREFETCH_DISTANCE_3,
+  COVER_PREFETCH_DISTANCE_4,
+  COVER_PREFETCH_NEGATIVE_STRIDE,
+  COVER_PREFETCH_FILTERED,
+  COVER_PREFETCH_ERROR,
+  COVER_PREFETCH_FLUSH_CSR,
+  COVER_PREFETCH_FLUSH_SFENCE,
+  COVER_PREFETCH_DEMAND_NOT_SLOT15,
+  COVER_PREFETCH_WAITS_SLOT15,
+  COVER_PREFETCH_QUEUE_FULL,
+
+  // Lines passed over for a later one, by the check that drops them, and a
+  // line of the catch-up footprints of a first confident load
+  COVER_PREFETCH_DROP_MISS,
+  COVER_PREFETCH_DROP_PERMISSION,
+  COVER_PREFETCH_DROP_REGION,
+  COVER_PREFETCH_DROP_CANONICAL,
+  COVER_PREFETCH_CATCH_UP,
   COVER_COUNT
 };
 

@@ -2,6 +2,7 @@
 #ifndef TB_ENV_H
 #define TB_ENV_H
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -118,11 +119,91 @@ class Expectations {
 struct ErrorReport {
   uint64_t address = 0;
   bool write = false;
+  bool prefetch = false;
+};
+
+// Holds every prefetch read to a live candidate line of the predictor
+class PrefetchCheck {
+ public:
+  explicit PrefetchCheck(const kdy::PageTable& table) : table_(table) {}
+
+  // Program order: resets, page-table changes, flushes and training loads
+  void reset(uint64_t csr);
+  void table_changed();
+  size_t flush(bool sfence, uint64_t csr);
+  void flush_done(size_t epoch);
+  void train(size_t step, bool prologue, const kdy::PrefetchEvent& event);
+
+  // Bus: a prefetch AR, a demand AR and its last beat, a prefetch beat
+  void read(unsigned id, uint64_t address, unsigned length, unsigned size, unsigned prot, uint64_t shown);
+  void demand_read(unsigned id, uint64_t address, const std::vector<ByteExpect>& wanted);
+  void demand_done(unsigned id);
+  void beat(uint8_t resp);
+  void error_report(uint64_t address, bool write, bool prefetch);
+
+  // Walks taken, and the last cycle in which idle_o was high
+  void set_walks(const std::vector<std::pair<uint64_t, uint64_t>>* walks) { walks_ = walks; }
+  void idle() { idle_cycle_ = cycle; }
+
+  size_t outstanding() const { return outstanding_.size(); }
+  const std::vector<PrefetchRead>& reads() const { return log_; }
+  const std::vector<PrefetchTraining>& trainings() const { return trainings_; }
+  const PrefetchCounts& counts() const { return counts_; }
+  const std::vector<BusErrorReport>& error_reports() const { return reports_; }
+  size_t candidates() const { return candidate_count_; }
+
+ private:
+  struct Candidate {
+    size_t training = 0;
+    unsigned index = 0;
+    size_t epoch = 0;
+    uint64_t translation_from = 0;
+  };
+  struct Version {
+    uint64_t from = 0, to = UINT64_MAX;
+    kdy::PageTable table;
+  };
+  enum class Match { NONE, LINE, PROT, REGION, IDLE, DEAD, YES };
+  enum class Drop { NONE, MISS, PERMISSION, REGION, CANONICAL };
+
+  Match match(const Candidate& candidate, uint64_t line, unsigned prot, uint64_t shown) const;
+  Drop drop_reason(const Candidate& candidate) const;
+  void note_holes(size_t matched);
+
+  const kdy::PageTable& table_;
+  std::vector<Version> versions_;
+  std::vector<Candidate> candidates_;
+  size_t next_ = 0;
+  size_t candidate_count_ = 0;
+  std::vector<uint64_t> epoch_csr_{kdy::kKdypfReset};
+  std::vector<bool> epoch_sfence_{false};
+  std::vector<bool> epoch_busy_{false};
+  std::vector<uint64_t> epoch_end_{UINT64_MAX};
+  uint64_t translation_from_ = 0;
+
+  std::vector<PrefetchTraining> trainings_;
+  std::vector<PrefetchRead> log_;
+  std::deque<size_t> outstanding_;
+  unsigned demand_ids_[16] = {};
+  std::vector<size_t> pending_flushes_;
+  uint64_t demand15_since_ = 0;
+  bool after_demand15_ = false;
+  std::unordered_map<uint64_t, uint64_t> prefetched_;
+  std::unordered_map<uint64_t, uint64_t> demand_seen_;
+  PrefetchCounts counts_;
+  std::vector<BusErrorReport> reports_;
+  const std::vector<std::pair<uint64_t, uint64_t>>* walks_ = nullptr;
+  uint64_t idle_cycle_ = 0;
 };
 
 class AxiSlave {
  public:
   AxiSlave(Vkdy_vpu& top, kdy::Memory& memory, Expectations& expect, Random& random, bool fixed);
+  void set_cold(bool cold, bool warm) {
+    cold_ = cold;
+    warm_ = warm;
+  }
+  void set_prefetch(PrefetchCheck* prefetch) { prefetch_ = prefetch; }
   void configure(double error_rate, bool paired, bool verbose) {
     error_rate_ = error_rate;
     paired_ = paired;
@@ -145,6 +226,10 @@ class AxiSlave {
   bool bursts_outstanding() const { return !reads_.empty() || !writes_.empty(); }
   size_t chunk_reads_outstanding() const;
   size_t writes_outstanding() const { return writes_.size(); }
+  bool demand_outstanding() const {
+    return !writes_.empty() ||
+           std::any_of(reads_.begin(), reads_.end(), [](const ReadBurst& burst) { return !burst.prefetch; });
+  }
   size_t errors_injected() const { return errors_injected_; }
   size_t paired_cycles() const { return paired_cycles_; }
   size_t reports_pending() const { return reports_.size(); }
@@ -165,6 +250,8 @@ class AxiSlave {
     int error_beat = -1;
     uint8_t error_resp = 0;
     bool chunk = false;
+    bool prefetch = false;
+    uint64_t junk = 0;
   };
   struct WriteBurst {
     uint64_t address = 0;
@@ -187,18 +274,19 @@ class AxiSlave {
     bool valid = false;
     unsigned id = 0;
     uint64_t address = 0;
-    unsigned length = 0, size = 0, burst = 0, cache = 0, prot = 0;
+    unsigned length = 0, size = 0, burst = 0, cache = 0, prot = 0, user = 0;
     bool operator!=(const AddressPayload& other) const {
       return id != other.id || address != other.address || length != other.length || size != other.size ||
-             burst != other.burst || cache != other.cache || prot != other.prot;
+             burst != other.burst || cache != other.cache || prot != other.prot || user != other.user;
     }
   };
 
   void check_address(const AddressPayload& payload, bool write);
-  void record(Channel channel, uint64_t address) {
-    if (recording_) events_.push_back({channel, cycle, address});
+  void record(Channel channel, uint64_t address, unsigned id = 0, bool last = false) {
+    if (recording_) events_.push_back({channel, cycle, address, id, last});
   }
   void read_beat();
+  void read_demand_beat(const ReadBurst& burst, uint64_t begin, uint64_t end);
   void write_beat();
   void write_response();
   uint8_t pick_error();
@@ -206,6 +294,9 @@ class AxiSlave {
   bool pattern_ready(ReadyPattern& pattern);
   const SlowWindow* window_of(uint64_t address) const;
   unsigned latency(uint64_t address);
+  unsigned read_latency(uint64_t address);
+  ReadBurst open_burst(const AddressPayload& ar);
+  void accept_prefetch(const AddressPayload& ar);
   unsigned data_gap(unsigned limit);
 
   Vkdy_vpu& top_;
@@ -219,6 +310,9 @@ class AxiSlave {
   std::vector<SlowWindow> windows_;
   ReadyPattern ar_ready_, aw_ready_, w_ready_;
   ShapeCheck* shape_ = nullptr;
+  PrefetchCheck* prefetch_ = nullptr;
+  bool cold_ = false, warm_ = false;
+  std::unordered_map<uint64_t, uint64_t> warm_at_;
 
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> writes_;
@@ -230,6 +324,7 @@ class AxiSlave {
   bool reported_read_ = false, reported_write_ = false;
 
   AddressPayload last_ar_, last_aw_;
+  uint64_t ar_shown_ = 0;
   bool last_w_valid_ = false;
   uint32_t last_wdata_[4] = {};
   unsigned last_wstrb_ = 0;
@@ -255,6 +350,7 @@ class Walker {
   void sample();
   bool idle() const { return !busy_; }
   size_t walks() const { return walks_; }
+  const std::vector<std::pair<uint64_t, uint64_t>>& requests() const { return requests_; }
 
  private:
   Vkdy_vpu& top_;
@@ -268,6 +364,7 @@ class Walker {
   bool last_valid_ = false;
   uint64_t last_vpn_ = 0;
   size_t walks_ = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> requests_;
 };
 
 }  // namespace tb

@@ -50,6 +50,9 @@ struct Options {
   std::string test;
   uint64_t seed = 1;
   bool fixed = false;
+  bool cold = false;
+  bool warm = false;
+  int prefetch = 0;
   bool trace = false;
   bool verbose = false;
   bool shape = false;
@@ -66,6 +69,7 @@ struct PendingResponse {
   bool prologue = false;
   size_t index = 0;
   bool memory = false;
+  size_t flush_epoch = SIZE_MAX;
   std::string reason;
 };
 
@@ -92,7 +96,8 @@ class Bench {
         program_(std::move(program)),
         random_(options.seed * 0x9E3779B97F4A7C15ull + 17),
         axi_(top_, slave_memory_, expect_, random_, options.fixed),
-        walker_(top_, table_, random_, options.fixed) {
+        walker_(top_, table_, random_, options.fixed),
+        prefetch_(table_) {
     slave_memory_.set_fill_seed(options.seed);
     model_memory_.set_fill_seed(options.seed);
     golden_fill(slave_memory_);
@@ -101,6 +106,9 @@ class Bench {
     axi_.configure(program_.error_rate, program_.paired_errors, options.verbose);
     axi_.set_slow_windows(program_.slow_windows);
     axi_.set_backpressure(backpressure());
+    axi_.set_cold(options.cold, options.warm);
+    axi_.set_prefetch(&prefetch_);
+    prefetch_.set_walks(&walker_.requests());
     shaped_ = (program_.bus_shape || options.shape) && !options.no_shape;
     if (shaped_) axi_.set_shape(&shape_);
     axi_.record_events(static_cast<bool>(program_.measure));
@@ -146,6 +154,7 @@ class Bench {
   bool everything_done() const;
   void report_hang() const;
   void measure();
+  void change_table(const Mapping& mapping);
 
   Options options_;
   Program program_;
@@ -158,6 +167,7 @@ class Bench {
   Expectations expect_;
   AxiSlave axi_;
   Walker walker_;
+  PrefetchCheck prefetch_;
   Cover cover_;
   ShapeCheck shape_;
   bool shaped_ = false;
@@ -195,6 +205,8 @@ class Bench {
   Query query_;
   std::vector<size_t> reset_points_;
   int reset_delay_ = -1;
+  unsigned reset_wait_ = 0;
+  static constexpr unsigned PREFETCH_RESET_WAIT = 3000;
   size_t resume_pc_ = 0;
   uint64_t first_difference_ = 0;
   Query next_query_;
@@ -326,10 +338,18 @@ void Bench::clear_state() {
   model_memory_ = slave_memory_;
   model_.reset(new kdy::Model(model_memory_, table_));
   model_->reset();
+  prefetch_.reset(model_->kdypf());
+}
+
+// Let the prefetch check know every page table that the walker has answered from
+void Bench::change_table(const Mapping& mapping) {
+  apply_mapping(table_, mapping);
+  prefetch_.table_changed();
 }
 
 void Bench::reset_sequence(unsigned length) {
   std::printf("[tb] reset for %u cycles at cycle %llu\n", length, static_cast<unsigned long long>(cycle));
+  timeline_.resets.push_back(cycle);
   for (unsigned index = 0; index < length; ++index) {
     drive_idle();
     top_.rst_ni = 0;
@@ -377,7 +397,7 @@ bool Bench::dispatch_allowed() {
 
   // Change the page table only once older translations are complete
   if (step->drain && !applied_table_) {
-    for (const Mapping& mapping : step->table) apply_mapping(table_, mapping);
+    for (const Mapping& mapping : step->table) change_table(mapping);
     applied_table_ = true;
   }
   return true;
@@ -473,6 +493,10 @@ void Bench::accept_dispatch() {
     pending.index = pc_;
     pending.memory = memory;
     if (outcome.rsp.kind == kdy::RSP_TRAP && outcome.rsp.cause == 2) pending.reason = model_->illegal_reason();
+    if (outcome.prefetch_flush)
+      pending.flush_epoch = prefetch_.flush((step.dispatch.insn & 0x7F) == 0x73 && (step.dispatch.insn >> 12 & 7) == 0,
+                                            model_->kdypf());
+    if (outcome.trains) prefetch_.train(pc_, in_prologue_, outcome.training);
     responses_.push_back(pending);
     if (memory) ++memory_pending_;
 #ifndef KDY_TB_GATE
@@ -530,6 +554,7 @@ void Bench::accept_response() {
   PendingResponse pending = responses_.front();
   responses_.pop_front();
   if (pending.memory) --memory_pending_;
+  if (pending.flush_epoch != SIZE_MAX) prefetch_.flush_done(pending.flush_epoch);
   ++responses_checked_;
   if (!pending.prologue) timeline_.response.emplace(pending.index, cycle);
   if (!pending.prologue) golden_response(pending.index, seen);
@@ -564,7 +589,7 @@ void Bench::accept_response() {
   if (want.cause == 13 || want.cause == 15) {
     for (auto fix = program_.fixes.begin(); fix != program_.fixes.end(); ++fix) {
       if (want.tval < fix->va || want.tval >= fix->va + page_bytes(fix->size)) continue;
-      apply_mapping(table_, *fix);
+      change_table(*fix);
       program_.fixes.erase(fix);
       restart_pc_ = pending.index;
       ++restarts_;
@@ -585,7 +610,7 @@ Backpressure Bench::backpressure() const {
 }
 
 bool Bench::quiet() const {
-  return memory_pending_ == 0 && memory_flushed_ == 0 && expect_.empty() && !axi_.bursts_outstanding() && walker_.idle();
+  return memory_pending_ == 0 && memory_flushed_ == 0 && expect_.empty() && !axi_.demand_outstanding() && walker_.idle();
 }
 
 // Pick a listed line whose store still waits for B, in half of the cycles
@@ -645,6 +670,7 @@ void Bench::check_idle() {
   bool outstanding = !responses_.empty() || !expect_.empty() || axi_.bursts_outstanding() || !walker_.idle();
   for (const auto& queue : eg_queues_) outstanding = outstanding || !queue.empty();
   if (top_.idle_o && outstanding) fail("idle_o is high while work is outstanding");
+  if (top_.idle_o) prefetch_.idle();
 }
 
 bool Bench::everything_done() const {
@@ -660,9 +686,10 @@ void Bench::report_hang() const {
   if (!responses_.empty())
     std::printf("[tb] oldest response due: insn 0x%08x, step %zu%s\n", responses_.front().insn,
                 responses_.front().index, responses_.front().prologue ? " of the prologue" : "");
-  std::printf("[tb] %zu bus bytes expected, %zu busy lines, bursts %s, walker %s, dsp_ready_o %u, idle_o %u\n",
+  std::printf("[tb] %zu bus bytes expected, %zu busy lines, bursts %s, %zu prefetches outstanding, walker %s, "
+              "dsp_ready_o %u, idle_o %u\n",
               expect_.pending(), expect_.busy_lines().size(), axi_.bursts_outstanding() ? "outstanding" : "none",
-              walker_.idle() ? "idle" : "busy", top_.dsp_ready_o, top_.idle_o);
+              prefetch_.outstanding(), walker_.idle() ? "idle" : "busy", top_.dsp_ready_o, top_.idle_o);
   for (unsigned eg = 0; eg < 64; ++eg)
     if (!eg_queues_[eg].empty())
       std::printf("[tb] EG %u waits for %zu writes, the first from insn 0x%08x, step %zu\n", eg,
@@ -680,6 +707,11 @@ void Bench::measure() {
     if (step != step_of_serial_.end()) timeline_.last_write_response[step->second] = entry.second;
   }
   timeline_.bus = axi_.events();
+  timeline_.walks = walker_.requests();
+  timeline_.prefetch_reads = prefetch_.reads();
+  timeline_.trainings = prefetch_.trainings();
+  timeline_.prefetch = prefetch_.counts();
+  timeline_.error_reports = prefetch_.error_reports();
   std::string problem = program_.measure(timeline_);
   if (!problem.empty()) fail("%s", problem.c_str());
 }
@@ -747,7 +779,7 @@ void Bench::sample() {
     model_->kill();
     memory_flushed_ = 0;
     ++kills_;
-    if (!expect_.empty() || axi_.bursts_outstanding()) ++busy_kills_;
+    if (!expect_.empty() || axi_.demand_outstanding()) ++busy_kills_;
     size_t chunk_reads = axi_.chunk_reads_outstanding();
     bool aes_due = aes_writes_due();
     if (chunk_reads) ++chunk_read_kills_;
@@ -799,8 +831,11 @@ int Bench::run() {
   }
 
   std::printf("[tb] test %s seed %llu memory %s: %zu steps, %zu in the prologue\n", options_.test.c_str(),
-              static_cast<unsigned long long>(options_.seed), options_.fixed ? "fixed" : "random",
+              static_cast<unsigned long long>(options_.seed),
+              options_.cold ? (options_.warm ? "cold, every line warm" : "cold") : options_.fixed ? "fixed" : "random",
               program_.steps.size(), program_.prologue.size());
+  if (options_.prefetch > 0)
+    std::printf("[tb] the prologue enables the prefetcher over all of memory at distance %d\n", options_.prefetch);
 #ifdef KDY_TB_GATE
   std::printf("[tb] netlist run: register-file writes are not seen, only responses, bus traffic and memory\n");
 #endif
@@ -833,10 +868,20 @@ int Bench::run() {
     // Reset at the planned steps
     if (!reset_points_.empty() && !in_prologue_ && pc_ >= reset_points_.front()) {
       if (reset_delay_ < 0) reset_delay_ = static_cast<int>(random_() % 40);
-      bool ready = program_.reset_when_idle ? everything_done() && top_.idle_o : reset_delay_-- == 0;
+      bool ready = false;
+      if (program_.reset_when_idle) {
+        ready = everything_done() && top_.idle_o;
+      } else if (program_.reset_on_prefetch) {
+        // Wait for a prefetch read in flight, but not for ever
+        ready = (reset_delay_ == 0 && prefetch_.outstanding() > 0) || ++reset_wait_ > PREFETCH_RESET_WAIT;
+        if (reset_delay_ > 0) --reset_delay_;
+      } else {
+        ready = reset_delay_-- == 0;
+      }
       if (ready && !offering_) {
         reset_points_.erase(reset_points_.begin());
         reset_delay_ = -1;
+        reset_wait_ = 0;
         resume_pc_ = trapped_ && !restart_prologue_ ? restart_pc_ : pc_;
         ++resets_done_;
         if (!responses_.empty() || !expect_.empty() || axi_.bursts_outstanding()) cover_.hit(COVER_RESET_IN_TRAFFIC);
@@ -905,6 +950,14 @@ int Bench::run() {
   if (!program_.query_lines.empty())
     std::printf("[tb] %zu queries met %zu listed lines while their stores waited for B\n", aimed_total,
                 program_.query_lines.size());
+  const PrefetchCounts& counts = prefetch_.counts();
+  std::printf("[tb] prefetch: %zu training loads, %zu candidate lines, %llu reads, %llu beats, %llu and %llu error "
+              "reports with and without the flag, %llu of %llu demand lines prefetched first\n",
+              prefetch_.trainings().size(), prefetch_.candidates(), static_cast<unsigned long long>(counts.reads),
+              static_cast<unsigned long long>(counts.beats), static_cast<unsigned long long>(counts.error_reports),
+              static_cast<unsigned long long>(counts.demand_error_reports),
+              static_cast<unsigned long long>(counts.demand_lines_prefetched),
+              static_cast<unsigned long long>(counts.demand_lines));
   cover_.report();
   int total = error_count();
   std::printf("[tb] %s %s seed %llu (%d errors)\n", total ? "FAIL" : "PASS", options_.test.c_str(),
@@ -929,11 +982,22 @@ Options parse(int argc, char** argv) {
       options.seed = std::strtoull(value().c_str(), nullptr, 0);
     } else if (argument == "--mem") {
       std::string mode = value();
-      if (mode != "fixed" && mode != "random") {
-        std::fprintf(stderr, "--mem takes fixed or random\n");
+      if (mode != "fixed" && mode != "random" && mode != "cold") {
+        std::fprintf(stderr, "--mem takes fixed, random or cold\n");
         std::exit(2);
       }
-      options.fixed = mode == "fixed";
+      options.fixed = mode != "random";
+      options.cold = mode == "cold";
+    } else if (argument == "--warm") {
+      options.warm = true;
+    } else if (argument == "--no-prefetch") {
+      options.prefetch = -1;
+    } else if (argument == "--prefetch") {
+      options.prefetch = static_cast<int>(std::strtol(value().c_str(), nullptr, 0));
+      if (options.prefetch < 1 || options.prefetch > 4) {
+        std::fprintf(stderr, "--prefetch takes a distance from 1 to 4\n");
+        std::exit(2);
+      }
     } else if (argument == "--verbose") {
       options.verbose = true;
     } else if (argument == "--shape") {
@@ -974,6 +1038,26 @@ Options parse(int argc, char** argv) {
   return options;
 }
 
+// Enable the prefetcher over all of memory as the first step of the
+// prologue, so that it is enabled again after every reset. The random memory
+// takes a distance from the seed, and --prefetch names one for any memory.
+void enable_prefetch(Program& program, Options& options) {
+  bool wanted = options.prefetch > 0 || (options.prefetch == 0 && !options.fixed);
+  if (program.prefetch_off || !wanted) {
+    options.prefetch = 0;
+    return;
+  }
+  if (options.prefetch <= 0) {
+    uint64_t mixed = (options.seed + 0x9E3779B97F4A7C15ull) * 0xBF58476D1CE4E5B9ull;
+    options.prefetch = 1 + static_cast<int>((mixed ^ mixed >> 31) % 4);
+  }
+  Step step;
+  step.dispatch.insn = enc::csr(csr_number::KDYPF, 1, 11, 0);
+  step.dispatch.rs1 = kdy::kdypf_value(true, static_cast<unsigned>(options.prefetch), 40, 0);
+  step.dispatch.priv = 3;
+  program.prologue.insert(program.prologue.begin(), step);
+}
+
 }  // namespace
 }  // namespace tb
 
@@ -999,14 +1083,20 @@ int main(int argc, char** argv) {
   // Build the program from the seed
   tb::Random random(options.seed);
   tb::Builder builder(random);
+  builder.stream_seed = options.seed;
   builder.init_registers();
   if (options.golden.empty())
     entry->second(builder);
   else
     tb::golden_load(builder, options.golden, options.golden_result.empty() ? "golden.result" : options.golden_result);
 
-  // Measure targets only against the fixed-latency memory
-  if (builder.program.fixed_memory) options.fixed = true;
+  // Measure targets only against the fixed-latency memory, or the cold one
+  if (builder.program.fixed_memory || builder.program.cold_memory) {
+    options.fixed = true;
+    options.cold = builder.program.cold_memory;
+  }
+  if (builder.program.warm_lines) options.warm = true;
+  tb::enable_prefetch(builder.program, options);
 
   tb::Bench bench_instance(options, builder.program);
   tb::bench = &bench_instance;

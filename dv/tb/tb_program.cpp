@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <string>
 
 namespace tb {
@@ -503,6 +504,47 @@ void random_memory(Builder& builder, const GeneratorState& state, bool translate
   }
 }
 
+// Run one or two static loads a few times at a fixed stride each, as a
+// strip-mined loop does, so that the prefetcher trains. The stream draws from
+// its own generator, which leaves the rest of the program as it was.
+void random_stream(Builder& builder, Random& stream, bool translate) {
+  static const int64_t strides[] = {32, 64, 100, 128, 200, 256, 512, 1000, 4096, 12000, -64, -256, -1000};
+  unsigned loads = 1 + static_cast<unsigned>(stream() % 2);
+  unsigned runs = 3 + static_cast<unsigned>(stream() % 6);
+  struct Walk {
+    unsigned regs, reg;
+    bool whole;
+    int64_t stride;
+    uint64_t base;
+  } walks[2];
+  for (unsigned load = 0; load < loads; ++load) {
+    Walk& walk = walks[load];
+    walk.whole = stream() % 10 < 7;
+    walk.regs = walk.whole ? 1u << (stream() % 4) : 8;
+    walk.reg = static_cast<unsigned>(stream() % (32 / walk.regs)) * walk.regs;
+    if (!walk.whole && walk.reg == 0) walk.reg = 8;
+    walk.stride = strides[stream() % (sizeof(strides) / sizeof(strides[0]))];
+
+    // Keep the walk inside the memory that the random accesses use
+    uint64_t span = static_cast<uint64_t>(std::llabs(walk.stride)) * runs + 256;
+    if (translate)
+      walk.base = PAGE4K_VA + stream() % ((PAGE4K_COUNT + 4) * 0x1000ull - std::min<uint64_t>(span, 0x8000));
+    else
+      walk.base = PLAIN_BASE + stream() % (PLAIN_SIZE - span);
+    if (walk.stride < 0) walk.base += span - 256;
+  }
+  for (unsigned run = 0; run < runs; ++run) {
+    for (unsigned load = 0; load < loads; ++load) {
+      const Walk& walk = walks[load];
+      uint64_t base = walk.base + static_cast<uint64_t>(walk.stride * static_cast<int64_t>(run));
+      if (walk.whole)
+        builder.whole_load(walk.regs, 8, walk.reg, base);
+      else
+        builder.unit_load(8, walk.reg, base, false);
+    }
+  }
+}
+
 }  // namespace
 
 void random_program(Builder& builder, unsigned length, bool translate, ArithMix mix,
@@ -511,8 +553,10 @@ void random_program(Builder& builder, unsigned length, bool translate, ArithMix 
   GeneratorState state;
   ArithState arith_state;
   arith_state.permutes = mix == ArithMix::ALL;
+  Random stream(builder.stream_seed * 0x9E3779B97F4A7C15ull + length);
   builder.set(state.sew, state.lmul_code, 256);
   for (unsigned index = 0; index < length; ++index) {
+    if (stream() % 100 < 3) random_stream(builder, stream, translate);
     unsigned roll = static_cast<unsigned>(builder.pick(100));
     if (mix != ArithMix::NONE && roll >= 18 && roll < 80) {
       random_arith(builder, state.sew, state.lmul_code, arith_state);
@@ -1110,11 +1154,6 @@ void test_early_response(Builder& b) {
   };
 }
 
-struct LoopIteration {
-  size_t vset = 0, load_a = 0, load_b = 0, add = 0, store = 0;
-  uint64_t a = 0, b = 0, c = 0, bytes = 0;
-};
-
 // Bus handshakes of one channel inside one address range
 struct ChannelSpan {
   unsigned count = 0;
@@ -1132,21 +1171,19 @@ ChannelSpan channel_span(const std::vector<BusEvent>& events, Channel channel, u
   return span;
 }
 
-void test_abc_loop(Builder& b) {
-  b.program.fixed_memory = true;
-  b.program.query_rate = 0.0;
+}  // namespace
 
-  // Strip-mine c = a + b over uint32 elements at e32 m8
+// Strips of the a+b=c loop
+std::vector<LoopIteration> abc_loop_body(Builder& b, uint64_t elements, uint64_t a, uint64_t b_base, uint64_t c) {
   std::vector<LoopIteration> iterations;
-  uint64_t remaining = LOOP_ELEMENTS;
+  uint64_t remaining = elements;
   uint64_t offset = 0;
-  b.settle_next();
   while (remaining > 0) {
     LoopIteration iteration;
     uint64_t vl = std::min(remaining, LOOP_VLMAX);
-    iteration.a = LOOP_A_BASE + offset;
-    iteration.b = LOOP_B_BASE + offset;
-    iteration.c = LOOP_C_BASE + offset;
+    iteration.a = a + offset;
+    iteration.b = b_base + offset;
+    iteration.c = c + offset;
     iteration.bytes = 4 * vl;
 
     // Hold the vsetvli until the core has counted the previous vl off a0
@@ -1169,6 +1206,16 @@ void test_abc_loop(Builder& b) {
     remaining -= vl;
     offset += iteration.bytes;
   }
+  return iterations;
+}
+
+namespace {
+
+void test_abc_loop(Builder& b) {
+  b.program.fixed_memory = true;
+  b.program.query_rate = 0.0;
+  b.settle_next();
+  std::vector<LoopIteration> iterations = abc_loop_body(b, LOOP_ELEMENTS, LOOP_A_BASE, LOOP_B_BASE, LOOP_C_BASE);
 
   // Time the loop from its first dispatch to its last response or B
   b.program.measure = [iterations](const Timeline& timeline) -> std::string {
@@ -1644,6 +1691,7 @@ const std::map<std::string, TestBuilder>& tests() {
     add_zvkned_flow_tests(entries);
     add_misal_tests(entries);
     add_misal_flow_tests(entries);
+    add_prefetch_tests(entries);
     return entries;
   }();
   return table;

@@ -65,6 +65,48 @@ struct BusEvent {
   Channel channel = Channel::AR;
   uint64_t cycle = 0;
   uint64_t address = 0;
+  unsigned id = 0;
+  bool last = false;
+};
+
+// One prefetch read on AR, with the candidate line that it was matched to
+struct PrefetchRead {
+  uint64_t cycle = 0;
+  uint64_t line = 0;
+  unsigned prot = 0;
+  size_t training = SIZE_MAX;
+  unsigned candidate = 0;
+  uint64_t return_cycle = 0;
+  uint8_t resp = 0;
+};
+
+// One load that trained the prefetcher, with each candidate line's physical
+// address under the harness page table at dispatch (or ~0 when translation
+// drops it) and whether that address lies in the region
+struct PrefetchTraining {
+  size_t step = 0;
+  bool prologue = false;
+  uint64_t cycle = 0;
+  kdy::PrefetchEvent event;
+  std::vector<uint64_t> pa;
+  std::vector<bool> in_region;
+};
+
+// One report on the bus-error output
+struct BusErrorReport {
+  uint64_t cycle = 0;
+  uint64_t address = 0;
+  bool write = false;
+  bool prefetch = false;
+};
+
+struct PrefetchCounts {
+  uint64_t reads = 0;
+  uint64_t beats = 0;
+  uint64_t demand_lines = 0;
+  uint64_t demand_lines_prefetched = 0;
+  uint64_t error_reports = 0;
+  uint64_t demand_error_reports = 0;
 };
 
 // Cycles seen for each program step (prologue excluded)
@@ -79,6 +121,12 @@ struct Timeline {
   std::map<size_t, uint64_t> last_write_response;
   std::vector<BusEvent> bus;
   std::vector<std::pair<size_t, uint64_t>> writes;  // step and cycle of every register-file write
+  std::vector<std::pair<uint64_t, uint64_t>> walks;  // cycle and VPN of every walk request taken
+  std::vector<PrefetchRead> prefetch_reads;
+  std::vector<PrefetchTraining> trainings;
+  PrefetchCounts prefetch;
+  std::vector<BusErrorReport> error_reports;
+  std::vector<uint64_t> resets;  // first cycle of every reset, the one before the program included
 };
 
 // Returns an empty string when the measured figure meets its limit
@@ -96,6 +144,7 @@ struct Program {
 
   int resets = 0;
   bool reset_when_idle = false;
+  bool reset_on_prefetch = false;  // each reset waits up to 3000 cycles for a prefetch read in flight
   bool dispatch_after_reset = false;
   double error_rate = 0.0;
   bool paired_errors = false;
@@ -112,6 +161,9 @@ struct Program {
   std::vector<uint64_t> query_lines;
 
   bool fixed_memory = false;
+  bool cold_memory = false;
+  bool warm_lines = false;
+  bool prefetch_off = false;
   bool bus_shape = false;
   Backpressure backpressure;
   Measure measure;
@@ -146,6 +198,7 @@ uint32_t sfence_vma(unsigned rs1, unsigned rs2);
 namespace csr_number {
 constexpr unsigned VSTART = 0x008, VXSAT = 0x009, VXRM = 0x00A, VCSR = 0x00F;
 constexpr unsigned VL = 0xC20, VTYPE = 0xC21, VLENB = 0xC22;
+constexpr unsigned KDYPF = 0x7C0;
 }  // namespace csr_number
 
 enum IntOp {
@@ -175,6 +228,9 @@ class Builder {
   // the current vtype, so that generated programs stay legal for Spike
   bool avoid_two_eews = false;
 
+  // Seeds the loops that random programs add for the prefetcher
+  uint64_t stream_seed = 0;
+
   Step& emit(uint32_t insn, uint64_t rs1 = 0, uint64_t rs2 = 0);
   void drain_next() { drain_pending_ = true; }
   void settle_next() { settle_pending_ = true; }
@@ -193,6 +249,9 @@ class Builder {
   void csr(unsigned number, unsigned funct3, unsigned rs1, uint64_t value, unsigned rd = 5);
   void csr_read(unsigned number) { csr(number, 2, 0, 0); }
   void write_vstart(uint64_t value) { csr(csr_number::VSTART, 1, 11, value, 0); }
+  void prefetch(bool enable, unsigned distance, unsigned size_log2 = 40, uint64_t base = 0, unsigned rd = 5) {
+    csr(csr_number::KDYPF, 1, 11, kdy::kdypf_value(enable, distance, size_log2, base), rd);
+  }
   void int_op(IntOp operation, Form form, unsigned vd, unsigned vs2, unsigned vs1, uint64_t scalar, bool masked);
   void extend(bool sign, unsigned factor, unsigned vd, unsigned vs2, bool masked);
   void unit_load(unsigned eew, unsigned vd, uint64_t base, bool masked, bool fault_first = false);
@@ -278,6 +337,18 @@ void add_zvkned_flow_tests(std::map<std::string, TestBuilder>& table);
 // Misaligned elements
 void add_misal_tests(std::map<std::string, TestBuilder>& table);
 void add_misal_flow_tests(std::map<std::string, TestBuilder>& table);
+
+// Stride prefetcher
+void add_prefetch_tests(std::map<std::string, TestBuilder>& table);
+
+// Steps of one strip of the a+b=c loop
+struct LoopIteration {
+  size_t vset = 0, load_a = 0, load_b = 0, add = 0, store = 0;
+  uint64_t a = 0, b = 0, c = 0, bytes = 0;
+};
+
+// Strip-mine c = a + b over uint32 elements at e32 m8, as the core would issue it
+std::vector<LoopIteration> abc_loop_body(Builder& builder, uint64_t elements, uint64_t a, uint64_t b, uint64_t c);
 
 // vtype SEW code (0 to 3) of an element width in bits
 unsigned sew_code_of(unsigned sew);
