@@ -493,3 +493,77 @@ stated rates were worked through it.
        behaviour changed.
      - ``misaligned``, ``half_mixed``, the golden comparison's
        ``sweep_misaligned`` (``make golden``)
+
+Stride prefetcher review
+------------------------
+
+The stride prefetcher was reviewed against the rest of the plan, the memory
+path as built and the requirements before its RTL was written. Flushes
+with prefetches in flight, the cold-line budget, the privilege of the CSR
+access and bus errors on prefetch reads were worked through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - ``csrw kdypf, x0`` while a checked line waits in the one-entry
+       register behind four outstanding prefetches: the write emptied only
+       the table and the queue, so the line went out on AR after the
+       prefetcher was disabled and after ``idle_o`` had risen. sfence.vma
+       and a narrowed region had the same hole, so firmware could not keep
+       prefetches off a range before remapping it.
+     - high
+     - A write to ``kdypf`` and sfence.vma drop every prefetch that AR has
+       not taken (generation, queue, lookup, register), AR takes a
+       prefetch only while EN is set, and ``idle_o`` covers every stage.
+     - ``prefetch_flush`` (a write of the same value, a write of 0 and
+       sfence.vma with lines in the register, the lookup and the queue
+       behind 16 outstanding prefetches), ``prefetch_flush_generation``
+       (the same flushes while lines are generated),
+       ``prefetch_lines_stall`` (prefetch reads held back by a stalled AR
+       while ``idle_o`` is watched)
+   * - 29
+     - a+b=c over 64 strips on cold lines: every prefetch held a
+       reorder-buffer slot for a 96-cycle read and at most four were
+       outstanding, so prefetches carried one line per 24 cycles while the
+       loop reads one every 4 to 5, and 16 slots bound any design to about
+       130 % of the warm time. The 125 % target could not be met.
+     - high
+     - Prefetches leave the reorder buffer. All use read ID 15, up to 16
+       are outstanding with a queue of their line addresses, demand reads
+       take slot 15 only while no prefetch is outstanding, and the buffer
+       allocates any free slot with a queue of the delivery order. The
+       cold-line latency is 80 cycles, and the target is stated at D = 3
+       against the warm loop with the prefetcher enabled.
+     - ``prefetch_rate`` (every distance and the disabled case),
+       ``prefetch_slot15``, ``prefetch_slot15_2``, ``abc_loop_prefetch``,
+       ``vluxei32_rate_prefetch``, ``chain_timing_prefetch``
+   * - 30
+     - M-mode firmware with MPRV = 1 and MPP = S writes ``kdypf``: the unit
+       checked the dispatch port's privilege, which is that of data
+       accesses, and trapped a legal M-mode access.
+     - medium
+     - The core checks the privilege of the CSR address, as for every
+       machine-level CSR, and sends only M-mode accesses. The interface
+       specification states this duty, and the unit never checks the
+       privilege of a ``kdypf`` access.
+     - ``prefetch_mprv`` (writes and reads with the data privilege at S
+       and U that take effect)
+   * - 31
+     - A region of 2 GB over 1 GB of DRAM and a loop that ends near its
+       top: prefetches past the end get DECERR, and the plan dropped the
+       error, which broke the requirement that the bus-error output carries
+       any SLVERR or DECERR and hid the misconfiguration.
+     - medium
+     - Prefetch errors are reported on the bus-error output with their line
+       address and the prefetch flag ``berr_pf_o``.
+     - ``prefetch_errors``, ``prefetch_errors_2`` (SLVERR and DECERR on
+       prefetch beats, each reported at its line with its flag, no
+       architectural change, and the first later demand read of each
+       failed line with its own report)

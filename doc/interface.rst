@@ -9,10 +9,12 @@ and addresses are translated with the core's Sv39 page-table walker.
 Besides RVV 1.0 with ELEN 64 and binary32 and binary64 FP, the unit
 implements the Zvfh and Zvfbfmin extensions (binary16 vector FP and the
 bfloat16 conversions), Zvbb (vector bit manipulation, which contains
-Zvkb) and Zvkned (AES rounds and key schedule).
+Zvkb) and Zvkned (AES rounds and key schedule). A stride prefetcher asks
+memory for the lines that a unit-stride load in a loop will read a few
+iterations later.
 
 This document is what you verify against. It gives every port, the vector
-CSRs, the response of every instruction, the illegal-instruction rules, the
+CSRs, the prefetch CSR, the response of every instruction, the illegal-instruction rules, the
 ordering rules and reset. Where it is silent, the ratified RISC-V "V"
 Standard Extension for Vector Operations, version 1.0, decides.
 
@@ -203,7 +205,8 @@ again.
    * - ``idle_o``
      - out
      - 1
-     - nothing queued or in flight, no memory access outstanding
+     - nothing queued or in flight, no memory access outstanding and no
+       prefetch pending (see Idle)
    * - ``berr_valid_o``
      - out
      - 1
@@ -216,6 +219,11 @@ again.
      - out
      - 1
      - the response was a B (else an R beat)
+   * - ``berr_pf_o``
+     - out
+     - 1
+     - the R beat answered a prefetch read (0 for every demand read and
+       every B)
 
 .. list-table:: AXI4 master
    :header-rows: 1
@@ -233,8 +241,9 @@ again.
      - write response
    * - ``m_axi_arid_o`` (4), ``araddr_o`` (40), ``arlen_o`` (8),
        ``arsize_o`` (3), ``arburst_o`` (2), ``arcache_o`` (4),
-       ``arprot_o`` (3), ``arvalid_o``, ``arready_i``
-     - read address; IDs 0 to 15, INCR bursts
+       ``arprot_o`` (3), ``aruser_o`` (1), ``arvalid_o``, ``arready_i``
+     - read address; IDs 0 to 15, INCR bursts, ARUSER 1 on a prefetch
+       read and 0 on every demand read
    * - ``m_axi_rid_i`` (4), ``rdata_i`` (128), ``rresp_i`` (2),
        ``rlast_i``, ``rvalid_i``, ``rready_o``
      - read data
@@ -243,7 +252,9 @@ Every AXI port name starts with ``m_axi_``. The unit offers W data of a
 burst only together with or after its AW, and it never waits for W to be
 accepted before offering AW. AxCACHE is 0011 (normal,
 non-cacheable, bufferable) and AxPROT is ``{1'b0, 1'b1, priv != U}``
-(data, non-secure, privileged).
+(data, non-secure, privileged), where ``priv`` is the data privilege of the
+instruction that made the access. For a prefetch read it is the privilege
+of the load that trained it.
 
 Vector CSRs
 -----------
@@ -295,7 +306,8 @@ are illegal on a read-only CSR even with rs1 = x0.
 A CSR access, and sfence.vma, waits at the head of the queue until every
 older instruction has finished, so a CSR read sees the effect of every older
 instruction. sfence.vma also waits until every older vector store has its B
-response, and then empties the micro-TLB. vstart is set to 0 by every vector
+response, and then empties the micro-TLB and flushes the prefetcher (see
+Stride prefetcher). vstart is set to 0 by every vector
 instruction that issues without a trap, vset included, and is not changed by
 CSR accesses to other CSRs.
 
@@ -331,8 +343,8 @@ other vector encoding raises an illegal-instruction trap.
    * - configuration
      - vsetvli, vsetivli, vsetvl
    * - CSR and system
-     - CSRRW, CSRRS, CSRRC and their immediate forms on the vector CSRs,
-       sfence.vma
+     - CSRRW, CSRRS, CSRRC and their immediate forms on the vector CSRs
+       and on ``kdypf``, sfence.vma
    * - integer and fixed point, .vv .vx .vi as RVV 1.0 defines
      - every single-width, widening and narrowing integer instruction,
        compares, the multiplier and divider, the saturating, averaging and
@@ -382,7 +394,7 @@ can be long before the instruction has finished executing.
    * - vset
      - scalar: new vl
      - at issue
-   * - CSR access
+   * - CSR access (vector CSRs and ``kdypf``)
      - scalar: old value
      - at issue, after every older instruction has finished
    * - sfence.vma
@@ -1047,6 +1059,283 @@ segment ``i`` trims vl to ``i`` instead, and no field of it or of any later
 segment is written. Restarting from vstart accesses exactly the remaining
 active segments.
 
+Stride prefetcher
+-----------------
+
+The prefetcher learns the stride between successive executions of one
+static unit-stride load and asks memory, ahead of time, for the lines that
+the same load will read ``D`` iterations later, so that a cache below the
+AXI port holds them when the demand read comes. The unit keeps no
+prefetched data. A prefetch is a read of one beat whose data is dropped,
+so it changes no register, no memory and no result, and none of the
+ordering rules, the query port or the store and load hazards sees it.
+
+The prefetch CSR
+~~~~~~~~~~~~~~~~
+
+``kdypf`` is CSR 0x7C0, in the custom machine-level read/write range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Content
+   * - 0
+     - EN
+     - 0
+     - the prefetcher is enabled
+   * - 2 to 1
+     - DIST
+     - 0
+     - the distance ``D`` minus 1 (``D`` from 1 to 4)
+   * - 8 to 3
+     - SIZE
+     - 12
+     - log2 of the region size in bytes, 12 to 40. A value written below
+       12 reads back as 12, and one above 40 as 40
+   * - 39 to 12
+     - BASE
+     - 0
+     - physical address bits 39 to 12 of the region base. Bits below SIZE
+       are ignored and read back as zero
+   * - 63 to 40, 11 to 9
+     -
+     - 0
+     - read as zero, writes ignored
+
+``kdypf`` reads 0x60 after reset. It is accessed like a vector CSR:
+CSRRW, CSRRS and CSRRC take all 64 bits of ``dsp_rs1_i``, and the immediate
+forms take uimm5, zero-extended. CSRRS and CSRRC with rs1 = x0, and CSRRSI
+and CSRRCI with uimm5 = 0, do not write. The scalar result is the old
+value as it reads back. CSRRS and CSRRC set or clear bits of that value,
+and the new value is made legal again as the table gives. For example,
+``csrrs x0, kdypf, x5`` with x5 = 0x7 on the reset value leaves 0x67, and
+a CSRRW of 0xFFFF_FFFF_FFFF_FEFB leaves 0x0000_00FF_8000_00FB (SIZE 31,
+so BASE keeps bits 39 to 31). The access waits at the head of the queue until
+every older instruction has finished, as the vector CSRs do, and never
+traps.
+
+The region is the naturally aligned range of 2^SIZE bytes at BASE. A
+physical line address ``pa`` lies in it when bits 39 to SIZE of ``pa`` and
+of BASE are equal, so SIZE = 40 names all of memory. The region tells the
+unit which physical addresses are memory, and a prefetch never leaves it.
+
+Training
+~~~~~~~~
+
+A load trains the prefetcher while EN is set when it has unit-stride
+addressing (vle*.v, vle*ff.v, vl<nreg>re*.v, vlm.v, and the unit-stride
+segment forms with nf up to 8), has cleared translation without a trap,
+and has evl above 0 and vstart below evl. The mask does not matter.
+Strided, indexed and zero-stride loads and every store never train. While
+EN is clear nothing trains and no line is generated.
+
+The table has four entries. Each holds an instruction word, the last base
+(x[rs1], a 64-bit virtual address), a stride, a confidence ``c`` of 0, 1
+or 2 and the line range of the entry's previous target with a valid bit.
+A training load looks up its full 32-bit instruction word:
+
+* On a miss it takes the entry that a round-robin pointer names, whether
+  that entry is empty or not, and the pointer advances by one. The entry
+  gets the word and the base, ``c`` = 0 and no previous target. No line is
+  generated.
+* On a hit it computes ``s`` = base - last base, modulo 2^64 and taken as
+  signed, and the last base becomes the base. When ``s`` is 0 or its
+  magnitude is 32,768 or more, ``c`` becomes 0 and the previous target
+  invalid. When ``c`` is at least 1 and ``s`` equals the stored stride,
+  the load is confident and ``c`` becomes 2. In every other case ``s`` is
+  stored as the stride, ``c`` becomes 1 and the previous target invalid.
+
+The first execution of a static load therefore takes an entry, the second
+stores the stride, and the third, at the same stride, is the first
+confident one. A load that hits an entry with ``c`` = 1 is a first
+confident load with ``k0`` = 1, and one that hits with ``c`` = 2 is a
+steady load with ``k0`` = ``D``. Five static loads that run in turn keep
+replacing each other's entries, so none of them trains.
+
+Prefetch lines
+~~~~~~~~~~~~~~
+
+The footprint length ``len`` of a training load, in bytes, is evl x nf x
+EEW for unit-stride and segment loads (evl is the trimmed vl for a
+fault-only-first load that trimmed), nreg x 32 for whole-register loads,
+and ceil(vl / 8) for vlm.v. It is counted from the base, not from vstart,
+so it is 1 to 256 bytes. Footprint ``k`` is the byte range from base +
+``k`` x ``s`` to base + ``k`` x ``s`` + ``len`` - 1, modulo 2^64, and
+footprint 0 is the load's own. The line of an address is the address with
+bits 5 to 0 cleared, and the line range of a footprint runs from the line
+of its first byte to the line of its last byte.
+
+A confident load generates the lines of footprints ``k0`` to ``D`` in
+increasing ``k``, and the lines of each footprint in ascending order. A
+line is left out when it lies in the line range of footprint 0, of
+footprint ``k`` - 1, or of the entry's previous target when that is valid.
+The previous target then becomes the line range of footprint ``D``, also
+when lines of it were left out or dropped.
+
+For example, ``vle32.v`` at vl 16 (64 bytes) from 0x8000, 0x8040 and
+0x8080 at ``D`` = 3 makes the third execution confident. It generates
+0x80C0, 0x8100 and 0x8140, and the next execution, from 0x80C0, generates
+0x8180. From 0x8010 with the same stride every footprint covers two lines,
+and the third execution generates only 0x8100, 0x8140 and 0x8180, because
+each other line lies in the footprint before it.
+
+Generated lines enter an 8-entry queue, one per cycle, each with the
+privilege, SUM, MXR, ASID and translation enable of the training load. A
+line that finds the queue full is dropped. A load that trains while the
+lines of an earlier load are still being generated ends that generation,
+and the remaining lines of the earlier load are not generated.
+
+Checks
+~~~~~~
+
+The head of the queue is looked up in the micro-TLB in a cycle in which no
+instruction uses the lookup, and leaves the queue with the lookup, passed
+or dropped. A prefetch never requests a walk, never changes the micro-TLB
+and never faults. A line is dropped unless it passes every check that
+applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Training load
+     - The line passes when
+   * - with translation
+     - its virtual address is canonical (bits 63 to 38 all equal), the
+       micro-TLB holds its page under the line's ASID, and the leaf lets
+       the training context read: R set, or X set with MXR; A set; a U
+       page only from U, or from S with SUM; a page without U only from S
+       or M (M with translation is checked as S)
+   * - without translation
+     - its address, which is the physical address, is below 2^40
+   * - either
+     - its physical line lies in the region
+
+A page that a walk has filled stays in the micro-TLB until sfence.vma, a
+memory instruction with another ASID, or reset empties it, or until a walk
+replaces it, which happens only when the micro-TLB already holds 16 pages.
+A page that has not been walked since the micro-TLB was last emptied is
+never in it, so a line on it is dropped and no walk request is seen.
+
+Prefetch reads
+~~~~~~~~~~~~~~
+
+A line that passed waits in a one-entry register of the AXI master. It is
+offered on AR only in a cycle in which the load unit has no read to offer,
+EN is set, fewer than 16 prefetch reads are outstanding and no demand read
+holds read ID 15. A prefetch read has these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ARID
+     - 15
+   * - ARUSER
+     - 1
+   * - ARADDR
+     - the physical line address (bits 5 to 0 zero)
+   * - ARLEN, ARSIZE, ARBURST
+     - 0, 16 bytes, INCR (one beat)
+   * - ARCACHE
+     - 0011, as for demand reads
+   * - ARPROT
+     - ``{1'b0, 1'b1, priv != U}`` with the privilege of the training load
+
+A prefetch read is outstanding from AR until its R beat, and up to 16 may
+be outstanding. The slave returns the reads of one ID in order, as AXI
+requires, so each R beat with ID 15 that arrives while a prefetch read is
+outstanding answers the oldest one. Its data is dropped and reaches no
+register, but the beat takes one R cycle with ``m_axi_rready_o`` as usual.
+Demand reads use IDs 0 to 14 and use ID 15 only while no prefetch read is
+outstanding. While a demand read with ID 15 is outstanding, no prefetch
+read is offered.
+
+An SLVERR or DECERR on a prefetch beat is reported on ``berr_valid_o``
+like any other R error, with ``berr_addr_o`` = the line address,
+``berr_write_o`` = 0 and ``berr_pf_o`` = 1. It has no other effect. A
+later demand read of the same line gets its own response and, if that is
+an error too, its own report with ``berr_pf_o`` = 0.
+
+Flush
+~~~~~
+
+Every instruction that writes ``kdypf``, also with the value it already
+holds, and every sfence.vma flushes the prefetcher: the table is emptied,
+and every line that has not yet been offered on AR is dropped, wherever it
+waits (in generation, in the queue, in the lookup or in the one-entry
+register). The flush takes effect no later than the cycle in which the
+instruction's response is first offered, so no line generated by an older
+load is offered on AR after that cycle. Prefetch reads already offered on
+AR complete as usual. A CSR access to ``kdypf`` that does not write does
+not flush, and neither does ``kill_i``: an instruction that trapped never
+trained, and the lines and entries of older loads stay valid.
+
+Exact and free behaviour
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lines that a training load generates and their order are exact, and
+so are the checks, the fields and ID use of every prefetch read, the limit
+of 16 outstanding, the flush, the error reports and ``idle_o``. Prefetch
+reads appear on AR in the order in which their lines were generated, and a
+line is read at most once per generation.
+
+The cycle in which a line reaches AR is free, and so is the way prefetch
+reads interleave with demand reads and writes. Under load, which lines a
+full queue or an ended generation drops therefore depends on timing. A
+line that a later training load generates again can be read again. When
+the queue is empty as a training load starts generating, the load generates
+at most eight lines that pass the checks, and no other load trains and no
+flush comes before they have reached AR, every one of them is read.
+
+The core's duties
+~~~~~~~~~~~~~~~~~
+
+The core checks the privilege of CSR 0x7C0 as it does for every
+machine-level CSR, and sends an access to ``kdypf`` only when it executes
+in M-mode. The unit never checks ``dsp_priv_i`` for it, because that port
+carries the privilege of data accesses, which mstatus.MPRV can change, so
+an M-mode access with MPRV set and MPP = S or U is performed like any
+other. Firmware names the region before it sets EN, so that a prefetch
+never reaches a device.
+
+Rates
+~~~~~
+
+The rates are measured in the harness's cold-line memory: the first read
+of a line answers after 80 cycles and makes the line warm, a read of a warm
+line answers after 24 cycles, and writes answer after 24 cycles and make
+the line warm, with no backpressure. The region is all of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Test
+   * - a+b=c over 4,096 elements (64 strips at e32 m8), cold lines at
+       ``D`` = 3, against the same loop with the prefetcher enabled and
+       every line warm
+     - at most 125 % of the warm cycles
+     - ``prefetch_rate``
+   * - the same loop at ``D`` = 1, 2 and 4, and with the prefetcher
+       disabled
+     - none (given beside it)
+     - ``prefetch_rate``
+   * - 64 rows of ``vle8.v`` at m1 with a 1,000-byte pitch, cold lines,
+       and the share of demand lines whose prefetch came first
+     - none (measured)
+     - ``prefetch_rate``
+   * - the first release's targets in the fixed 24-cycle memory, with the
+       prefetcher enabled over all of memory
+     - a+b=c within 240 cycles, ``vluxei32.v`` at m8 at 0.5 elements per
+       cycle or more, the chained ``vadd`` within 4 cycles
+     - ``abc_loop``, ``vluxei32_rate`` and ``chain_timing`` with the
+       prefetcher enabled
+
 Ordering
 --------
 
@@ -1079,6 +1368,17 @@ Ordering
      - the dispatched instruction is flushed
    * - a memory instruction and an ASID other than the micro-TLB's
      - the micro-TLB is emptied before the lookup
+   * - a prefetch read and a demand read or write of the same line
+     - no result changes, and their order on AXI is free
+   * - a prefetch line and a load that needs the lookup
+     - the load wins, and the line waits in the queue
+   * - a prefetch line and a demand read offered in the same cycle
+     - the demand read goes, and the line waits in its register
+   * - a demand read and prefetch reads for read ID 15
+     - the demand read takes ID 15 only while no prefetch read is
+       outstanding, and no prefetch read is offered while it is
+   * - a write to ``kdypf`` or sfence.vma and a line not yet offered on AR
+     - the line is dropped
 
 Query port. The core asks before every scalar load or store that is younger
 than a vector memory instruction it has dispatched, and holds the scalar
@@ -1101,15 +1401,19 @@ Idle
 ----
 
 ``idle_o`` is high when the dispatch queue is empty, no instruction is in
-flight and no AXI access is outstanding. The core uses it for fence and
-context switch.
+flight, no AXI access is outstanding (prefetch reads included) and no
+prefetch line waits in generation, in the queue, in the lookup or in the
+one-entry register. A trained table alone does not hold it low. The core
+uses it for fence and context switch.
 
 Reset
 -----
 
 While ``rst_ni`` is low every valid and ready output is low. Reset sets
 vtype.vill = 1 and every other vtype bit to 0, vl = 0, vstart = 0, vxrm = 0,
-vxsat = 0, and empties the queues, the in-flight table and the micro-TLB.
+vxsat = 0 and ``kdypf`` = 0x60 (EN clear), and empties the queues, the
+in-flight table, the micro-TLB and the prefetcher's table, queue and
+register.
 The unit has one clock domain and one reset. The core, the walker and the
 AXI slave are reset with it, so nothing is outstanding on any port after
 reset. ``dsp_ready_o`` is high in the first cycle after ``rst_ni`` rises,

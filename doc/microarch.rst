@@ -52,8 +52,8 @@ fires (``dsp_iss_valid``) when the gate is open:
 * the response queue, the in-flight table and the target pipe have room,
 * no memory instruction is in translation,
 * no trap is pending,
-* for a vector CSR access, the in-flight table is empty, and for sfence.vma
-  the store table is empty as well.
+* for a vector CSR or ``kdypf`` access, the in-flight table is empty, and
+  for sfence.vma the store table is empty as well.
 
 The issue stage has no ready input, because the gate already holds every
 resource. An instruction that fires is consumed in the same cycle by the
@@ -1863,12 +1863,13 @@ Address check details:
   image byte ``b`` with its chunk index inverted within the beat, so the
   rule is the same for the linear, row and reversed layouts.
 
-The address check is built from three modules. ``kdy_adr`` captures the
+The address check is built from four modules. ``kdy_adr`` captures the
 instruction, waits for v0 and holds the state that both walks share: the
 page register, the micro-TLB with the permission check, the request
 register and the recorded fault. ``kdy_adr_unit`` walks unit-stride
 accesses, and ``kdy_adr_elem`` walks every other access (element mode,
-below). Only the walk of the current instruction's mode moves the shared
+below). ``kdy_adr_pf`` looks up and checks prefetch lines (prefetch
+lookup, below). Only the walk of the current instruction's mode moves the shared
 registers.
 
 The page register holds bits 63 to 12 of the address under check. It is
@@ -1977,6 +1978,62 @@ before both pages have passed. A fault on page B blocks that piece. The
 tval of a page-B fault at the straddler is the first byte of page B, and
 the fault element is the straddler in either case, so a fault-only-first
 load trims vl there.
+
+Prefetch lookup. The address check also checks the lines of the stride
+prefetcher's queue. The micro-TLB gives them a second compare port with its
+own tag compare and read-out, which keeps the page register's path into the
+walk's compare free of any select. The queue head is taken
+(``adr_pfq_take``) when EN is set, no flush or sfence.vma is pulsed, the
+lookup stage is empty or moves on in that cycle, and the walk does not use
+its lookup. The unit-stride walk uses it in the cycle after its start, a
+page step or a micro-TLB fill, which one flop of ``kdy_adr`` records. The
+element walk uses it in every cycle in which its check stage is in the
+lookup state. The prefetch port only reads the micro-TLB, so a prefetch
+never starts a walk, never fills an entry or moves the FIFO pointer, and
+never faults. A line passes two registered stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Register
+     - Work
+   * - Lookup
+     - ``look_*_q``
+     - In the cycle of the take, look up VA bits 38 to 12. With translation
+       the line is kept when VA bits 63 to 38 are equal, the head's ASID is
+       the one the micro-TLB entries were filled under, the page hits and
+       ``kdy_adr_perm``, the permission check of the demand path used as
+       for a load, allows the training context to read it. Without
+       translation the physical line is the virtual one, and it is kept
+       when VA bits 63 to 40 are zero.
+   * - Check
+     - ``out_*_q``
+     - Pass a kept line when PA bits 39 to SIZE equal the same bits of the
+       region base, and hold it until the AXI master takes it.
+
+The ASID is compared in the lookup cycle, because a translated instruction
+with another ASID empties the micro-TLB and takes its own ASID at the next
+edge. A flush (``dsp_pf_flush`` or ``dsp_sfence``) empties both stages in
+the next cycle, and no head is taken in the flush cycle. The region must
+not change without a flush: the first cycle that shows a new
+``dsp_pf_size`` or ``dsp_pf_base`` must have ``dsp_pf_flush`` high, or have
+had it high in the cycle before, so no line checked against the old region
+is offered. The bound checker asserts this.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prefetch signals of the address check
+     - Meaning
+   * - ``adr_pfq_take``
+     - depends combinationally on ``pfu_pfq_valid``, ``dsp_pf_en``, the two
+       flush pulses and ``axi_pf_ready``, and never on the head's address
+       or context
+   * - ``adr_pf_valid``, ``adr_pf_line`` (34), ``adr_pf_priv``
+     - from the check stage's flops, held until ``axi_pf_ready``
+   * - ``adr_pf_idle``
+     - both stages are empty; ``adr_idle`` does not include them
 
 Load and store units record their hazards when they accept a request, so a
 request never waits for a younger one:
@@ -2220,13 +2277,38 @@ last EG counts as unread, because the next line may read it again. The
 query hit also counts a request with active bytes that is offered in the
 query cycle, load or store, and ignores ``qry_store``.
 
-AXI master. ``kdy_axi`` gives each AR burst the next free reorder-buffer
-slot (its AXI ID) and writes each R beat into row ``4 x slot + beat``. It
-releases slots in allocation order, one transfer per cycle. The buffer is a
-64 x 128-bit 1R1W RAM behind ``kdy_ram_1r1w``. Writes pass through with ID 0
-and at most eight outstanding; each B pulses ``axi_b_done`` to the store
-unit. Error responses go to the bus-error output through one holding
-register per channel.
+AXI master. ``kdy_axi`` gives each AR burst a free reorder-buffer slot (its
+AXI ID) and writes each R beat into row ``4 x slot + beat``. A burst takes
+the lowest free slot of 0 to 14, and slot 15 only when the others are busy
+and no prefetch is outstanding or being issued. The slot numbers are kept in
+a 16-entry delivery queue in allocation order, and slots are released from
+its head, one transfer per cycle. A second pointer into the same queue
+frees each slot when the load unit takes the last transfer of its burst.
+The buffer is a 64 x 128-bit 1R1W RAM behind ``kdy_ram_1r1w``. Writes pass
+through with ID 0 and at most eight outstanding; each B pulses
+``axi_b_done`` to the store unit. Error responses go to the bus-error output
+through one holding register per channel.
+
+Prefetch reads. A checked line from the address check waits in a one-entry
+register (``kdy_axi_pf``), which takes a line only while it is empty, so a
+line can be taken every second cycle. AR takes the held line only in a cycle
+in which the load unit offers no burst, EN is set, no flush is pulsed, fewer
+than 16 prefetches are outstanding, no burst holds slot 15 and the AR buffer
+is empty. The line then enters the buffer's output register directly, so a
+prefetch never waits behind the buffer's ready. The read has ID 15, ARUSER
+1, ARLEN 0, ARSIZE 16 bytes and its ARADDR at the line start, with the
+ARCACHE of a burst and the ARPROT that the load unit forms from the training
+privilege. Every burst has ARUSER 0. A prefetch is outstanding from the cycle
+it enters the AR buffer until its beat returns, and a 16-entry queue keeps
+the line of each. Reads of one ID return in order, so an R beat on ID 15
+while a prefetch is outstanding belongs to the oldest one. Its data is
+dropped before the RAM, it pops the queue, and nothing reaches the load
+unit. SLVERR and DECERR on it are reported with the line address and
+``berr_pf_o`` set, through the read channel's holding register. A prefetch
+takes no slot, so it never holds back the data of a later burst, and bursts
+keep 15 slots while any prefetch is outstanding and all 16 otherwise.
+``dsp_pf_flush`` empties the register, a line handed over in the flush cycle
+included, and prefetches already in the AR buffer or on the bus complete.
 
 .. list-table::
    :header-rows: 1
@@ -2243,6 +2325,25 @@ register per channel.
    * - ``axi_rd_valid``, ``axi_rd_data`` (128), ``axi_rd_last``,
        ``ldu_rd_ready``
      - released transfers in issue order; ``last`` ends a burst
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prefetch signals of the AXI master
+     - Meaning
+   * - ``adr_pf_valid``, ``axi_pf_ready``
+     - a checked prefetch line, taken when the one-entry register is empty.
+       The ready is a register and is low during reset and in the first
+       cycle after it
+   * - ``adr_pf_line`` (34), ``adr_pf_priv``
+     - physical line address (bits 39 to 6), and the training privilege is
+       not U (ARPROT bit 0)
+   * - ``dsp_pf_en``, ``dsp_pf_flush``
+     - EN of ``kdypf``, and the one-cycle flush pulse of a ``kdypf`` write
+       or sfence.vma
+   * - ``berr_pf``
+     - with a read report on the bus-error output, the report is of a
+       prefetch read
 
 .. list-table::
    :header-rows: 1
@@ -2267,10 +2368,13 @@ the second entry and the ready falls in the next cycle. The output register
 takes the waiting request in the cycle AXI takes its own, so both sides run
 at one transfer per cycle and a request reaches AXI in the cycle after it is
 accepted whenever AXI keeps up. Each ready is computed one cycle ahead, so
-the AR ready also falls while no slot will be free, and the AW ready while
+the AR ready also falls while no slot will be free for a burst (slot 15
+counts only while no prefetch will be outstanding), and the AW ready while
 eight writes will be outstanding. The AR buffer carries the slot as the AXI
-ID. The buffers added 124 µm² to the AXI master, which has 998 µm² of
-cells besides the two RAM macros (``make synth-unit UNIT=kdy_axi
+ID. The buffers added 124 µm² to the AXI master, and the prefetch register,
+the prefetch line queue, the delivery queue and the free-slot choice added
+377 µm² more, so the master has 1,374 µm² of cells besides the two RAM
+macros, up from 997 µm² (``make synth-unit UNIT=kdy_axi
 UNIT_FILES="rtl/axi/axi.f rtl/ram/ram.f" UNIT_SDC=syn/kdy_unit.sdc
 UNIT_AREA=3000``). That run maps the RAM to its macros as the whole design
 does, so it ends on the check that a unit run has none.
@@ -2309,10 +2413,199 @@ Cross-unit views for hazards and the query port:
    * - ``dsp_sfence``
      - sfence.vma executes; the micro-TLB is emptied
 
+Stride prefetcher
+~~~~~~~~~~~~~~~~~
+
+The prefetcher (``kdy_pfu``) learns the stride of each static unit-stride
+load and puts the lines that the same load will read D iterations later into
+an 8-entry line queue. The address check takes the queue head in a cycle in
+which its own walk leaves the micro-TLB lookup idle. The unit holds no read
+data and has no path into the demand pipes. It listens to the issue bus,
+the translation outcome and the context that the address check holds for
+the load in translation, and every signal that it drives comes from its own
+flops.
+
+A load trains when it is a unit-stride, fault-only-first, whole-register,
+mask or unit-stride segment load, EN is set, its translation clears without
+a trap and vstart is below its effective vl (the trimmed vl after a
+fault-only-first trim). The load flows through these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Register
+     - Work
+   * - Capture
+     - ``cap_*_q``
+     - When the load enters translation (``seq_adr_valid``), keep bits 31 to
+       29 and 25 to 7 of its word (the rest is fixed for an eligible load),
+       the base, effective vl, vstart, EEW and field count.
+   * - Event
+     - ``evt_q``, ``sel_q``, ``line_ctx_q``
+     - On ``adr_xlt_done``, compare the word with the four entries and
+       register the event, the hit and a one-hot select of the entry: the
+       hit entry, or on a miss the one that the round-robin pointer names.
+       Take the training context (privilege, SUM, MXR, ASID and translation
+       enable) from the address check, which still holds the load.
+   * - Difference
+     - ``dec_q``
+     - Subtract the entry's last base from the load's base in two 32-bit
+       halves. The high half is kept only as the flags "0", "1" and "all
+       ones", and the borrow of the low half picks the one that makes the
+       high word zero or all ones. The stride passes when its magnitude is 1
+       to 32,767 bytes. The stage also sizes the footprint and writes the
+       new base (and on a miss the word with confidence 0).
+   * - Decision
+     - table
+     - Compare the stride with the stored one and update confidence and
+       stride. A confident load records its footprint length and starts the
+       target walk.
+   * - Walk
+     - ``walk_q``
+     - Step through footprints 0 to D and the lines of each, one per cycle.
+       Add the line offset to the low 32 bits of the training line, test
+       the upper bits and push the line in the same cycle.
+   * - Queue
+     - 8 entries
+     - Hold the line and the number of its context slot until the address
+       check takes it.
+
+Each of the four table entries holds a valid bit, the 22 word bits, the last
+base (64 bits), the last stride (16 bits, signed), the confidence (none,
+once, confident) and the length of the last footprint less one (8 bits). A
+miss takes the entry that the allocation pointer names and advances the
+pointer. The base is written in the cycle after the event and confidence and
+stride one cycle later. The next translation outcome can come no earlier than
+two cycles after the last one, because the next memory instruction issues
+only after translation clears, and this is what keeps the table's writes
+ahead of its next reads. The bound checker asserts the spacing.
+
+The footprint is ``evl x fields << EEW`` bytes (the field count is 1 for
+whole-register and mask loads, whose effective vl already counts the whole
+registers or the mask bytes), 1 to 256 bytes from the base. The walk works on
+byte offsets from the start of the training base's line, so footprint k
+starts at ``base[5:0] + k x stride``, which fits 19 bits, and its lines are
+those offsets shifted right by six. Footprints below the first one that is
+wanted take one cycle each: all but D for a steady load, and footprint 0 for
+the load that first makes the entry confident, which wants 1 to D. A line is
+skipped when it lies in footprint k - 1. Lines of the training footprint are
+skipped as well, but footprint k - 1 lies between footprint 0 and footprint
+k and holds every line that the two share, so it needs no test of its own.
+A confident entry
+always holds a previous target, and that target is footprint D - 1 of the
+current load, with the stored length, because the stride is the same and D
+changes only with a ``kdypf`` write, which empties the table. The walk
+therefore widens footprint D - 1 to the longer of the two lengths and needs
+no stored target address.
+
+The walk forms each line from a signed line offset of 13 bits. The low 32
+bits of the line number come from one add, bits 39 and 38 take its carry or
+borrow, and the upper bits are tested without an add: the training line's
+bits 63 to 40 are tested for zero, one and all ones, and the carry or borrow
+picks the result. The line that reaches the queue
+keeps address bits 39 to 6 and a flag that its upper bits pass: canonical
+for Sv39 with translation, and zero above bit 39 without. The queue head
+shows bits 63 to 40 rebuilt from that flag, as a canonical or zero extension
+when the flag is set and with bit 63 inverted when it is not, so the address
+check drops the line exactly as it would drop the full address. A line
+that arrives while all eight entries are taken is dropped, even when the
+head leaves in the same cycle.
+
+The training context is not stored per line. Two context slots hold it, and
+a queue entry takes 36 bits: the 34 address bits, the flag and the slot
+number. The walk pushes its lines on the current slot while that slot holds
+the walk's context. When the context differs, the walk holds until the other
+slot is free, then writes the context there and makes it current, which
+costs the walk one cycle. The queue therefore holds at most two runs of
+lines, the older one on the other slot, and that slot is free once the queue
+is empty or its head is on the current slot. The head shows the context of its own slot. A wait only delays the
+walk's lines, and it never happens when the queue is empty as the walk
+starts.
+
+A new training event ends the walk of the previous one. The walk may push a
+line in the cycle of the event, from the entry select that it started with,
+and pushes nothing in the next cycle, in which the select has moved. A flush
+(``dsp_pf_flush``) empties the capture, event, decision and walk stages and
+the queue in the next cycle, marks the current context slot stale, clears
+the table's valid bits and returns the allocation pointer to entry 0, as
+reset does.
+
+Every stage holds at most one 32-bit add and its selects. The difference
+stage has the one-hot select of the base, the two 32-bit subtracts side by
+side and the zero tests. The walk has the select of the base, the 32-bit
+add of the low half, the upper-bit test and the queue write, and the walk
+step three 19-bit adds side by side. Unit synthesis (``make synth-unit
+UNIT=kdy_pfu UNIT_FILES=rtl/pfu/pfu.f UNIT_SDC=syn/kdy_unit.sdc
+UNIT_AREA=1200``) gives 627.4 µm² of cells and a worst setup slack of 165
+ps at the slow corner (11 ps in the layout estimate). The table (452 bits)
+and the line queue (288 bits) hold most of the flops.
+
+Dispatch holds ``kdypf`` beside the vector CSRs in ``kdy_dsp_csr``. Its CSR
+operand is 64 bits wide, a write is legalized before it is stored (the size
+clamped to 12 to 40 and the base bits below the size cleared), and a read
+returns the stored fields. Dispatch pulses ``dsp_pf_flush`` in the cycle a
+CSR instruction that writes ``kdypf``, or sfence.vma, issues. An access to
+``kdypf`` waits at the gate as a vector CSR access does and is never trapped
+for privilege.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prefetch control from dispatch
+     - Meaning
+   * - ``dsp_pf_en``
+     - EN of ``kdypf``, to the prefetcher, address check and AXI master
+   * - ``dsp_pf_dist`` (2)
+     - D - 1, to the prefetcher
+   * - ``dsp_pf_size`` (6), ``dsp_pf_base`` (28)
+     - the legal region size (12 to 40) and base bits 39 to 12, to the
+       address check
+   * - ``dsp_pf_flush``
+     - one-cycle pulse of a ``kdypf`` write or sfence.vma, to the
+       prefetcher, address check and AXI master
+
+.. list-table::
+   :header-rows: 1
+
+   * - Prefetcher inputs
+     - Meaning
+   * - ``seq_adr_valid``, ``dsp_iss_bus``
+     - a memory instruction enters translation, with its issue fields
+   * - ``adr_xlt_done``, ``adr_xlt_trap``, ``adr_xlt_trim``,
+       ``adr_xlt_elem`` (8)
+     - translation outcome; a trim ends the body at ``adr_xlt_elem``
+   * - ``adr_xlt_priv`` (2), ``adr_xlt_sum``, ``adr_xlt_mxr``,
+       ``adr_xlt_asid`` (16), ``adr_xlt_xlate``
+     - context of the instruction in translation, read with
+       ``adr_xlt_done``. The ASID is the micro-TLB's, which is the load's
+       own whenever it translates
+
+.. list-table::
+   :header-rows: 1
+
+   * - Between prefetcher and address check
+     - Meaning
+   * - ``pfu_pfq_valid``
+     - the line queue holds a line
+   * - ``pfu_pfq_va`` (58)
+     - virtual address bits 63 to 6 of the head line
+   * - ``pfu_pfq_priv`` (2), ``pfu_pfq_sum``, ``pfu_pfq_mxr``,
+       ``pfu_pfq_asid`` (16), ``pfu_pfq_xlate``
+     - training context of the head line
+   * - ``adr_pfq_take``
+     - the head leaves the queue in this cycle, checked or dropped; it is
+       asserted only while ``pfu_pfq_valid`` is high
+   * - ``pfu_idle``
+     - no event, decision or walk stage is busy and the queue is empty; a
+       trained table alone does not hold it low
+
 Idle
 ----
 
 ``idle_o`` is the AND of the idle outputs of dispatch (queue and issue stage
 empty), the sequencer (no response queued, no in-flight entry), the address
 check, the load unit (no instruction, no LRQ entry), the store unit (no
-instruction, empty store table) and the AXI master (nothing outstanding).
+instruction, empty store table), the AXI master (nothing outstanding, no
+prefetch outstanding and no line in its prefetch register), the prefetcher
+(``pfu_idle``) and the address check's prefetch lookup (``adr_pf_idle``).

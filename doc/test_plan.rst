@@ -1045,6 +1045,145 @@ straddles to requirements that the tests above meet only by chance.
      - at least 200 fields across a 4 KB page in the model's outcomes of
        the run, and every result matches the model
 
+Stride prefetcher
+-----------------
+
+The prefetcher has no architectural effect, so the model gains only the
+``kdypf`` CSR (reset value, legalization, every access form, flush on every
+write) and a predictor of its own that is written from the specification:
+the four-entry table, the targets and the three filters. The model feeds the
+predictor in program order with every load that clears translation, and it
+empties the table on every ``kdypf`` write and sfence.vma. The model's
+self-test checks both by hand-worked cases. In every test the harness holds
+each read with ARUSER set to the prefetch rules of ``dv/tb/README.rst``: its
+shape, a candidate of the predictor in queue order, a page that the training
+context may read, the region and EN of the ``kdypf`` value in force, no read
+of a flushed candidate, the ID 15 rule and the error report with its flag.
+It also fails a prefetch read that only the candidates of loads dispatched
+before a cycle in which ``idle_o`` was high can explain, because every stage
+must have been empty then.
+The random memory enables the prefetcher over all of memory at a distance
+from the seed, and generated programs add short fixed-stride loops, so
+prefetch reads and their dropped beats mix with the demand traffic of every
+random test while the architectural results are checked as before.
+
+Each prefetcher test works out, from the program and the Stride prefetcher
+section of the specification, the lines that every training load must put
+on AR. It runs its own copy of the four-entry table, applies the checks
+(translation, the permissions of the training context, the canonical form,
+2^40 and the region) with the pages that it has walked, and compares the
+result with the prefetch reads that the harness logged. A load is followed
+by enough idle cycles for its lines to reach AR, so a load that generates
+at most eight lines must have all of them read, in order, before the next
+load is dispatched. A load that generates more may lose some to the full
+queue, and its reads must then be an ordered part of its lines. The tests
+also hold the model's predictor to their own lines, so that the harness's
+bus checks do not rest on the model alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected outcome
+   * - ``prefetch_lines``
+     - strip-mined loops of six runs at each distance from 1 to 4:
+       ``vle32.v`` at m4, a masked ``vle32.v`` with a negative stride, a
+       ``vle16.v`` from a misaligned base, ``vlseg3e16.v``, ``vl2re32.v``
+       and ``vlm.v``
+     - no line for the first two runs, the lines of footprints 1 to D
+       on the third and of footprint D after it, less those in the load's
+       own footprint, in the footprint before and in the previous target
+   * - ``prefetch_table``
+     - a stride change, a zero stride, strides of 32,768 and 32,704, five
+       static loads in turn and then four, strided, indexed, zero-stride
+       and store accesses between runs of a confident load, a row walk
+       whose vl changes every row, and ``vle32ff.v`` trimmed to 32
+       elements by a page fault
+     - confidence cleared and rebuilt as specified, nothing from the five
+       loads, the confident load still steady after the other accesses,
+       footprints of the trimmed length
+   * - ``prefetch_checks``
+     - translated targets on a page never walked, a user page from S
+       without and with SUM, an execute-only page without and with MXR, a
+       page with A clear, non-canonical addresses whose low bits name a
+       walked page, the region's top and bottom edges with BASE bits below
+       SIZE written as ones, a target outside the region, and the
+       prefetcher disabled and enabled again
+     - the dropped lines never read, no walk of the page never walked,
+       every other line read
+   * - ``prefetch_mprv``
+     - ``kdypf`` written and read with the data privilege at S and at U,
+       CSRRWI leaving SIZE 0, CSRRS leaving SIZE 44, CSRRSI with uimm 0 and
+       CSRRC of EN (design review row 30)
+     - every access legal, the old value as its result, and the lines of
+       the value as it reads back, with ARPROT from the training privilege
+   * - ``prefetch_errors``
+     - every read answered with SLVERR or DECERR, prefetch beats included
+       (design review row 31)
+     - both kinds on prefetch beats, a report at the line address with
+       the prefetch flag for each failed beat, the first later demand read
+       of each failed line reported at its own burst address without the
+       flag, and registers, vl and vstart as the model has them
+   * - ``prefetch_flush``
+     - a ``kdypf`` write of the same value, of 0, and sfence.vma with
+       16 prefetches held outstanding by a slow window and 1, 2, 3, 4 or 8
+       lines behind them, which fill the register, then the lookup, then
+       the queue (design review row 28)
+     - 16 outstanding at the flush, the lines behind them never read, no
+       prefetch read after the flush was answered, ``idle_o`` low until
+       the last held beat and high within 40 cycles of it, and no read of
+       a flushed line after ``idle_o`` rose
+   * - ``prefetch_flush_generation``
+     - the same three flushes right behind a masked ``vle8.v`` with one
+       active byte and a 256-byte footprint, and behind a ``vlm.v``, each
+       answering its one read at once while its lines are generated
+       (design review row 28)
+     - no prefetch read after the flush was answered, and at least one
+       flush that drops lines of a ``vlm.v`` with eight lines, which no
+       full queue can explain. Whether generation was still running
+       (fewer cycles since the training load than lines) is printed
+   * - ``prefetch_slot15``
+     - 16 prefetches held outstanding with indexed and unit-stride reads
+       behind them, then indexed reads that fill all 16 slots while a
+       trained load's lines wait
+     - at most 16 outstanding, demand reads on IDs 0 to 14 and finished
+       before the first prefetch beat, ID 15 used only while no prefetch
+       is outstanding, and no prefetch read while ID 15 holds a demand read
+   * - ``prefetch_kill``
+     - an illegal instruction right behind a steady load with prefetches
+       outstanding, three times
+     - every line of the loop read in order, also after the kill, so the
+       kill dropped no line and no table entry
+   * - ``prefetch_reset``
+     - three resets in twelve loops whose prefetches wait in a slow
+       window, each loop after a ``kdypf`` write and each reset held back
+       (up to 3,000 cycles) until a prefetch read is in flight, with a
+       dispatch in the first cycle after each reset and a read of
+       ``kdypf`` at the end of the prologue that reruns after it
+     - a prefetch cut by a reset, ``kdypf`` at 0x60 after every reset,
+       prefetch reads before the next reset whenever a later ``kdypf``
+       write let a load generate lines, and at least one reset followed
+       by such a write. A reset in the last loop leaves EN clear to the
+       end, so no read follows it
+   * - ``prefetch_rate``
+     - a+b=c over 64 strips in the cold-line memory at D = 3, the same
+       loop again over its warm lines, at D = 1, 2 and 4 and disabled on
+       cold lines, and 64 rows of ``vle8.v`` at m1 with a 1,000-byte pitch
+     - cold at D = 3 within 125 % of warm; the other figures, the walk's
+       cycles and its share of demand lines prefetched first are printed
+   * - ``abc_loop_prefetch``, ``chain_timing_prefetch``,
+       ``vluxei32_rate_prefetch``
+     - ``abc_loop``, ``chain_timing`` and ``vluxei32_rate`` after a
+       ``kdypf`` write of EN, D = 3 and all of memory
+     - the targets of those tests, and prefetch reads in the first two
+
+The list also runs ``prefetch_lines`` with AR stalled (``prefetch_lines_stall``),
+so that prefetch reads wait for AR ready while ``idle_o`` is watched,
+``prefetch_checks`` with toggling AR ready, ``prefetch_kill`` and
+``prefetch_reset`` with AR stalled, and ``prefetch_errors`` and
+``prefetch_slot15`` on a second seed.
+
 Registered check answers
 ------------------------
 
@@ -1294,3 +1433,49 @@ point of their own, because their own test checks them.
    * - ``misal_fault_second_page_load``, ``misal_fault_second_page_store``
      - ``misal_straddle``
      - the same with tval equal to the first byte of the second page
+   * - ``prefetch_distance_1`` to ``prefetch_distance_4``
+     - ``prefetch_lines``
+     - a prefetch read of a load that trained at that distance
+   * - ``prefetch_negative_stride``
+     - ``prefetch_lines``
+     - a prefetch read of a load with a negative stride
+   * - ``prefetch_filtered``
+     - ``prefetch_lines``
+     - a prefetch read of a load that left out lines already covered
+   * - ``prefetch_error``
+     - ``prefetch_errors``
+     - an SLVERR or DECERR on a prefetch beat
+   * - ``prefetch_flush_csr``, ``prefetch_flush_sfence``
+     - ``prefetch_flush``
+     - a ``kdypf`` write or sfence.vma with a prefetch outstanding at
+       some cycle from its dispatch to its response
+   * - ``prefetch_demand_not_slot15``
+     - ``prefetch_slot15``
+     - demand reads on every ID from 0 to 14 while a prefetch is
+       outstanding
+   * - ``prefetch_waits_slot15``
+     - ``prefetch_slot15``
+     - a prefetch read of a load that trained before a demand read took
+       ID 15
+   * - ``prefetch_queue_full``
+     - ``prefetch_flush_generation``
+     - a line left out before a later line of the same load and page,
+       which only a full queue explains
+   * - ``prefetch_drop_miss``
+     - ``prefetch_checks``
+     - a line passed over for a later one whose page was not walked since
+       the last sfence.vma or reset, or whose walk faults
+   * - ``prefetch_drop_permission``
+     - ``prefetch_checks``
+     - the same for a walked page that the training context may not read
+   * - ``prefetch_drop_region``
+     - ``prefetch_checks``
+     - the same for a line outside the region
+   * - ``prefetch_drop_canonical``
+     - ``prefetch_checks``
+     - the same for a non-canonical address, or one at or above 2^40
+       without translation
+   * - ``prefetch_catch_up``
+     - ``prefetch_lines``
+     - a prefetch read of a footprint below ``D`` of a first confident
+       load
