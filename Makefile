@@ -279,7 +279,7 @@ synth-unit:
 # lists the units, for example
 #   make pnr -j3
 #   make pnr PNR_UNIT=kdy_axi
-PNR_UNITS ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
+PNR_UNITS ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi kdy_pfu \
              kdy_mul kdy_div kdy_aes kdy_alu kdy_fpu_fma kdy_fpu_div kdy_fpu
 PNR_UNIT  ?=
 PNR_RUN    = $(if $(PNR_UNIT),$(PNR_UNIT),$(PNR_UNITS))
@@ -287,7 +287,8 @@ PNR_DIR    = $(BUILD)/pnr
 
 # Split points of the nets between units, written into syn/pnr/kdy_unit.sdc
 # from the port timing of each unit synthesized alone
-PNR_BUDGET_UNITS := kdy_dsp kdy_seq kdy_vrf kdy_alu kdy_fpu kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi
+PNR_BUDGET_UNITS := kdy_dsp kdy_seq kdy_vrf kdy_alu kdy_fpu kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
+                    kdy_pfu
 PNR_BUDGET_DIR    = $(BUILD)/pnr-budget
 
 pnr-budget: $(addprefix pnr-budget-,$(PNR_BUDGET_UNITS))
@@ -379,7 +380,7 @@ model:
 # (outside CI); EQUIV_NETLIST=synth takes the synthesized netlists instead.
 # The two pipes keep their laid-out sub-blocks as boxes, which the sub-blocks'
 # own proofs cover.
-EQUIV_UNITS   ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi \
+EQUIV_UNITS   ?= kdy_dsp kdy_seq kdy_vrf kdy_prm kdy_adr kdy_ldu kdy_stu kdy_axi kdy_pfu \
                  kdy_mul kdy_div kdy_aes kdy_alu kdy_fpu_fma kdy_fpu_div kdy_fpu
 EQUIV_NETLIST ?= routed
 PNR_DIR       ?= $(BUILD)/pnr
@@ -398,7 +399,7 @@ equiv:
 # Chosen top-level tests and the reset from X on the synthesized netlist of
 # make synth (outside CI)
 GATE_TESTS ?= abc_loop fault_restart reset_traffic random_errors random_xlate_1 \
-              zvkned_fips random_zvkned_1 misal_pieces misal_straddle
+              zvkned_fips random_zvkned_1 misal_pieces misal_straddle prefetch_lines
 
 gate-test:
 	@$(GATE_TEST_CMD)

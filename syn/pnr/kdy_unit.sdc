@@ -46,27 +46,35 @@ set block_output_share 0.40
 # Split points, written by syn/pnr/budget.py
 # Unit, port and sender's share
 set crossing_split {
-  kdy_adr  adr_req_be_o             0.196
-  kdy_ldu  adr_req_be_i             0.196
-  kdy_stu  adr_req_be_i             0.196
-  kdy_adr  adr_req_dst_off_o        0.376
-  kdy_ldu  adr_req_dst_off_i        0.376
-  kdy_stu  adr_req_dst_off_i        0.376
+  kdy_adr  adr_pf_line_o            0.504
+  kdy_axi  adr_pf_line_i            0.504
+  kdy_adr  adr_pf_priv_o            0.504
+  kdy_axi  adr_pf_priv_i            0.504
+  kdy_adr  adr_pf_valid_o           0.466
+  kdy_axi  adr_pf_valid_i           0.466
+  kdy_adr  adr_pfq_take_o           0.736
+  kdy_pfu  adr_pfq_take_i           0.736
+  kdy_adr  adr_req_be_o             0.188
+  kdy_ldu  adr_req_be_i             0.188
+  kdy_stu  adr_req_be_i             0.188
+  kdy_adr  adr_req_dst_off_o        0.374
+  kdy_ldu  adr_req_dst_off_i        0.374
+  kdy_stu  adr_req_dst_off_i        0.374
   kdy_adr  adr_req_id_o             0.548
   kdy_ldu  adr_req_id_i             0.548
   kdy_stu  adr_req_id_i             0.548
-  kdy_adr  adr_req_last_o           0.490
-  kdy_ldu  adr_req_last_i           0.490
-  kdy_stu  adr_req_last_i           0.490
+  kdy_adr  adr_req_last_o           0.492
+  kdy_ldu  adr_req_last_i           0.492
+  kdy_stu  adr_req_last_i           0.492
   kdy_adr  adr_req_line_o           0.248
   kdy_ldu  adr_req_line_i           0.248
   kdy_stu  adr_req_line_i           0.248
-  kdy_adr  adr_req_pitch_o          0.430
-  kdy_ldu  adr_req_pitch_i          0.430
-  kdy_stu  adr_req_pitch_i          0.430
-  kdy_adr  adr_req_rev_o            0.366
-  kdy_ldu  adr_req_rev_i            0.366
-  kdy_stu  adr_req_rev_i            0.366
+  kdy_adr  adr_req_pitch_o          0.424
+  kdy_ldu  adr_req_pitch_i          0.424
+  kdy_stu  adr_req_pitch_i          0.424
+  kdy_adr  adr_req_rev_o            0.358
+  kdy_ldu  adr_req_rev_i            0.358
+  kdy_stu  adr_req_rev_i            0.358
   kdy_adr  adr_req_store_o          0.354
   kdy_ldu  adr_req_store_i          0.354
   kdy_stu  adr_req_store_i          0.354
@@ -79,28 +87,42 @@ set crossing_split {
   kdy_seq  adr_src_upd_prog_i       0.422
   kdy_adr  adr_src_upd_valid_o      0.404
   kdy_seq  adr_src_upd_valid_i      0.404
-  kdy_adr  adr_xlt_cause_o          0.570
-  kdy_seq  adr_xlt_cause_i          0.570
-  kdy_adr  adr_xlt_done_o           0.660
-  kdy_dsp  adr_xlt_done_i           0.660
-  kdy_seq  adr_xlt_done_i           0.660
-  kdy_adr  adr_xlt_elem_o           0.570
-  kdy_dsp  adr_xlt_elem_i           0.570
-  kdy_seq  adr_xlt_elem_i           0.570
+  kdy_adr  adr_xlt_asid_o           0.512
+  kdy_pfu  adr_xlt_asid_i           0.512
+  kdy_adr  adr_xlt_cause_o          0.556
+  kdy_seq  adr_xlt_cause_i          0.556
+  kdy_adr  adr_xlt_done_o           0.646
+  kdy_dsp  adr_xlt_done_i           0.646
+  kdy_pfu  adr_xlt_done_i           0.646
+  kdy_seq  adr_xlt_done_i           0.646
+  kdy_adr  adr_xlt_elem_o           0.470
+  kdy_dsp  adr_xlt_elem_i           0.470
+  kdy_pfu  adr_xlt_elem_i           0.470
+  kdy_seq  adr_xlt_elem_i           0.470
   kdy_adr  adr_xlt_id_o             0.426
   kdy_seq  adr_xlt_id_i             0.426
-  kdy_adr  adr_xlt_trap_o           0.492
-  kdy_dsp  adr_xlt_trap_i           0.492
-  kdy_seq  adr_xlt_trap_i           0.492
-  kdy_adr  adr_xlt_trim_o           0.586
-  kdy_dsp  adr_xlt_trim_i           0.586
-  kdy_seq  adr_xlt_trim_i           0.586
-  kdy_adr  adr_xlt_tval_o           0.588
-  kdy_seq  adr_xlt_tval_i           0.588
-  kdy_alu  alu_done_id_o            0.422
-  kdy_seq  alu_done_id_i            0.422
-  kdy_alu  alu_done_valid_o         0.766
-  kdy_seq  alu_done_valid_i         0.766
+  kdy_adr  adr_xlt_mxr_o            0.508
+  kdy_pfu  adr_xlt_mxr_i            0.508
+  kdy_adr  adr_xlt_priv_o           0.510
+  kdy_pfu  adr_xlt_priv_i           0.510
+  kdy_adr  adr_xlt_sum_o            0.508
+  kdy_pfu  adr_xlt_sum_i            0.508
+  kdy_adr  adr_xlt_trap_o           0.484
+  kdy_dsp  adr_xlt_trap_i           0.484
+  kdy_pfu  adr_xlt_trap_i           0.484
+  kdy_seq  adr_xlt_trap_i           0.484
+  kdy_adr  adr_xlt_trim_o           0.472
+  kdy_dsp  adr_xlt_trim_i           0.472
+  kdy_pfu  adr_xlt_trim_i           0.472
+  kdy_seq  adr_xlt_trim_i           0.472
+  kdy_adr  adr_xlt_tval_o           0.586
+  kdy_seq  adr_xlt_tval_i           0.586
+  kdy_adr  adr_xlt_xlate_o          0.528
+  kdy_pfu  adr_xlt_xlate_i          0.528
+  kdy_alu  alu_done_id_o            0.420
+  kdy_seq  alu_done_id_i            0.420
+  kdy_alu  alu_done_valid_o         0.768
+  kdy_seq  alu_done_valid_i         0.768
   kdy_alu  alu_done_vxsat_o         0.450
   kdy_seq  alu_done_vxsat_i         0.450
   kdy_alu  alu_dst_upd_id_o         0.374
@@ -111,88 +133,105 @@ set crossing_split {
   kdy_seq  alu_dst_upd_valid_i      0.742
   kdy_alu  alu_room_o               0.226
   kdy_dsp  alu_room_i               0.226
-  kdy_alu  alu_src_upd_id_o         0.472
-  kdy_seq  alu_src_upd_id_i         0.472
-  kdy_alu  alu_src_upd_prog_o       0.518
-  kdy_seq  alu_src_upd_prog_i       0.518
-  kdy_alu  alu_src_upd_valid_o      0.788
-  kdy_seq  alu_src_upd_valid_i      0.788
-  kdy_axi  axi_ar_ready_o           0.306
-  kdy_ldu  axi_ar_ready_i           0.306
+  kdy_alu  alu_src_upd_id_o         0.484
+  kdy_seq  alu_src_upd_id_i         0.484
+  kdy_alu  alu_src_upd_prog_o       0.530
+  kdy_seq  alu_src_upd_prog_i       0.530
+  kdy_alu  alu_src_upd_valid_o      0.782
+  kdy_seq  alu_src_upd_valid_i      0.782
+  kdy_axi  axi_ar_ready_o           0.294
+  kdy_ldu  axi_ar_ready_i           0.294
   kdy_axi  axi_aw_ready_o           0.278
   kdy_stu  axi_aw_ready_i           0.278
   kdy_axi  axi_b_done_o             0.576
   kdy_stu  axi_b_done_i             0.576
-  kdy_axi  axi_rd_data_o            0.520
-  kdy_ldu  axi_rd_data_i            0.520
-  kdy_axi  axi_rd_last_o            0.236
-  kdy_ldu  axi_rd_last_i            0.236
-  kdy_axi  axi_rd_valid_o           0.206
-  kdy_ldu  axi_rd_valid_i           0.206
+  kdy_adr  axi_pf_ready_i           0.354
+  kdy_axi  axi_pf_ready_o           0.354
+  kdy_axi  axi_rd_data_o            0.524
+  kdy_ldu  axi_rd_data_i            0.524
+  kdy_axi  axi_rd_last_o            0.218
+  kdy_ldu  axi_rd_last_i            0.218
+  kdy_axi  axi_rd_valid_o           0.190
+  kdy_ldu  axi_rd_valid_i           0.190
   kdy_axi  axi_w_ready_o            0.282
   kdy_stu  axi_w_ready_i            0.282
-  kdy_adr  adr_chk_eg_o             0.214
-  kdy_adr  adr_idx_chk_eg_o         0.214
-  kdy_alu  alu_chk_eg_o             0.214
-  kdy_fpu  fpu_chk_eg_o             0.214
-  kdy_ldu  ldu_chk_eg_o             0.214
-  kdy_prm  prm_chk_eg_o             0.214
-  kdy_seq  chk_eg_i                 0.214
-  kdy_stu  stu_chk_eg_o             0.214
-  kdy_adr  adr_chk_id_o             0.228
-  kdy_alu  alu_chk_id_o             0.228
-  kdy_fpu  fpu_chk_id_o             0.228
-  kdy_ldu  ldu_chk_id_o             0.228
-  kdy_prm  prm_chk_id_o             0.228
-  kdy_seq  chk_id_i                 0.228
-  kdy_stu  stu_chk_id_o             0.228
-  kdy_adr  adr_chk_ok_i             0.414
-  kdy_adr  adr_idx_chk_ok_i         0.414
-  kdy_alu  alu_chk_ok_i             0.414
-  kdy_fpu  fpu_chk_ok_i             0.414
-  kdy_ldu  ldu_chk_ok_i             0.414
-  kdy_prm  prm_chk_ok_i             0.414
-  kdy_seq  chk_ok_o                 0.414
-  kdy_stu  stu_chk_ok_i             0.414
-  kdy_adr  adr_chk_valid_o          0.314
-  kdy_adr  adr_idx_chk_valid_o      0.314
-  kdy_alu  alu_chk_valid_o          0.314
-  kdy_fpu  fpu_chk_valid_o          0.314
-  kdy_ldu  ldu_chk_valid_o          0.314
-  kdy_prm  prm_chk_valid_o          0.314
-  kdy_seq  chk_valid_i              0.314
-  kdy_stu  stu_chk_valid_o          0.314
-  kdy_adr  adr_chk_write_o          0.146
-  kdy_alu  alu_chk_write_o          0.146
-  kdy_fpu  fpu_chk_write_o          0.146
-  kdy_ldu  ldu_chk_write_o          0.146
-  kdy_prm  prm_chk_write_o          0.146
-  kdy_seq  chk_write_i              0.146
-  kdy_stu  stu_chk_write_o          0.146
-  kdy_adr  dsp_iss_bus_i            0.360
-  kdy_alu  dsp_iss_bus_i            0.360
-  kdy_dsp  dsp_iss_bus_o            0.360
-  kdy_fpu  dsp_iss_bus_i            0.360
-  kdy_ldu  dsp_iss_bus_i            0.360
-  kdy_prm  dsp_iss_bus_i            0.360
-  kdy_seq  dsp_iss_bus_i            0.360
-  kdy_stu  dsp_iss_bus_i            0.360
+  kdy_adr  adr_chk_eg_o             0.204
+  kdy_adr  adr_idx_chk_eg_o         0.204
+  kdy_alu  alu_chk_eg_o             0.204
+  kdy_fpu  fpu_chk_eg_o             0.204
+  kdy_ldu  ldu_chk_eg_o             0.204
+  kdy_prm  prm_chk_eg_o             0.204
+  kdy_seq  chk_eg_i                 0.204
+  kdy_stu  stu_chk_eg_o             0.204
+  kdy_adr  adr_chk_id_o             0.218
+  kdy_alu  alu_chk_id_o             0.218
+  kdy_fpu  fpu_chk_id_o             0.218
+  kdy_ldu  ldu_chk_id_o             0.218
+  kdy_prm  prm_chk_id_o             0.218
+  kdy_seq  chk_id_i                 0.218
+  kdy_stu  stu_chk_id_o             0.218
+  kdy_adr  adr_chk_ok_i             0.404
+  kdy_adr  adr_idx_chk_ok_i         0.404
+  kdy_alu  alu_chk_ok_i             0.404
+  kdy_fpu  fpu_chk_ok_i             0.404
+  kdy_ldu  ldu_chk_ok_i             0.404
+  kdy_prm  prm_chk_ok_i             0.404
+  kdy_seq  chk_ok_o                 0.404
+  kdy_stu  stu_chk_ok_i             0.404
+  kdy_adr  adr_chk_valid_o          0.302
+  kdy_adr  adr_idx_chk_valid_o      0.302
+  kdy_alu  alu_chk_valid_o          0.302
+  kdy_fpu  fpu_chk_valid_o          0.302
+  kdy_ldu  ldu_chk_valid_o          0.302
+  kdy_prm  prm_chk_valid_o          0.302
+  kdy_seq  chk_valid_i              0.302
+  kdy_stu  stu_chk_valid_o          0.302
+  kdy_adr  adr_chk_write_o          0.142
+  kdy_alu  alu_chk_write_o          0.142
+  kdy_fpu  fpu_chk_write_o          0.142
+  kdy_ldu  ldu_chk_write_o          0.142
+  kdy_prm  prm_chk_write_o          0.142
+  kdy_seq  chk_write_i              0.142
+  kdy_stu  stu_chk_write_o          0.142
+  kdy_adr  dsp_iss_bus_i            0.354
+  kdy_alu  dsp_iss_bus_i            0.354
+  kdy_dsp  dsp_iss_bus_o            0.354
+  kdy_fpu  dsp_iss_bus_i            0.354
+  kdy_ldu  dsp_iss_bus_i            0.354
+  kdy_pfu  dsp_iss_bus_i            0.354
+  kdy_prm  dsp_iss_bus_i            0.354
+  kdy_seq  dsp_iss_bus_i            0.354
+  kdy_stu  dsp_iss_bus_i            0.354
   kdy_dsp  dsp_iss_rsp_cause_o      0.470
   kdy_seq  dsp_iss_rsp_cause_i      0.470
   kdy_dsp  dsp_iss_rsp_data_o       0.602
   kdy_seq  dsp_iss_rsp_data_i       0.602
-  kdy_dsp  dsp_iss_rsp_kind_o       0.500
-  kdy_seq  dsp_iss_rsp_kind_i       0.500
+  kdy_dsp  dsp_iss_rsp_kind_o       0.466
+  kdy_seq  dsp_iss_rsp_kind_i       0.466
   kdy_dsp  dsp_iss_rsp_vstart_o     0.522
   kdy_seq  dsp_iss_rsp_vstart_i     0.522
-  kdy_dsp  dsp_iss_valid_o          0.448
-  kdy_seq  dsp_iss_valid_i          0.448
+  kdy_dsp  dsp_iss_valid_o          0.456
+  kdy_seq  dsp_iss_valid_i          0.456
   kdy_dsp  dsp_pend_ld_o            0.642
   kdy_stu  dsp_pend_ld_i            0.642
-  kdy_dsp  dsp_pend_st_o            0.640
-  kdy_stu  dsp_pend_st_i            0.640
-  kdy_adr  dsp_sfence_i             0.632
-  kdy_dsp  dsp_sfence_o             0.632
+  kdy_dsp  dsp_pend_st_o            0.642
+  kdy_stu  dsp_pend_st_i            0.642
+  kdy_adr  dsp_pf_base_i            0.414
+  kdy_dsp  dsp_pf_base_o            0.414
+  kdy_dsp  dsp_pf_dist_o            0.372
+  kdy_pfu  dsp_pf_dist_i            0.372
+  kdy_adr  dsp_pf_en_i              0.364
+  kdy_axi  dsp_pf_en_i              0.364
+  kdy_dsp  dsp_pf_en_o              0.364
+  kdy_pfu  dsp_pf_en_i              0.364
+  kdy_adr  dsp_pf_flush_i           0.556
+  kdy_axi  dsp_pf_flush_i           0.556
+  kdy_dsp  dsp_pf_flush_o           0.556
+  kdy_pfu  dsp_pf_flush_i           0.556
+  kdy_adr  dsp_pf_size_i            0.378
+  kdy_dsp  dsp_pf_size_o            0.378
+  kdy_adr  dsp_sfence_i             0.538
+  kdy_dsp  dsp_sfence_o             0.538
   kdy_fpu  fpu_age_id_o             0.228
   kdy_seq  fpu_age_id_i             0.228
   kdy_fpu  fpu_age_ok_i             0.508
@@ -209,16 +248,16 @@ set crossing_split {
   kdy_seq  fpu_dst_upd_prog_i       0.414
   kdy_fpu  fpu_dst_upd_valid_o      0.766
   kdy_seq  fpu_dst_upd_valid_i      0.766
-  kdy_fpu  fpu_prm_req_ready_o      0.508
-  kdy_prm  fpu_prm_req_ready_i      0.508
+  kdy_fpu  fpu_prm_req_ready_o      0.512
+  kdy_prm  fpu_prm_req_ready_i      0.512
   kdy_fpu  fpu_prm_rsp_data_o       0.596
   kdy_prm  fpu_prm_rsp_data_i       0.596
   kdy_fpu  fpu_prm_rsp_flags_o      0.542
   kdy_prm  fpu_prm_rsp_flags_i      0.542
-  kdy_fpu  fpu_prm_rsp_valid_o      0.460
-  kdy_prm  fpu_prm_rsp_valid_i      0.460
-  kdy_dsp  fpu_room_i               0.224
-  kdy_fpu  fpu_room_o               0.224
+  kdy_fpu  fpu_prm_rsp_valid_o      0.442
+  kdy_prm  fpu_prm_rsp_valid_i      0.442
+  kdy_dsp  fpu_room_i               0.228
+  kdy_fpu  fpu_room_o               0.228
   kdy_fpu  fpu_src_upd_id_o         0.478
   kdy_seq  fpu_src_upd_id_i         0.478
   kdy_fpu  fpu_src_upd_prog_o       0.524
@@ -226,11 +265,13 @@ set crossing_split {
   kdy_fpu  fpu_src_upd_valid_o      0.792
   kdy_seq  fpu_src_upd_valid_i      0.792
   kdy_adr  adr_idle_o               0.396
+  kdy_adr  adr_pf_idle_o            0.396
   kdy_alu  alu_idle_o               0.396
   kdy_axi  axi_idle_o               0.396
   kdy_dsp  dsp_idle_o               0.396
   kdy_fpu  fpu_idle_o               0.396
   kdy_ldu  ldu_idle_o               0.396
+  kdy_pfu  pfu_idle_o               0.396
   kdy_prm  prm_idle_o               0.396
   kdy_seq  seq_idle_o               0.396
   kdy_stu  stu_idle_o               0.396
@@ -238,86 +279,101 @@ set crossing_split {
   kdy_ldu  ldu_ar_addr_o            0.512
   kdy_axi  ldu_ar_len_i             0.502
   kdy_ldu  ldu_ar_len_o             0.502
-  kdy_axi  ldu_ar_prot_i            0.504
-  kdy_ldu  ldu_ar_prot_o            0.504
-  kdy_axi  ldu_ar_size_i            0.512
-  kdy_ldu  ldu_ar_size_o            0.512
-  kdy_axi  ldu_ar_valid_i           0.378
-  kdy_ldu  ldu_ar_valid_o           0.378
+  kdy_axi  ldu_ar_prot_i            0.502
+  kdy_ldu  ldu_ar_prot_o            0.502
+  kdy_axi  ldu_ar_size_i            0.510
+  kdy_ldu  ldu_ar_size_o            0.510
+  kdy_axi  ldu_ar_valid_i           0.382
+  kdy_ldu  ldu_ar_valid_o           0.382
   kdy_ldu  ldu_done_id_o            0.480
   kdy_seq  ldu_done_id_i            0.480
   kdy_ldu  ldu_done_valid_o         0.480
   kdy_seq  ldu_done_valid_i         0.480
   kdy_ldu  ldu_dst_upd_id_o         0.444
   kdy_seq  ldu_dst_upd_id_i         0.444
-  kdy_ldu  ldu_dst_upd_prog_o       0.516
-  kdy_seq  ldu_dst_upd_prog_i       0.516
-  kdy_ldu  ldu_dst_upd_valid_o      0.752
-  kdy_seq  ldu_dst_upd_valid_i      0.752
+  kdy_ldu  ldu_dst_upd_prog_o       0.514
+  kdy_seq  ldu_dst_upd_prog_i       0.514
+  kdy_ldu  ldu_dst_upd_valid_o      0.754
+  kdy_seq  ldu_dst_upd_valid_i      0.754
   kdy_ldu  ldu_lrq_gen_o            0.282
   kdy_stu  ldu_lrq_gen_i            0.282
   kdy_ldu  ldu_lrq_line_o           0.306
   kdy_stu  ldu_lrq_line_i           0.306
   kdy_ldu  ldu_lrq_prev_o           0.414
   kdy_stu  ldu_lrq_prev_i           0.414
-  kdy_ldu  ldu_lrq_valid_o          0.344
-  kdy_stu  ldu_lrq_valid_i          0.344
-  kdy_axi  ldu_rd_ready_i           0.392
-  kdy_ldu  ldu_rd_ready_o           0.392
-  kdy_adr  ldu_req_ready_i          0.480
-  kdy_ldu  ldu_req_ready_o          0.480
-  kdy_dsp  ldu_room_i               0.236
-  kdy_ldu  ldu_room_o               0.236
-  kdy_prm  prm_age_id_o             0.308
-  kdy_seq  prm_age_id_i             0.308
-  kdy_prm  prm_age_ok_i             0.666
-  kdy_seq  prm_age_ok_o             0.666
+  kdy_ldu  ldu_lrq_valid_o          0.346
+  kdy_stu  ldu_lrq_valid_i          0.346
+  kdy_axi  ldu_rd_ready_i           0.394
+  kdy_ldu  ldu_rd_ready_o           0.394
+  kdy_adr  ldu_req_ready_i          0.458
+  kdy_ldu  ldu_req_ready_o          0.458
+  kdy_dsp  ldu_room_i               0.254
+  kdy_ldu  ldu_room_o               0.254
+  kdy_adr  pfu_pfq_asid_i           0.554
+  kdy_pfu  pfu_pfq_asid_o           0.554
+  kdy_adr  pfu_pfq_mxr_i            0.584
+  kdy_pfu  pfu_pfq_mxr_o            0.584
+  kdy_adr  pfu_pfq_priv_i           0.590
+  kdy_pfu  pfu_pfq_priv_o           0.590
+  kdy_adr  pfu_pfq_sum_i            0.596
+  kdy_pfu  pfu_pfq_sum_o            0.596
+  kdy_adr  pfu_pfq_va_i             0.506
+  kdy_pfu  pfu_pfq_va_o             0.506
+  kdy_adr  pfu_pfq_valid_i          0.376
+  kdy_pfu  pfu_pfq_valid_o          0.376
+  kdy_adr  pfu_pfq_xlate_i          0.574
+  kdy_pfu  pfu_pfq_xlate_o          0.574
+  kdy_prm  prm_age_id_o             0.310
+  kdy_seq  prm_age_id_i             0.310
+  kdy_prm  prm_age_ok_i             0.672
+  kdy_seq  prm_age_ok_o             0.672
   kdy_prm  prm_done_fflags_o        0.496
   kdy_seq  prm_done_fflags_i        0.496
-  kdy_prm  prm_done_id_o            0.336
-  kdy_seq  prm_done_id_i            0.336
+  kdy_prm  prm_done_id_o            0.338
+  kdy_seq  prm_done_id_i            0.338
   kdy_prm  prm_done_scalar_o        0.504
   kdy_seq  prm_done_scalar_i        0.504
-  kdy_prm  prm_done_valid_o         0.752
-  kdy_seq  prm_done_valid_i         0.752
+  kdy_prm  prm_done_valid_o         0.754
+  kdy_seq  prm_done_valid_i         0.754
   kdy_prm  prm_dst_upd_id_o         0.404
   kdy_seq  prm_dst_upd_id_i         0.404
   kdy_prm  prm_dst_upd_prog_o       0.424
   kdy_seq  prm_dst_upd_prog_i       0.424
-  kdy_prm  prm_dst_upd_valid_o      0.710
-  kdy_seq  prm_dst_upd_valid_i      0.710
-  kdy_fpu  prm_fpu_req_a_i          0.564
-  kdy_prm  prm_fpu_req_a_o          0.564
+  kdy_prm  prm_dst_upd_valid_o      0.712
+  kdy_seq  prm_dst_upd_valid_i      0.712
+  kdy_fpu  prm_fpu_req_a_i          0.566
+  kdy_prm  prm_fpu_req_a_o          0.566
   kdy_fpu  prm_fpu_req_b_i          0.482
   kdy_prm  prm_fpu_req_b_o          0.482
-  kdy_fpu  prm_fpu_req_dbl_i        0.562
-  kdy_prm  prm_fpu_req_dbl_o        0.562
-  kdy_fpu  prm_fpu_req_half_i       0.604
-  kdy_prm  prm_fpu_req_half_o       0.604
-  kdy_fpu  prm_fpu_req_op_i         0.588
-  kdy_prm  prm_fpu_req_op_o         0.588
-  kdy_fpu  prm_fpu_req_rm_i         0.504
-  kdy_prm  prm_fpu_req_rm_o         0.504
-  kdy_fpu  prm_fpu_req_valid_i      0.382
-  kdy_prm  prm_fpu_req_valid_o      0.382
-  kdy_dsp  prm_room_i               0.226
-  kdy_prm  prm_room_o               0.226
+  kdy_fpu  prm_fpu_req_dbl_i        0.568
+  kdy_prm  prm_fpu_req_dbl_o        0.568
+  kdy_fpu  prm_fpu_req_half_i       0.616
+  kdy_prm  prm_fpu_req_half_o       0.616
+  kdy_fpu  prm_fpu_req_op_i         0.582
+  kdy_prm  prm_fpu_req_op_o         0.582
+  kdy_fpu  prm_fpu_req_rm_i         0.502
+  kdy_prm  prm_fpu_req_rm_o         0.502
+  kdy_fpu  prm_fpu_req_valid_i      0.384
+  kdy_prm  prm_fpu_req_valid_o      0.384
+  kdy_dsp  prm_room_i               0.228
+  kdy_prm  prm_room_o               0.228
   kdy_prm  prm_src_upd_id_o         0.348
   kdy_seq  prm_src_upd_id_i         0.348
   kdy_prm  prm_src_upd_prog_o       0.374
   kdy_seq  prm_src_upd_prog_i       0.374
   kdy_prm  prm_src_upd_valid_o      0.348
   kdy_seq  prm_src_upd_valid_i      0.348
-  kdy_adr  seq_adr_valid_i          0.576
-  kdy_seq  seq_adr_valid_o          0.576
-  kdy_alu  seq_alu_valid_i          0.568
-  kdy_seq  seq_alu_valid_o          0.568
-  kdy_fpu  seq_fpu_valid_i          0.552
-  kdy_seq  seq_fpu_valid_o          0.552
-  kdy_dsp  seq_ift_empty_i          0.244
-  kdy_seq  seq_ift_empty_o          0.244
-  kdy_dsp  seq_ift_room_i           0.234
-  kdy_seq  seq_ift_room_o           0.234
+  kdy_adr  seq_adr_valid_i          0.582
+  kdy_pfu  seq_adr_valid_i          0.582
+  kdy_seq  seq_adr_valid_o          0.582
+  kdy_alu  seq_alu_valid_i          0.582
+  kdy_seq  seq_alu_valid_o          0.582
+  kdy_fpu  seq_fpu_valid_i          0.556
+  kdy_seq  seq_fpu_valid_o          0.556
+  kdy_dsp  seq_ift_empty_i          0.240
+  kdy_seq  seq_ift_empty_o          0.240
+  kdy_dsp  seq_ift_room_i           0.252
+  kdy_seq  seq_ift_room_o           0.252
   kdy_adr  seq_iss_id_i             0.524
   kdy_alu  seq_iss_id_i             0.524
   kdy_fpu  seq_iss_id_i             0.524
@@ -325,108 +381,108 @@ set crossing_split {
   kdy_prm  seq_iss_id_i             0.524
   kdy_seq  seq_iss_id_o             0.524
   kdy_stu  seq_iss_id_i             0.524
-  kdy_ldu  seq_ldu_valid_i          0.644
-  kdy_seq  seq_ldu_valid_o          0.644
-  kdy_prm  seq_prm_valid_i          0.526
-  kdy_seq  seq_prm_valid_o          0.526
+  kdy_ldu  seq_ldu_valid_i          0.648
+  kdy_seq  seq_ldu_valid_o          0.648
+  kdy_prm  seq_prm_valid_i          0.554
+  kdy_seq  seq_prm_valid_o          0.554
   kdy_dsp  seq_rq_room_i            0.278
   kdy_seq  seq_rq_room_o            0.278
-  kdy_seq  seq_stu_valid_o          0.658
-  kdy_stu  seq_stu_valid_i          0.658
-  kdy_dsp  seq_vxsat_set_i          0.876
-  kdy_seq  seq_vxsat_set_o          0.876
+  kdy_seq  seq_stu_valid_o          0.662
+  kdy_stu  seq_stu_valid_i          0.662
+  kdy_dsp  seq_vxsat_set_i          0.878
+  kdy_seq  seq_vxsat_set_o          0.878
   kdy_axi  stu_aw_addr_i            0.508
   kdy_stu  stu_aw_addr_o            0.508
   kdy_axi  stu_aw_len_i             0.524
   kdy_stu  stu_aw_len_o             0.524
   kdy_axi  stu_aw_prot_i            0.504
   kdy_stu  stu_aw_prot_o            0.504
-  kdy_axi  stu_aw_valid_i           0.422
-  kdy_stu  stu_aw_valid_o           0.422
+  kdy_axi  stu_aw_valid_i           0.342
+  kdy_stu  stu_aw_valid_o           0.342
   kdy_seq  stu_done_id_i            0.480
   kdy_stu  stu_done_id_o            0.480
   kdy_seq  stu_done_valid_i         0.480
   kdy_stu  stu_done_valid_o         0.480
-  kdy_adr  stu_req_ready_i          0.394
-  kdy_stu  stu_req_ready_o          0.394
-  kdy_dsp  stu_room_i               0.248
-  kdy_stu  stu_room_o               0.248
+  kdy_adr  stu_req_ready_i          0.374
+  kdy_stu  stu_req_ready_o          0.374
+  kdy_dsp  stu_room_i               0.252
+  kdy_stu  stu_room_o               0.252
   kdy_seq  stu_src_upd_id_i         0.448
   kdy_stu  stu_src_upd_id_o         0.448
   kdy_seq  stu_src_upd_prog_i       0.408
   kdy_stu  stu_src_upd_prog_o       0.408
   kdy_seq  stu_src_upd_valid_i      0.448
   kdy_stu  stu_src_upd_valid_o      0.448
-  kdy_dsp  stu_stt_empty_i          0.250
-  kdy_stu  stu_stt_empty_o          0.250
+  kdy_dsp  stu_stt_empty_i          0.246
+  kdy_stu  stu_stt_empty_o          0.246
   kdy_ldu  stu_stt_gen_i            0.248
   kdy_stu  stu_stt_gen_o            0.248
-  kdy_ldu  stu_stt_line_i           0.302
-  kdy_stu  stu_stt_line_o           0.302
-  kdy_ldu  stu_stt_valid_i          0.322
-  kdy_stu  stu_stt_valid_o          0.322
+  kdy_ldu  stu_stt_line_i           0.284
+  kdy_stu  stu_stt_line_o           0.284
+  kdy_ldu  stu_stt_valid_i          0.306
+  kdy_stu  stu_stt_valid_o          0.306
   kdy_axi  stu_w_data_i             0.624
   kdy_stu  stu_w_data_o             0.624
-  kdy_axi  stu_w_last_i             0.536
-  kdy_stu  stu_w_last_o             0.536
+  kdy_axi  stu_w_last_i             0.534
+  kdy_stu  stu_w_last_o             0.534
   kdy_axi  stu_w_strb_i             0.568
   kdy_stu  stu_w_strb_o             0.568
-  kdy_axi  stu_w_valid_i            0.472
-  kdy_stu  stu_w_valid_o            0.472
-  kdy_adr  adr_rd_data_i            0.266
-  kdy_alu  alu_rd_data_i            0.266
-  kdy_fpu  fpu_rd_data_i            0.266
-  kdy_prm  prm_rd_data_i            0.266
-  kdy_stu  stu_rd_data_i            0.266
-  kdy_vrf  vrf_rd_data_o            0.266
-  kdy_adr  adr_rd_eg_o              0.320
-  kdy_alu  alu_rd_eg_o              0.320
-  kdy_fpu  fpu_rd_eg_o              0.320
-  kdy_prm  prm_rd_eg_o              0.320
-  kdy_stu  stu_rd_eg_o              0.320
-  kdy_vrf  vrf_rd_eg_i              0.320
-  kdy_adr  adr_rd_gnt_i             0.680
-  kdy_alu  alu_rd_gnt_i             0.680
-  kdy_fpu  fpu_rd_gnt_i             0.680
-  kdy_prm  prm_rd_gnt_i             0.680
-  kdy_stu  stu_rd_gnt_i             0.680
-  kdy_vrf  vrf_rd_gnt_o             0.680
-  kdy_adr  adr_rd_req_o             0.476
-  kdy_alu  alu_rd_req_o             0.476
-  kdy_fpu  fpu_rd_req_o             0.476
-  kdy_prm  prm_rd_req_o             0.476
-  kdy_stu  stu_rd_req_o             0.476
-  kdy_vrf  vrf_rd_req_i             0.476
-  kdy_adr  vrf_v0_i                 0.228
-  kdy_alu  vrf_v0_i                 0.228
-  kdy_fpu  vrf_v0_i                 0.228
-  kdy_prm  vrf_v0_i                 0.228
-  kdy_vrf  vrf_v0_o                 0.228
-  kdy_alu  alu_wr_be_o              0.540
-  kdy_fpu  fpu_wr_be_o              0.540
-  kdy_ldu  ldu_wr_be_o              0.540
-  kdy_prm  prm_wr_be_o              0.540
-  kdy_vrf  vrf_wr_be_i              0.540
-  kdy_alu  alu_wr_data_o            0.572
-  kdy_fpu  fpu_wr_data_o            0.572
-  kdy_ldu  ldu_wr_data_o            0.572
-  kdy_prm  prm_wr_data_o            0.572
-  kdy_vrf  vrf_wr_data_i            0.572
-  kdy_alu  alu_wr_eg_o              0.272
-  kdy_fpu  fpu_wr_eg_o              0.272
-  kdy_ldu  ldu_wr_eg_o              0.272
-  kdy_prm  prm_wr_eg_o              0.272
-  kdy_vrf  vrf_wr_eg_i              0.272
-  kdy_alu  alu_wr_gnt_i             0.638
-  kdy_fpu  fpu_wr_gnt_i             0.638
-  kdy_ldu  ldu_wr_gnt_i             0.638
-  kdy_prm  prm_wr_gnt_i             0.638
-  kdy_vrf  vrf_wr_gnt_o             0.638
-  kdy_alu  alu_wr_req_o             0.460
-  kdy_fpu  fpu_wr_req_o             0.460
-  kdy_ldu  ldu_wr_req_o             0.460
-  kdy_prm  prm_wr_req_o             0.460
-  kdy_vrf  vrf_wr_req_i             0.460
+  kdy_axi  stu_w_valid_i            0.388
+  kdy_stu  stu_w_valid_o            0.388
+  kdy_adr  adr_rd_data_i            0.258
+  kdy_alu  alu_rd_data_i            0.258
+  kdy_fpu  fpu_rd_data_i            0.258
+  kdy_prm  prm_rd_data_i            0.258
+  kdy_stu  stu_rd_data_i            0.258
+  kdy_vrf  vrf_rd_data_o            0.258
+  kdy_adr  adr_rd_eg_o              0.308
+  kdy_alu  alu_rd_eg_o              0.308
+  kdy_fpu  fpu_rd_eg_o              0.308
+  kdy_prm  prm_rd_eg_o              0.308
+  kdy_stu  stu_rd_eg_o              0.308
+  kdy_vrf  vrf_rd_eg_i              0.308
+  kdy_adr  adr_rd_gnt_i             0.662
+  kdy_alu  alu_rd_gnt_i             0.662
+  kdy_fpu  fpu_rd_gnt_i             0.662
+  kdy_prm  prm_rd_gnt_i             0.662
+  kdy_stu  stu_rd_gnt_i             0.662
+  kdy_vrf  vrf_rd_gnt_o             0.662
+  kdy_adr  adr_rd_req_o             0.462
+  kdy_alu  alu_rd_req_o             0.462
+  kdy_fpu  fpu_rd_req_o             0.462
+  kdy_prm  prm_rd_req_o             0.462
+  kdy_stu  stu_rd_req_o             0.462
+  kdy_vrf  vrf_rd_req_i             0.462
+  kdy_adr  vrf_v0_i                 0.232
+  kdy_alu  vrf_v0_i                 0.232
+  kdy_fpu  vrf_v0_i                 0.232
+  kdy_prm  vrf_v0_i                 0.232
+  kdy_vrf  vrf_v0_o                 0.232
+  kdy_alu  alu_wr_be_o              0.536
+  kdy_fpu  fpu_wr_be_o              0.536
+  kdy_ldu  ldu_wr_be_o              0.536
+  kdy_prm  prm_wr_be_o              0.536
+  kdy_vrf  vrf_wr_be_i              0.536
+  kdy_alu  alu_wr_data_o            0.570
+  kdy_fpu  fpu_wr_data_o            0.570
+  kdy_ldu  ldu_wr_data_o            0.570
+  kdy_prm  prm_wr_data_o            0.570
+  kdy_vrf  vrf_wr_data_i            0.570
+  kdy_alu  alu_wr_eg_o              0.274
+  kdy_fpu  fpu_wr_eg_o              0.274
+  kdy_ldu  ldu_wr_eg_o              0.274
+  kdy_prm  prm_wr_eg_o              0.274
+  kdy_vrf  vrf_wr_eg_i              0.274
+  kdy_alu  alu_wr_gnt_i             0.642
+  kdy_fpu  fpu_wr_gnt_i             0.642
+  kdy_ldu  ldu_wr_gnt_i             0.642
+  kdy_prm  prm_wr_gnt_i             0.642
+  kdy_vrf  vrf_wr_gnt_o             0.642
+  kdy_alu  alu_wr_req_o             0.456
+  kdy_fpu  fpu_wr_req_o             0.456
+  kdy_ldu  ldu_wr_req_o             0.456
+  kdy_prm  prm_wr_req_o             0.456
+  kdy_vrf  vrf_wr_req_i             0.456
 }
 # End of split points
 
