@@ -31,6 +31,8 @@ module kdy_pfu_sva #(
     input logic [DATA_W-1:0] push_data,
     input logic [DATA_W-1:0] head_data,
     input logic [       3:0] queue_count,
+    input logic [       2:0] queue_wr_ptr,
+    input logic [       2:0] queue_rd_ptr,
     input logic [       3:0] table_valid,
     input logic [       3:0] table_hits
 );
@@ -170,6 +172,12 @@ module kdy_pfu_sva #(
   c_full_drop :
   cover property (@(posedge clk_i) disable iff (!rst_ni) gen_push && model_count == KDY_PF_QUEUE);
 
+  // The line queue's pointers lie exactly its count apart, and it holds at most eight lines
+  queue_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   queue_count <= KDY_PF_QUEUE &&
+                   3'(queue_wr_ptr - queue_rd_ptr) == queue_count[2:0]);
+
 endmodule
 
 bind kdy_pfu kdy_pfu_sva #(
@@ -203,6 +211,8 @@ bind kdy_pfu kdy_pfu_sva #(
     .push_data      ({line_ctx_q, gen_push_ok, gen_push_va}),
     .head_data      ({head_ctx, head_ok, head_va}),
     .queue_count    (u_queue.count_q),
+    .queue_wr_ptr   (u_queue.wr_ptr_q),
+    .queue_rd_ptr   (u_queue.rd_ptr_q),
     .table_valid    (ent_valid_q),
     .table_hits     (look_hit)
 );
