@@ -349,7 +349,7 @@ pnr-unit-%:
 # MUTANT_JOBS copies run at once, and each copy of a top-level row builds the
 # harness and runs its tests MUTANT_TEST_JOBS at a time. Their product stays
 # within the cores, because each row has a wall-clock limit.
-MUTANT_UNITS     ?= adr,alu,axi,div,dsp,fpu,ldu,mul,prm,ram,seq,stu,vrf
+MUTANT_UNITS     ?= adr,alu,axi,div,dsp,fpu,ldu,mul,pfu,prm,ram,seq,stu,vrf
 MUTANT_JOBS      ?= $(JOBS)
 MUTANT_TEST_JOBS ?= 1
 MUTANT_IDS       ?=
