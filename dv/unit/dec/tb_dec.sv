@@ -861,7 +861,7 @@ module tb_dec;
       return;
     end
     case (addr)
-      KDY_CSR_VSTART, KDY_CSR_VXSAT, KDY_CSR_VXRM, KDY_CSR_VCSR: read_only = 1'b0;
+      KDY_CSR_VSTART, KDY_CSR_VXSAT, KDY_CSR_VXRM, KDY_CSR_VCSR, KDY_CSR_KDYPF: read_only = 1'b0;
       KDY_CSR_VL, KDY_CSR_VTYPE, KDY_CSR_VLENB: read_only = 1'b1;
       default: begin
         reserve();
@@ -1802,6 +1802,7 @@ module tb_dec;
         11: begin word[31:25] = KDY_F7_SFENCE_VMA; word[11:7] = 5'd0; end
         12: word[31:20] = 12'h000;
         13: word[31:20] = 12'h105;
+        14: word[31:20] = KDY_CSR_KDYPF;
         default: ;
       endcase
       word[19:15] = rs1;
