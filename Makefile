@@ -365,10 +365,17 @@ mutants:
 FORMAL_TASKS := kdy_seq:bmc kdy_seq:prove kdy_rob:bmc kdy_rob:prove \
                 kdy_ldu:prove kdy_ldu:cond kdy_ldu:bmc kdy_ldu:cover
 
+# Tasks run side by side, each on one core, and every task runs even when
+# another fails
+FORMAL_JOBS ?= $(call at_most,4,$(CORES))
+
 formal:
-	@rc=0; for t in $(FORMAL_TASKS); do echo "formal: $$t"; \
-	  (cd formal && $(SBY) -f -d $(abspath $(BUILD))/formal/$${t/:/_} $${t%%:*}.sby $${t##*:}) || rc=1; \
-	done; exit $$rc
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(subst :,.,$(FORMAL_TASKS)))
+	@echo "formal: PASS"
+
+formal-task-%:
+	@task=$*; echo "formal: $${task/./:}"; \
+	  cd formal && $(SBY) -f -d $(abspath $(BUILD))/formal/$${task/./_} $${task%%.*}.sby $${task##*.}
 
 # Ordering models (outside CI)
 model:
