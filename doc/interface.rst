@@ -40,7 +40,8 @@ transfer.
    * - ``rst_ni``
      - in
      - 1
-     - asynchronous reset, active low
+     - asynchronous reset, active low, released synchronously to
+       ``clk_i`` (see Reset)
    * - ``dsp_valid_i``
      - in
      - 1
@@ -309,7 +310,7 @@ instruction. sfence.vma also waits until every older vector store has its B
 response, and then empties the micro-TLB and flushes the prefetcher (see
 Stride prefetcher). vstart is set to 0 by every vector
 instruction that issues without a trap, vset included, and is not changed by
-CSR accesses to other CSRs.
+CSR accesses to other CSRs or by sfence.vma.
 
 vset instructions
 -----------------
@@ -381,7 +382,10 @@ Responses
 Every instruction that the unit accepts gets exactly one response, unless it
 is flushed by kill before it issues. Responses are sent in program order. While ``rsp_valid_o`` is high and
 ``rsp_ready_i`` low, the kind and the fields that the kind uses stay
-stable; the other fields carry no meaning. A
+stable. The scalar and trap fields carry no meaning in a kind that does not
+use them. ``rsp_fflags_o`` and ``rsp_vxsat_o`` are 0 on every response
+except for the flags and saturation of the instruction itself, so the core
+may OR them in on every response. A
 response is sent as soon as the outcome of its instruction is final, which
 can be long before the instruction has finished executing.
 
@@ -436,11 +440,10 @@ response has ``rsp_vxsat_o`` high, and stays set until software writes it.
 
 After a trap response the unit issues nothing until ``kill_i``. The core
 offers an instruction only in a cycle in which ``dsp_ready_o`` is high at
-the start, and never pulses kill in a cycle with ``dsp_valid_i`` high. Kill flushes
-every instruction still in the dispatch queue; they get no response. The
-core pulses kill only after it has taken the trap. An instruction
-dispatched in the same cycle as kill is flushed too. Instructions older than
-the trapping one are not affected and finish normally.
+the start. Kill flushes every instruction still in the dispatch queue, and
+these get no response. The core pulses kill only after it has taken the
+trap. Instructions older than the trapping one are not affected and finish
+normally.
 
 Illegal instructions
 --------------------
@@ -476,8 +479,9 @@ changes (vstart, vl, vtype, registers and memory keep their values):
   and so is v0 as both a mask operand and the mask. The vs1 of a widening
   reduction counts at 2 x SEW, every field of a segment store counts, and
   an undisturbed destination element does not make vd a source,
-* a masked instruction (vm = 0) with vd = v0 whose destination is not a
-  mask, and vadc or vsbc with vd = v0,
+* a masked instruction (vm = 0) with vd = v0 whose destination is neither
+  a mask nor the scalar result of a reduction, and vadc or vsbc with
+  vd = v0,
 * whole-register loads and stores with nf not 1, 2, 4 or 8, or vd not a
   multiple of nf, and whole-register stores with a width field other
   than 000,
@@ -493,9 +497,8 @@ changes (vstart, vl, vtype, registers and memory keep their values):
   lists as illegal,
 * the OP-VE encodings and the AES settings that the AES rounds section
   lists as illegal,
-* floating-point instructions when frm holds a reserved rounding mode (5
-  to 7), except vfmv.f.s, vfmv.s.f, vfslide1up.vf and vfslide1down.vf,
-  which do not round,
+* floating-point instructions, the moves and FP slides included, when frm
+  holds a reserved rounding mode (5 to 7),
 * reductions, vcompress.vm, viota.m, vcpop.m, vfirst.m, vmsbf.m, vmsif.m
   and vmsof.m with vstart not 0.
 
@@ -505,7 +508,8 @@ Execution
 ---------
 
 An element is active when its index is in ``[vstart, vl)`` and, for a masked
-instruction, its v0 bit is set. Only active elements are written. Tail
+instruction, its v0 bit is set. Only active elements are written.
+vmv.s.x and vfmv.s.f write element 0 whenever vstart < vl. Tail
 elements (index at least vl) and masked-off elements keep their old values,
 in destinations of every kind, mask destinations included. With vl = 0 or
 vstart at least vl an instruction writes no register and touches no memory,
@@ -1128,7 +1132,8 @@ Training
 A load trains the prefetcher while EN is set when it has unit-stride
 addressing (vle*.v, vle*ff.v, vl<nreg>re*.v, vlm.v, and the unit-stride
 segment forms with nf up to 8), has cleared translation without a trap,
-and has evl above 0 and vstart below evl. The mask does not matter.
+and has evl above 0 and vstart below evl, where evl is the trimmed vl for
+a fault-only-first load that trimmed. The mask does not matter.
 Strided, indexed and zero-stride loads and every store never train. While
 EN is clear nothing trains and no line is generated.
 
@@ -1159,8 +1164,7 @@ Prefetch lines
 ~~~~~~~~~~~~~~
 
 The footprint length ``len`` of a training load, in bytes, is evl x nf x
-EEW for unit-stride and segment loads (evl is the trimmed vl for a
-fault-only-first load that trimmed), nreg x 32 for whole-register loads,
+EEW for unit-stride and segment loads, nreg x 32 for whole-register loads,
 and ceil(vl / 8) for vlm.v. It is counted from the base, not from vstart,
 so it is 1 to 256 bytes. Footprint ``k`` is the byte range from base +
 ``k`` x ``s`` to base + ``k`` x ``s`` + ``len`` - 1, modulo 2^64, and
@@ -1362,8 +1366,9 @@ Ordering
    * - a vector instruction and an older vset or fault-only-first trim
      - the vector instruction uses the new vl and vtype
    * - an R error and a B error in the same cycle
-     - both are reported, in consecutive cycles or later; while a report
-       waits, ``m_axi_rready_o`` or ``m_axi_bready_o`` of its channel is low
+     - both are reported, one per cycle in either order, and while a
+       report waits, ``m_axi_rready_o`` or ``m_axi_bready_o`` of its
+       channel is low
    * - dispatch and kill in one cycle
      - the dispatched instruction is flushed
    * - a memory instruction and an ASID other than the micro-TLB's
@@ -1386,8 +1391,9 @@ access while the answer is a hit. ``qry_hit_o`` is high in the cycle after
 the query when any byte line (64 bytes) touched by the scalar access is the
 line of a vector store that has no B response yet, or of a vector load that
 has not had its last R beat for that line, or when any vector load or store accepted by the
-dispatch port up to and including the query cycle has not yet had its
-translation response. Loads and stores query with the same rule. An
+dispatch port up to and including the query cycle has not yet finished
+translation in the unit (which can come before its response is sent).
+Loads and stores query with the same rule. An
 instruction that kill flushes counts as pending until the kill. A load line
 may go on hitting after its last R beat, until the load has written that
 data to the register file, so a late hit only delays the scalar access.
@@ -1414,7 +1420,10 @@ vtype.vill = 1 and every other vtype bit to 0, vl = 0, vstart = 0, vxrm = 0,
 vxsat = 0 and ``kdypf`` = 0x60 (EN clear), and empties the queues, the
 in-flight table, the micro-TLB and the prefetcher's table, queue and
 register.
-The unit has one clock domain and one reset. The core, the walker and the
-AXI slave are reset with it, so nothing is outstanding on any port after
+The unit has one clock domain and one reset. ``rst_ni`` may fall at any
+time and must rise synchronously to ``clk_i``, not before a rising edge and
+within 30% of the period after it, as from a reset synchronizer clocked by
+``clk_i``, because the unit has no synchronizer of its own. The core, the
+walker and the AXI slave are reset with it, so nothing is outstanding on any port after
 reset. ``dsp_ready_o`` is high in the first cycle after ``rst_ni`` rises,
 and an instruction offered then is accepted.

@@ -2388,8 +2388,8 @@ completed makes that test, and a last beat in the W output register no longer
 counts its burst.
 
 An error report goes out in the cycle after the error response, with the
-burst's start address. When both channels report together the read goes
-first, and after that the channels alternate. The readies towards the load
+burst's start address. When both channels wait, the one that did not
+report last goes first, and the read after reset. The readies towards the load
 and store units and RREADY and BREADY rise one cycle after reset ends. The reorder buffer never reads
 and writes one RAM row in the same cycle, which the RAM leaves undefined.
 
