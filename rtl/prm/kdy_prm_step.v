@@ -259,8 +259,22 @@ module kdy_prm_step (
   reg [CNT_W-1:0] x_a_last_q;
   reg [CNT_W-1:0] x_offset_eg_q;
 
-  wire x_load = (x_phase_q == PH_IDLE) & pq_valid_i[x_slot_q];
+  // A slot stays valid after its turn until its last write retires it, so
+  // mark it once entered to keep the stage from running it a second time
+  reg [1:0] x_taken_q;
+  wire [1:0] pq_open = pq_valid_i & ~x_taken_q;
+  wire x_load = (x_phase_q == PH_IDLE) & pq_open[x_slot_q];
   wire x_run = (x_phase_q == PH_RUN);
+
+  // Clear the mark when the queue frees the slot
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_taken_q <= 2'b00;
+    end else begin
+      x_taken_q[0] <= pq_valid_i[0] & (x_taken_q[0] | (x_load & ~x_slot_q));
+      x_taken_q[1] <= pq_valid_i[1] & (x_taken_q[1] | (x_load & x_slot_q));
+    end
+  end
 
   always @(posedge clk_i) begin
     if (x_load) begin
