@@ -364,6 +364,21 @@ module kdy_alu_queue (
   wire x_fill_same = seq_alu_valid_i & (pq_tail_q == x_slot_q);
   wire x_fill_other = seq_alu_valid_i & (pq_tail_q == x_other);
 
+  // A slot stays valid after its turn until its last write retires it, and
+  // a product or rounded result can leave the execute stage while that write
+  // waits. Keep a flag per slot that clears at the turn, so that the stage
+  // never steps the slot a second time.
+  reg [1:0] pq_open_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pq_open_q <= 2'b00;
+    end else begin
+      if (x_turn) pq_open_q[x_slot_q] <= 1'b0;
+      if (seq_alu_valid_i) pq_open_q[pq_tail_q] <= 1'b1;
+    end
+  end
+
   // Compute the element numbers of a new slot and of the next micro-op
   wire [2:0] iss_epe_log = 3'd4 - {1'b0, iss_lsew};
   wire [2:0] other_epe_log = 3'd4 - {1'b0, pq_sew_q[x_other]};
@@ -511,10 +526,8 @@ module kdy_alu_queue (
     end
   end
 
-  // A slot is stepped again only after its last write retired it, because
-  // every micro-op waits for the write register to free
   assign x_slot_o      = x_slot_q;
-  assign x_live_o      = pq_valid_q[x_slot_q];
+  assign x_live_o      = pq_open_q[x_slot_q];
   assign x_idx_o       = x_idx_q;
   assign x_elem_o      = x_elem_q;
   assign x_v0_row_o    = x_v0_row_q;
