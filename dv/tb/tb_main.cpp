@@ -899,6 +899,17 @@ int Bench::run() {
     }
   }
 
+  // Hold idle_o high for the cycles that the program asks for once it rose at the end
+  if (program_.idle_hold && finished() && top_.idle_o) {
+    for (unsigned wait = 1; wait <= program_.idle_hold && error_count() < max_errors; ++wait) {
+      tick();
+      if (!top_.idle_o) {
+        fail("idle_o fell %u cycles after it rose at the end", wait);
+        break;
+      }
+    }
+  }
+
   // Give late bus error reports time to arrive
   for (unsigned wait = 0; wait < 20 && error_count() < max_errors; ++wait) tick();
 

@@ -1692,6 +1692,8 @@ const std::map<std::string, TestBuilder>& tests() {
     add_misal_tests(entries);
     add_misal_flow_tests(entries);
     add_prefetch_tests(entries);
+    add_slot_tests(entries);
+    add_slot_pipe_tests(entries);
     return entries;
   }();
   return table;

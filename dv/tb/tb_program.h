@@ -129,6 +129,12 @@ struct Timeline {
   std::vector<uint64_t> resets;  // first cycle of every reset, the one before the program included
 };
 
+// Cycle of a step in one of the timeline's maps, or -1 when it has none
+inline int64_t cycle_of(const std::map<size_t, uint64_t>& events, size_t step) {
+  auto found = events.find(step);
+  return found == events.end() ? -1 : static_cast<int64_t>(found->second);
+}
+
 // Returns an empty string when the measured figure meets its limit
 using Measure = std::function<std::string(const Timeline&)>;
 
@@ -156,6 +162,7 @@ struct Program {
   int min_busy_kills = 0;
   int min_chunk_read_kills = 0;
   int min_aes_kills = 0;
+  unsigned idle_hold = 0;  // cycles that idle_o must stay high once it rises at the end
 
   // Physical addresses of lines that queries aim at while a store to them has no B response
   std::vector<uint64_t> query_lines;
@@ -340,6 +347,12 @@ void add_misal_flow_tests(std::map<std::string, TestBuilder>& table);
 
 // Stride prefetcher
 void add_prefetch_tests(std::map<std::string, TestBuilder>& table);
+
+// Permute pipe slots behind a write that waits for load data
+void add_slot_tests(std::map<std::string, TestBuilder>& table);
+
+// Integer and FP pipe slots behind a write that waits for load data
+void add_slot_pipe_tests(std::map<std::string, TestBuilder>& table);
 
 // Steps of one strip of the a+b=c loop
 struct LoopIteration {

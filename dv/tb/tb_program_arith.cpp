@@ -321,11 +321,6 @@ void write_vxrm(Builder& b, unsigned mode) {
   b.csr(csr_number::VXRM, 5, mode, 0, 0);
 }
 
-int64_t cycle_of(const std::map<size_t, uint64_t>& events, size_t step) {
-  auto found = events.find(step);
-  return found == events.end() ? -1 : static_cast<int64_t>(found->second);
-}
-
 void test_vxrm_modes(Builder& b) {
   for (unsigned mode = 0; mode < 4; ++mode) {
     write_vxrm(b, mode);
