@@ -606,6 +606,15 @@ has been handed to the write register. A multiplier result that finds the
 write register busy freezes every multiplier stage (``mul_hold``) and the
 execute stage stops feeding it.
 
+A pipe queue slot stays valid until the last write of its instruction
+retires it. A result of the other slot's instruction can enter the
+rounding stage or the multiplier while that write still waits, so the
+execute stage can turn back to a slot it has already stepped. Each slot
+therefore has an open flag (``pq_open_q``), set when the slot is filled and
+cleared at its last micro-op, and the execute stage steps only an open
+slot. The FP pipe has the same guard, a flag per slot (``pq_issued_q``)
+that is set at the last micro-op and cleared when the slot is filled.
+
 AES rounds. The AES path (``kdy_aes``) is a fifth result path beside the
 multiplier and the divider. Its micro-ops take the state from the head of
 the old-destination queue C, as the multiply-adds do (``KDY_ALU_M_CSRC``,
@@ -1623,7 +1632,9 @@ Each instruction is decoded once, at issue, by ``kdy_prm_dec`` into a kind,
 the element bounds of its body, the EG range of each source walk, and for
 slides the EG offset and byte shift. The execute stage copies these controls
 into its own registers when it enters the queue slot, which costs one cycle
-per instruction.
+per instruction. Because a slot stays valid until its last write retires it,
+the stage marks each slot it enters (``x_taken_q``) and enters it again only
+after the queue has freed it.
 
 ``kdy_prm`` connects the queue, the execute stage and the write register to
 the pipe's ports. ``kdy_prm_exec`` holds the execute stage's instruction

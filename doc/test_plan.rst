@@ -1226,6 +1226,64 @@ is written. The ports' own waits are not visible to the harness, so they
 are inferred from these events. No case restarts from vstart with a
 blocked port, because a vstart write issues only once the unit is idle.
 
+Queue slots behind a waiting write
+----------------------------------
+
+Each execution pipe holds two queue slots, and a slot stays valid until the
+last write of its instruction retires it. These tests hold that write back
+while a younger one-EG instruction in the other slot runs to its end, and
+then give the pipe one more instruction from an idle unit. Every test ends
+with whole-register stores of all 32 registers, so that the final memory
+comparison checks them, and requires ``idle_o`` to stay high for 100 cycles
+after it rises at the end. The model checks every write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``slot_slidedown``, ``slot_slideup``, ``slot_gather``
+     - ``vl8re8.v v8``, then at e16 mf4 with vl 4 a one-EG
+       ``vslidedown.vi``, ``vslideup.vi`` or ``vrgather.vi`` into v10,
+       ``vrgather.vi v20`` and ``vadd.vv v24, v10, v20``, offered in
+       consecutive cycles with the fixed memory, and a ``vslidedown.vi``
+       into v12 once the unit is idle
+   * - ``slot_e8m1``
+     - the ``slot_slidedown`` program at e8 m1 with vl 8
+   * - ``slot_vmand``
+     - ``vmand.mm`` into v10 behind an m8 ``vdivu.vx`` that has yet to read
+       v10. Behind a load, ``vmand.mm`` waits to read its old destination,
+       so the younger gather cannot pass it
+   * - ``slot_reorder``
+     - four ``vl1re16.v`` into v8 to v11 whose R beats return on four IDs
+       in the order v10, v11, v9, v8, then at e16 mf2 with vl 8
+       ``vrgather.vv`` into v10 and an independent one into v20, and one
+       more gather once the unit is idle
+   * - ``slot_int_direct``, ``slot_int_fixp``, ``slot_int_mul``,
+       ``slot_int_div``, ``slot_int_aes``
+     - every pair of an older ``vadd``, ``vsadd``, ``vaadd``, ``vssrl``,
+       ``vnclip``, ``vmul``, ``vsmul`` or ``vdiv`` into v10 behind
+       ``vl8re8.v v8`` and a younger instruction of one result path into
+       v20 (the direct path, the rounding stage, the multiplier with
+       ``vmacc``, the divider, or AES with ``vaesz.vs`` and ``vaesem.vv``
+       at e32 mf2), at e16 mf4 with vl 4 and e8 m1 with vl 8, with the
+       fixed memory, and the older instruction again into v12 from an idle
+       unit
+   * - ``slot_fp``
+     - the same with ``vfadd`` and ``vfmul`` older and ``vfadd``,
+       ``vfmul`` and ``vfmacc`` younger, at e32 mf2 and e64 m1 with vl 1
+       and 2
+   * - ``slot_int_random``, ``slot_fp_random``
+     - 32 integer and 16 FP pairs drawn from the same sets in the random
+       memory, whose loads return out of order
+
+A permute test fails when the older instruction's write does not come after
+its producer's write, or the younger instruction is offered only after that
+write. An integer or FP test fails when a pair's older write is not held at
+least 8 cycles past its latency alone while the younger instruction is in
+the unit, for every pair with the fixed memory and for half of the pairs
+with the random memory.
+
 Coverage
 --------
 
