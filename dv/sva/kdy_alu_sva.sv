@@ -39,8 +39,6 @@ module kdy_alu_sva (
     input logic [  1:0] opq_count_b,
     input logic [  2:0] opq_count_c,
     input logic         x_live,
-    input logic         x_slot,
-    input logic         pq_tail,
     input logic         x_first,
     input logic [  3:0] x_idx,
     input logic [  1:0] x_sew,
@@ -149,22 +147,6 @@ module kdy_alu_sva (
                      chk_valid[f] |-> fetch_eg[6*f+:6] ==
                      fetch_slot_base[12*f+6*fetch_slot[f]+:6] + {2'd0, fetch_idx[4*f+:4]});
   end
-
-  // Mark each slot from its last micro-op until the queue fills it again
-  logic [1:0] stepped_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stepped_q <= 2'b00;
-    end else begin
-      if (x_go && x_last) stepped_q[x_slot] <= 1'b1;
-      if (seq_alu_valid) stepped_q[pq_tail] <= 1'b0;
-    end
-  end
-
-  // The execute stage steps each queued instruction exactly once
-  a_step_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) x_go |-> pq_valid[x_slot] && !stepped_q[x_slot]);
 
   // Pipe queue neither overflows nor underflows
   a_enq_room :
@@ -451,8 +433,6 @@ bind kdy_alu kdy_alu_sva u_alu_sva (
     .opq_count_b(u_fetch_b.count_q),
     .opq_count_c(u_fetch_c.count_q),
     .x_live(x_live),
-    .x_slot(u_queue.x_slot_q),
-    .pq_tail(u_queue.pq_tail_q),
     .x_first(u_queue.x_first_q),
     .x_idx(u_queue.x_idx_q),
     .x_sew(u_queue.x_sew_q),

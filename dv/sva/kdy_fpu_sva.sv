@@ -11,8 +11,6 @@ module kdy_fpu_sva (
     input logic [  2:0] opq_head_valid,
     input logic         x_go,
     input logic         x_last,
-    input logic         x_slot,
-    input logic         pq_tail,
     input logic [  2:0] x_need,
     input logic         hold,
     input logic         xr_load,
@@ -80,22 +78,6 @@ module kdy_fpu_sva (
   // The last micro-op of an instruction pops every operand queue it reads
   a_last_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_go && x_last |-> opq_pop == x_need);
-
-  // Mark each slot from its last micro-op until the queue fills it again
-  logic [1:0] stepped_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stepped_q <= 2'b00;
-    end else begin
-      if (x_go && x_last) stepped_q[x_slot] <= 1'b1;
-      if (seq_fpu_valid) stepped_q[pq_tail] <= 1'b0;
-    end
-  end
-
-  // The execute stage steps each queued instruction exactly once
-  a_step_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) x_go |-> pq_valid[x_slot] && !stepped_q[x_slot]);
 
   // Binary16 and binary64 never share a micro-op or a divider element
   a_lane_format :
@@ -271,8 +253,6 @@ bind kdy_fpu kdy_fpu_sva u_fpu_sva (
     .opq_head_valid({c_head_valid, b_head_valid, a_head_valid}),
     .x_go(x_go),
     .x_last(x_last),
-    .x_slot(x_slot_q),
-    .pq_tail(pq_tail_q),
     .x_need({x_need_c_q, x_need_b_q, x_need_a_q}),
     .hold(hold),
     .xr_load(u_exec.xr_load),

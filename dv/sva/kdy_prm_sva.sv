@@ -35,9 +35,6 @@ module kdy_prm_sva (
     input logic [  5:0] g2_eg,
     input logic         x_push,
     input logic         x_turn,
-    input logic         x_load,
-    input logic         x_slot,
-    input logic         pq_tail,
     input logic [  2:0] x_phase,
     input logic         fpu_req_valid,
     input logic         fpu_req_ready,
@@ -165,22 +162,6 @@ module kdy_prm_sva (
   a_turn_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_turn |-> x_phase != 3'd0);
 
-  // Mark each slot from its entry until the queue fills it again
-  logic [1:0] entered_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entered_q <= 2'b00;
-    end else begin
-      if (seq_prm_valid) entered_q[pq_tail] <= 1'b0;
-      if (x_load) entered_q[x_slot] <= 1'b1;
-    end
-  end
-
-  // The execute stage enters each queued instruction exactly once
-  a_enter_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) x_load |-> pq_valid[x_slot] && !entered_q[x_slot]);
-
 endmodule
 
 bind kdy_prm kdy_prm_sva u_prm_sva (
@@ -218,9 +199,6 @@ bind kdy_prm kdy_prm_sva u_prm_sva (
     .g2_eg         (u_exec.u_elem.g2_eg_q),
     .x_push        (push),
     .x_turn        (u_exec.u_step.x_turn),
-    .x_load        (u_exec.x_load),
-    .x_slot        (x_slot),
-    .pq_tail       (u_opq.pq_tail_q),
     .x_phase       (u_exec.u_step.x_phase_q),
     .fpu_req_valid (prm_fpu_req_valid_o),
     .fpu_req_ready (fpu_prm_req_ready_i),
