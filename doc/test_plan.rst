@@ -1279,7 +1279,8 @@ after it rises at the end. The model checks every write.
 
 A permute test fails when the older instruction's write does not come after
 its producer's write, or the younger instruction is offered only after that
-write. An integer or FP test fails when a pair's older write is not held at
+write, and ``slot_reorder`` also when its loads do not return in that order
+or two loads that pass each other share a read ID. An integer or FP test fails when a pair's older write is not held at
 least 8 cycles past its latency alone while the younger instruction is in
 the unit, for every pair with the fixed memory and for half of the pairs
 with the random memory.
