@@ -1129,10 +1129,6 @@ void test_early_response(Builder& b) {
 
   // Check that both responses beat the last bus transfer
   b.program.measure = [=](const Timeline& timeline) -> std::string {
-    auto cycle_of = [](const std::map<size_t, uint64_t>& events, size_t step) -> int64_t {
-      auto found = events.find(step);
-      return found == events.end() ? -1 : static_cast<int64_t>(found->second);
-    };
     int64_t last_b = cycle_of(timeline.last_write_response, store);
     int64_t vset_rsp = cycle_of(timeline.response, vset);
     int64_t store_add_rsp = cycle_of(timeline.response, store_add);
@@ -1545,10 +1541,6 @@ void test_stalled_write(Builder& b) {
 
   // Report the stalls and check that each WAW vadd waited for the load's data
   b.program.measure = [trials](const Timeline& timeline) -> std::string {
-    auto cycle_of = [](const std::map<size_t, uint64_t>& events, size_t step) -> int64_t {
-      auto found = events.find(step);
-      return found == events.end() ? -1 : static_cast<int64_t>(found->second);
-    };
     struct Summary {
       size_t trials = 0;
       int64_t shortest = -1;

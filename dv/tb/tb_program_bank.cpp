@@ -61,11 +61,6 @@ void op(Builder& b, unsigned funct6, unsigned funct3, unsigned vd, unsigned vs2,
   b.emit(enc::op(funct6, masked, vs2, vs1, funct3, vd), scalar);
 }
 
-int64_t cycle_at(const std::map<size_t, uint64_t>& cycles, size_t step) {
-  auto found = cycles.find(step);
-  return found == cycles.end() ? -1 : static_cast<int64_t>(found->second);
-}
-
 // Free registers of one round, v0 kept as the mask
 class RegisterPool {
  public:
@@ -304,7 +299,7 @@ void test_bank_contention(Builder& b) {
       const std::vector<uint64_t>& writes = cycles[step];
       uint64_t gap = 0;
       for (size_t index = 1; index < writes.size(); ++index) gap = std::max(gap, writes[index] - writes[index - 1]);
-      int64_t dispatch = cycle_at(timeline.dispatch, step);
+      int64_t dispatch = cycle_of(timeline.dispatch, step);
       std::printf("[tb] round %u vfwmacc.vv: %zu writes, first %lld and last %lld cycles after dispatch, longest "
                   "gap %llu\n",
                   round, writes.size(), writes.empty() ? -1ll : static_cast<long long>(writes.front() - dispatch),
@@ -436,9 +431,9 @@ void pipe_rate(Builder& b, bool check_gather) {
   b.program.measure = [trials, store_step](const Timeline& timeline) -> std::string {
     std::string problem;
     for (const RateTrial& trial : trials) {
-      int64_t dispatch = cycle_at(timeline.dispatch, trial.step);
-      int64_t first = cycle_at(timeline.first_write, trial.step);
-      int64_t last = cycle_at(timeline.last_write, trial.step);
+      int64_t dispatch = cycle_of(timeline.dispatch, trial.step);
+      int64_t first = cycle_of(timeline.first_write, trial.step);
+      int64_t last = cycle_of(timeline.last_write, trial.step);
       if (dispatch < 0 || first < 0 || last < 0) {
         problem += (problem.empty() ? "" : "; ") + trial.name + " never wrote";
         continue;
@@ -470,8 +465,8 @@ void pipe_rate(Builder& b, bool check_gather) {
     }
 
     // Report the store by its last B response
-    int64_t dispatch = cycle_at(timeline.dispatch, store_step);
-    int64_t done = cycle_at(timeline.last_write_response, store_step);
+    int64_t dispatch = cycle_of(timeline.dispatch, store_step);
+    int64_t done = cycle_of(timeline.last_write_response, store_step);
     if (dispatch < 0 || done < 0) {
       problem += (problem.empty() ? "" : "; ") + std::string("vse32.v e32 m8 never had its B response");
     } else {

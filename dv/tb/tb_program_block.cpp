@@ -103,11 +103,6 @@ struct Case {
   bool store = false;
 };
 
-int64_t cycle_at(const std::map<size_t, uint64_t>& cycles, size_t step) {
-  auto found = cycles.find(step);
-  return found == cycles.end() ? -1 : static_cast<int64_t>(found->second);
-}
-
 struct Traffic {
   size_t count = 0;
   size_t before = 0;
@@ -370,9 +365,9 @@ void test_block_store_data(Builder& b) {
     size_t overlapped = 0;
     for (size_t index = 0; index < cases.size(); ++index) {
       const Case& entry = cases[index];
-      int64_t dispatch = cycle_at(timeline.dispatch, entry.access);
-      int64_t first = cycle_at(timeline.first_write, entry.producer);
-      int64_t last = cycle_at(timeline.last_write, entry.producer);
+      int64_t dispatch = cycle_of(timeline.dispatch, entry.access);
+      int64_t first = cycle_of(timeline.first_write, entry.producer);
+      int64_t last = cycle_of(timeline.last_write, entry.producer);
       if (dispatch < 0 || first < 0 || last < 0)
         return "case " + std::to_string(index) + " was not dispatched or its producer never wrote";
       Traffic beats = traffic_of(timeline, Channel::W, entry.window, last);
@@ -460,9 +455,9 @@ void test_block_index(Builder& b) {
     size_t overlapped = 0;
     for (size_t index = 0; index < cases.size(); ++index) {
       const Case& entry = cases[index];
-      int64_t dispatch = cycle_at(timeline.dispatch, entry.access);
-      int64_t first = cycle_at(timeline.first_write, entry.producer);
-      int64_t last = cycle_at(timeline.last_write, entry.producer);
+      int64_t dispatch = cycle_of(timeline.dispatch, entry.access);
+      int64_t first = cycle_of(timeline.first_write, entry.producer);
+      int64_t last = cycle_of(timeline.last_write, entry.producer);
       if (dispatch < 0 || first < 0 || last < 0)
         return "case " + std::to_string(index) + " was not dispatched or its index producer never wrote";
       Traffic requests = traffic_of(timeline, entry.store ? Channel::AW : Channel::AR, entry.window, last);
@@ -536,11 +531,11 @@ void test_block_load_write(Builder& b) {
     size_t held = 0;
     for (size_t index = 0; index < cases.size(); ++index) {
       const Case& entry = cases[index];
-      int64_t dispatch = cycle_at(timeline.dispatch, entry.access);
-      int64_t first = cycle_at(timeline.first_write, entry.producer);
-      int64_t last = cycle_at(timeline.last_write, entry.producer);
-      int64_t load_first = cycle_at(timeline.first_write, entry.access);
-      int64_t load_last = cycle_at(timeline.last_write, entry.access);
+      int64_t dispatch = cycle_of(timeline.dispatch, entry.access);
+      int64_t first = cycle_of(timeline.first_write, entry.producer);
+      int64_t last = cycle_of(timeline.last_write, entry.producer);
+      int64_t load_first = cycle_of(timeline.first_write, entry.access);
+      int64_t load_last = cycle_of(timeline.last_write, entry.access);
       if (dispatch < 0 || first < 0 || last < 0 || load_first < 0)
         return "case " + std::to_string(index) + " was not dispatched or never wrote";
       Traffic beats = traffic_of(timeline, Channel::R, entry.window, last);
@@ -666,8 +661,8 @@ void test_block_mask(Builder& b) {
     size_t waited = 0;
     for (size_t index = 0; index < cases.size(); ++index) {
       const Case& entry = cases[index];
-      int64_t dispatch = cycle_at(timeline.dispatch, entry.access);
-      int64_t last = cycle_at(timeline.last_write, entry.producer);
+      int64_t dispatch = cycle_of(timeline.dispatch, entry.access);
+      int64_t last = cycle_of(timeline.last_write, entry.producer);
       if (dispatch < 0 || last < 0) return "case " + std::to_string(index) + " was not dispatched or v0 never written";
       Traffic requests = traffic_of(timeline, entry.store ? Channel::AW : Channel::AR, entry.window, last);
       std::printf("[tb] case %zu, v0 of %s: v0 written %s after dispatch, %zu %s from %s, %zu of them before it\n",

@@ -102,11 +102,6 @@ void each_mode(Builder& b, unsigned code, unsigned vd, unsigned vs2, bool masked
   b.context.frm = 0;
 }
 
-int64_t cycle_at(const std::map<size_t, uint64_t>& cycles, size_t step) {
-  auto found = cycles.find(step);
-  return found == cycles.end() ? -1 : static_cast<int64_t>(found->second);
-}
-
 // The six SEW 8 conversions from mf8 to m4, then -5.5 to int8 by round toward zero
 void test_half_byte_convert(Builder& b) {
   replicate(b, 16, fill(b, 16, 16, kBinary16ToInt8, 30), 8);
@@ -288,9 +283,9 @@ void test_half_rate(Builder& b) {
   b.program.measure = [trials](const Timeline& timeline) -> std::string {
     std::string problem;
     for (const RateTrial& trial : trials) {
-      int64_t dispatch = cycle_at(timeline.dispatch, trial.step);
-      int64_t first = cycle_at(timeline.first_write, trial.step);
-      int64_t last = cycle_at(timeline.last_write, trial.step);
+      int64_t dispatch = cycle_of(timeline.dispatch, trial.step);
+      int64_t first = cycle_of(timeline.first_write, trial.step);
+      int64_t last = cycle_of(timeline.last_write, trial.step);
       if (dispatch < 0 || first < 0 || last < 0) return std::string(trial.name) + " never wrote";
       uint64_t total = static_cast<uint64_t>(last - dispatch);
       uint64_t span = static_cast<uint64_t>(last - first);

@@ -63,11 +63,6 @@ bool vtype_legal(unsigned sew, int lmul_log) {
   return lmul_log >= -3 && lmul_log <= 3 && (lmul_log >= 0 || sew <= (64u >> -lmul_log));
 }
 
-int64_t cycle_at(const std::map<size_t, uint64_t>& events, size_t step) {
-  auto found = events.find(step);
-  return found == events.end() ? -1 : static_cast<int64_t>(found->second);
-}
-
 // Rates
 
 struct RatePair {
@@ -113,10 +108,10 @@ void warm_page(Builder& b, uint64_t va) {
 
 std::string report_pair(const Timeline& timeline, const RatePair& pair) {
   const auto& events = pair.store ? timeline.last_write_response : timeline.last_write;
-  int64_t aligned_dispatch = cycle_at(timeline.dispatch, pair.aligned);
-  int64_t misaligned_dispatch = cycle_at(timeline.dispatch, pair.misaligned);
-  int64_t aligned_end = cycle_at(events, pair.aligned);
-  int64_t misaligned_end = cycle_at(events, pair.misaligned);
+  int64_t aligned_dispatch = cycle_of(timeline.dispatch, pair.aligned);
+  int64_t misaligned_dispatch = cycle_of(timeline.dispatch, pair.misaligned);
+  int64_t aligned_end = cycle_of(events, pair.aligned);
+  int64_t misaligned_end = cycle_of(events, pair.misaligned);
   if (aligned_dispatch < 0 || misaligned_dispatch < 0 || aligned_end < 0 || misaligned_end < 0)
     return pair.name + ": an access has no dispatch or no last " + (pair.store ? "B" : "EG write");
   if (!pair.store) {
@@ -141,9 +136,9 @@ std::string report_pair(const Timeline& timeline, const RatePair& pair) {
 }
 
 std::string report_run(const Timeline& timeline, const RateRun& run) {
-  int64_t dispatch = cycle_at(timeline.dispatch, run.step);
-  int64_t first = cycle_at(timeline.first_write, run.step);
-  int64_t last = cycle_at(timeline.last_write, run.step);
+  int64_t dispatch = cycle_of(timeline.dispatch, run.step);
+  int64_t first = cycle_of(timeline.first_write, run.step);
+  int64_t last = cycle_of(timeline.last_write, run.step);
   auto writes = timeline.write_count.find(run.step);
   uint64_t egs = run.elements / run.elements_per_eg;
   if (dispatch < 0 || first < 0 || last < 0 || writes == timeline.write_count.end() || writes->second != egs)

@@ -123,11 +123,6 @@ void read_state(Builder& b) {
   b.csr_read(csr_number::VTYPE);
 }
 
-int64_t cycle_at(const std::map<size_t, uint64_t>& cycles, size_t step) {
-  auto found = cycles.find(step);
-  return found == cycles.end() ? -1 : static_cast<int64_t>(found->second);
-}
-
 // Amounts and data at the edges of an element
 std::vector<uint64_t> edge_values(unsigned sew) {
   uint64_t ones = ones_of(sew);
@@ -420,8 +415,8 @@ void test_zvbb_chain(Builder& b) {
   b.program.measure = [pairs](const Timeline& timeline) -> std::string {
     std::string problem;
     for (const Pair& pair : pairs) {
-      int64_t load = cycle_at(timeline.first_write, pair.load);
-      int64_t use = cycle_at(timeline.first_write, pair.use);
+      int64_t load = cycle_of(timeline.first_write, pair.load);
+      int64_t use = cycle_of(timeline.first_write, pair.use);
       if (load < 0 || use < 0) {
         problem += (problem.empty() ? "" : "; ") + std::string(pair.name) + " or its load never wrote";
         continue;
@@ -477,9 +472,9 @@ void test_zvbb_rate(Builder& b) {
     std::string problem;
     double worst = 1e9;
     for (const Trial& trial : trials) {
-      int64_t dispatch = cycle_at(timeline.dispatch, trial.step);
-      int64_t first = cycle_at(timeline.first_write, trial.step);
-      int64_t last = cycle_at(timeline.last_write, trial.step);
+      int64_t dispatch = cycle_of(timeline.dispatch, trial.step);
+      int64_t first = cycle_of(timeline.first_write, trial.step);
+      int64_t last = cycle_of(timeline.last_write, trial.step);
       auto writes = timeline.write_count.find(trial.step);
       if (dispatch < 0 || first < 0 || last < 0 || writes == timeline.write_count.end()) {
         problem += (problem.empty() ? "" : "; ") + trial.name + " never wrote";

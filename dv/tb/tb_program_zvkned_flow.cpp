@@ -119,11 +119,6 @@ Step& issue(Builder& b, const Operation& operation, const Operands& operands) {
   }
 }
 
-int64_t cycle_at(const std::map<size_t, uint64_t>& cycles, size_t step) {
-  auto found = cycles.find(step);
-  return found == cycles.end() ? -1 : static_cast<int64_t>(found->second);
-}
-
 uint64_t writes_of(const Timeline& timeline, size_t step) {
   auto found = timeline.write_count.find(step);
   return found == timeline.write_count.end() ? 0 : found->second;
@@ -303,11 +298,11 @@ void test_zvkned_pairs(Builder& b) {
     std::string problem;
     unsigned together = 0;
     for (const Pair& pair : pairs) {
-      int64_t first_begin = cycle_at(timeline.first_write, pair.first);
-      int64_t first_end = cycle_at(timeline.last_write, pair.first);
-      int64_t second_begin = cycle_at(timeline.first_write, pair.second);
-      int64_t second_end = cycle_at(timeline.last_write, pair.second);
-      int64_t dispatch = cycle_at(timeline.dispatch, pair.first);
+      int64_t first_begin = cycle_of(timeline.first_write, pair.first);
+      int64_t first_end = cycle_of(timeline.last_write, pair.first);
+      int64_t second_begin = cycle_of(timeline.first_write, pair.second);
+      int64_t second_end = cycle_of(timeline.last_write, pair.second);
+      int64_t dispatch = cycle_of(timeline.dispatch, pair.first);
       if (first_begin < 0 || second_begin < 0 || dispatch < 0) {
         add_problem(problem, pair.name + ": an instruction never wrote");
         continue;
@@ -380,10 +375,10 @@ void test_zvkned_chain(Builder& b) {
   b.program.measure = [trials](const Timeline& timeline) -> std::string {
     std::string problem;
     for (const Trial& trial : trials) {
-      int64_t load = cycle_at(timeline.first_write, trial.load);
-      int64_t load_last = cycle_at(timeline.last_write, trial.load);
-      int64_t first = cycle_at(timeline.first_write, trial.round);
-      int64_t last = cycle_at(timeline.last_write, trial.round);
+      int64_t load = cycle_of(timeline.first_write, trial.load);
+      int64_t load_last = cycle_of(timeline.last_write, trial.load);
+      int64_t first = cycle_of(timeline.first_write, trial.round);
+      int64_t last = cycle_of(timeline.last_write, trial.round);
       uint64_t writes = writes_of(timeline, trial.round);
       if (load < 0 || first < 0) {
         add_problem(problem, trial.name + " or its load never wrote");
@@ -439,9 +434,9 @@ void test_zvkned_rate(Builder& b) {
     std::string problem;
     double worst = 1e9;
     for (const Trial& trial : trials) {
-      int64_t dispatch = cycle_at(timeline.dispatch, trial.step);
-      int64_t first = cycle_at(timeline.first_write, trial.step);
-      int64_t last = cycle_at(timeline.last_write, trial.step);
+      int64_t dispatch = cycle_of(timeline.dispatch, trial.step);
+      int64_t first = cycle_of(timeline.first_write, trial.step);
+      int64_t last = cycle_of(timeline.last_write, trial.step);
       uint64_t writes = writes_of(timeline, trial.step);
       if (dispatch < 0 || first < 0 || last < 0) {
         add_problem(problem, trial.name + " never wrote");
